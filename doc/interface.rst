@@ -1,0 +1,1025 @@
+Shaoyang-SpW interface specification
+=====================================
+
+Shaoyang-SpW is a scheduled SpaceWire router with ``N_LINKS`` link ports
+(24 by default, 2 to 24 supported), a local node port and an Ethernet tunnel
+port. Ports are numbered from 1. Ports 1 to ``N_LINKS`` are SpaceWire links,
+port ``N_LINKS+1`` is the local node and port ``N_LINKS+2`` is the tunnel.
+With the default size these are ports 25 and 26, and the rest of this manual
+uses those numbers. Port 0, the configuration port, is not implemented.
+
+In every port mask, port *p* is bit *p*-1. Masks are ``N_LINKS+2`` bits wide
+unless stated otherwise.
+
+The block has one clock (``clk``, 425 MHz in the reference flow) and one
+synchronous active-low reset (``rst_n``). Every interface runs on ``clk``.
+
+Top-level ports
+---------------
+
+Link *l* (1 to ``N_LINKS``) uses bit *l*-1 of each per-link vector, bits
+9(*l*-1) to 9*l*-1 of each character vector, bits 6(*l*-1) to 6*l*-1 of
+each time-code value vector and bits 2(*l*-1) to 2*l*-1 of each flag vector.
+
+.. list-table:: Codec interfaces
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``s_link_valid``, ``s_link_data``, ``s_link_ready``
+     - in, in, out
+     - N, 9N, N
+     - characters received by each codec, into the router
+   * - ``m_link_valid``, ``m_link_data``, ``m_link_ready``
+     - out, out, in
+     - N, 9N, N
+     - characters for each codec to transmit
+   * - ``link_running``
+     - in
+     - N
+     - the codec's link is in the Run state
+   * - ``link_error``
+     - in
+     - N
+     - one-cycle pulse on a disconnect, parity, escape or credit error
+   * - ``tc_rx_tick``, ``tc_rx_value``, ``tc_rx_flags``
+     - in
+     - N, 6N, 2N
+     - a time-code received by the codec, valid in the tick cycle
+   * - ``tc_tx_tick``, ``tc_tx_value``, ``tc_tx_flags``
+     - out
+     - N, 6N, 2N
+     - a time-code for the codec to send, valid in the tick cycle
+
+.. list-table:: Local node, MAC and configuration interfaces
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - ``s_ln0_axis_*`` to ``s_ln3_axis_*``
+     - in
+     - four transmit streams from the node (``tdata`` 32 bits, ``tkeep`` 4,
+       ``tvalid``, ``tready`` out, ``tlast``, ``tuser``)
+   * - ``m_ln0_axis_*`` to ``m_ln3_axis_*``
+     - out
+     - four receive streams to the node, same signals
+   * - ``m_mac_axis_*``
+     - out
+     - frames to the MAC (``tdata`` 64 bits, ``tkeep`` 8, ``tvalid``,
+       ``tready`` in, ``tlast``, ``tuser``)
+   * - ``s_mac_axis_*``
+     - in
+     - frames from the MAC, same signals, ``tready`` out
+   * - ``s_apb_*``
+     - in
+     - APB4 slave: ``psel``, ``penable``, ``pwrite``, ``paddr`` (16 bits),
+       ``pwdata``, ``pstrb``, ``pprot``; out ``prdata``, ``pready``,
+       ``pslverr``
+   * - ``irq``
+     - out
+     - level interrupt, high while any enabled status bit is set
+
+Every stream interface follows the AXI4-Stream valid/ready rule: a transfer
+happens in a cycle in which valid and ready are both high, and a source that
+raises valid keeps it high and its data stable until the transfer.
+
+Characters and packets
+----------------------
+
+A character is 9 bits. With bit 8 clear, bits 7:0 are a data byte. With bit 8
+set, the character is an end marker: ``0x100`` is EOP and ``0x101`` is EEP.
+A codec never delivers another value with bit 8 set, and the router sends
+none.
+
+A packet is one or more data characters followed by an end marker. Its first
+character is the leading character and holds its address. An end marker with
+no data before it is an empty packet and is discarded at the input without
+being counted.
+
+Codec interface
+---------------
+
+The codec model delivers received characters on ``s_link_*`` and takes
+characters to send on ``m_link_*``. A codec accepts characters only while its
+link runs, so ``m_link_ready`` is low while ``link_running`` is low.
+
+A time-code tick is a one-cycle pulse. The codec must take every
+``tc_tx_tick``, and the router takes every ``tc_rx_tick``.
+
+Routing
+-------
+
+Addresses
+~~~~~~~~~
+
+The leading character selects the destinations.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Leading character
+     - Meaning
+   * - 0
+     - configuration port, not implemented: spilled
+   * - 1 to ``N_LINKS+2``
+     - path address of that port, always deleted
+   * - ``N_LINKS+3`` to 31
+     - no such port: spilled
+   * - 32 to 255
+     - logical address, looked up in the routing table
+
+A routing table entry holds a port mask, a header-deletion bit, a
+distribution bit and a valid bit. The header-deletion bit removes the leading
+character before the packet leaves the router. A lookup gives one of the
+following results, checked in this order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Result
+   * - entry not valid, or mask zero
+     - unmapped: spilled
+   * - mask has a port outside the source's allowed mask
+     - not allowed: spilled
+   * - distribution bit set
+     - distribution to every port of the mask
+   * - one port in the mask
+     - unicast to that port
+   * - two or more ports, none of them running
+     - no running member: spilled at once
+   * - two or more ports
+     - group-adaptive, to one running member
+
+A path address is checked against the source's allowed mask in the same way.
+A port runs when its link is in the Run state (links), always (local node),
+or while the tunnel is on (tunnel port).
+
+A spilled packet is read from its input and discarded up to and including its
+end marker. Each spill is counted once, by reason, at the input.
+
+Ordering
+~~~~~~~~
+
+Packets from one input to one output leave in the order in which they
+arrived. Packets from one tunnel queue leave in the order in which they were
+committed. Packets that arrive through the tunnel's queue for
+group-adaptive and distribution traffic are not ordered against packets in
+the direct queue of the same output.
+
+Crossbar
+~~~~~~~~
+
+Each output 1 to 25 chooses round-robin among 27 requesters: inputs 1 to 25,
+the tunnel's queue for group-adaptive and distribution traffic (input 26) and
+the tunnel's direct lane for that output. After a grant the requester after
+the winner has the highest priority. An output has at most one owner, from
+its grant until the owner's end marker has passed.
+
+A unicast request waits at its output. A group-adaptive request is posted on
+every member output whose port runs. When several members grant the same
+input in one cycle, one is kept, chosen by a priority that rotates per input,
+and the others are released and arbitrate again from the next cycle.
+
+At most one distribution packet holds reservations at a time. It is chosen
+round-robin among inputs with a distribution packet waiting. Each member
+output finishes its current packet and is then held for the reservation, and
+the packet is granted when all members are held. A member whose port does not
+run at that moment is removed and counted. A packet with no member left is
+granted to no output, and the crossbar reads and discards it. A reservation
+is not ownership. A distribution character leaves its input only in a cycle
+in which every owned output can take it.
+
+The tunnel port is not arbitrated. Each input 1 to 25 has its own lane into
+the tunnel transmitter, so a packet for port 26 is granted as soon as the
+tunnel is on.
+
+Each output has a two-entry stage, so the next packet can be granted while the
+previous end marker waits for the codec. When a link stops while its output
+is owned, the output reads and discards the rest of the current packet,
+including characters still in its stage, and counts it once. A packet for a
+port that does not run waits and is spilled by the head-of-line timeout.
+
+Head-of-line timeout
+~~~~~~~~~~~~~~~~~~~~
+
+Every crossbar source has a head-of-line timer: the 25 inputs and the 26
+tunnel queue readers. The timer starts when the packet's request is first
+presented and is cleared by its grant. A packet that is not granted within
+``HOL`` x 64 cycles of its port's register is spilled and counted. The tunnel
+readers use port 26's register. ``HOL`` = 0 disables the timer.
+
+Errors at the input
+~~~~~~~~~~~~~~~~~~~
+
+When a link reports an error or stops running while its input is inside a
+packet (at least one character accepted and no end marker yet), the input
+appends an EEP to that packet and counts it. Characters that arrive after the
+error belong to a new packet.
+
+Latency
+~~~~~~~
+
+On an idle path, with the guard on and the slot allowed, the first character
+of a packet is valid at the output at most 10 cycles after its address
+character is accepted. This holds for a kept logical address and for a
+deleted path address whose next character is offered in the following cycle.
+
+Local node
+----------
+
+Transmit streams
+~~~~~~~~~~~~~~~~
+
+Each transmit stream carries whole packets for one transport protocol. Byte
+0 of a beat is ``tdata[7:0]`` and is sent first. Every beat but the last of a
+packet has ``tkeep`` = ``0xF``. The last beat, marked by ``tlast``, has
+``tkeep`` of ``0x1``, ``0x3``, ``0x7`` or ``0xF``, and its ``tuser`` selects
+EEP (1) or EOP (0) as the end marker. ``tuser`` is ignored on other beats.
+The first byte is the address.
+
+The transport scheduler offers the leading character of one stream to port
+25 without taking it. Until the grant the offer can be withdrawn, and
+``tready`` stays low on every stream. After the grant only the granted stream
+sees ``tready``, and the packet runs to ``tlast`` even past the end of its
+slot.
+
+.. list-table:: Transport scheduling
+   :header-rows: 1
+
+   * - Mode
+     - A stream may start a packet when
+   * - scheduling off
+     - always, round-robin among streams
+   * - whole-slot
+     - the current row's protocol field is valid and names this stream
+   * - priority
+     - the current row allows port 25, and no stream with a packet waiting
+       has a higher configured priority (equal priorities: lower stream
+       number first)
+
+In the scheduled modes the rule must also hold for the next row while the
+closing flag is set, and nothing starts while the slot engine is not
+synchronized.
+
+Receive streams
+~~~~~~~~~~~~~~~
+
+The first character of a packet at output 25 is its logical address and the
+second is its protocol identifier. The 256-entry protocol map, indexed by the
+identifier, gives a valid bit and a stream number. A packet whose entry is
+valid is delivered whole, address and identifier included, on that stream,
+four characters a beat, with ``tkeep`` marking the filled bytes, ``tlast`` on
+the last beat and ``tuser`` set on the last beat if the packet ended with EEP.
+A packet whose entry is not valid, or that has fewer than two data
+characters, is discarded and counted. The map resets to valid, stream 0, for
+every identifier.
+
+Time-codes
+----------
+
+The router keeps a six-bit time counter and two flags, both zero after reset.
+Time-codes are received from links 1 to 24 and from the tunnel (port 26),
+each enabled by its port's receive enable, and are sent on the same ports,
+each enabled by its transmit enable.
+
+In slave mode a received code of value *v* is handled by the forwarding rule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - Action
+   * - *v* = counter + 1 (mod 64)
+     - counter and flags updated, code forwarded to every other port with its
+       transmit enable set, and given to the slot engine as an epoch
+       time-code
+   * - *v* = counter
+     - ignored
+   * - any other value
+     - counter and flags updated, not forwarded, counted, and given to the
+       slot engine as an out-of-sequence code
+
+A code that arrives alone in cycle *t* is forwarded and reaches the slot
+engine in cycle *t* + 2. Codes that arrive in the same cycle are handled one a
+cycle in increasing port order, with the tunnel last. Each port holds one
+pending code, and a newer code replaces it.
+
+In master mode the router increments its counter at the start of each of its
+epochs and sends the code, with the flags of ``CTRL.TC_FLAGS``, on every port
+with its transmit enable set, in the cycle in which ``epoch_start`` is
+published. Received codes are counted and ignored.
+
+Slot engine
+-----------
+
+Epochs and slots
+~~~~~~~~~~~~~~~~
+
+An epoch has C_TS slots (2 to 64) of duration D_TS. D_TS is held in cycles
+with 8 fraction bits. The configured value must lie between 1,024 cycles and
+100 ms (42,500,000 cycles). Boundary *k* of an epoch lies floor(*k* x D_TS)
+cycles after the epoch start, and boundary C_TS is the end of the epoch. The
+method follows the epoch and slot definitions (equations 1 and 3) of the
+reference "Protocol for Deterministic Data Delivery in SpaceWire Networks",
+section on the STP-ISS scheduling mechanism.
+
+The engine keeps an internal timeline and publishes it ``SLOT_LEAD`` = 2
+cycles later. Every published output (``slot_index``, the current row,
+``slot_start``, ``epoch_start``) equals the internal value of two cycles
+earlier. The closing flag is high in a cycle in which an internal slot or
+epoch start happened in that cycle or the previous one, and the next row is
+the internal current row. A grant decided in cycle *t* takes effect in cycle
+*t* + 1, so a grant checked against the current row and, while closing, the
+next row always falls in an allowed published slot.
+
+Time-code cases
+~~~~~~~~~~~~~~~
+
+Only epoch time-codes (see Time-codes) take part. Let *t* be the cycle of the
+code's arrival at the engine counted from the internal epoch start, and *b*
+the internal boundaries of the current epoch. K is the relevancy window
+(even, 2 to C_TS).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Arrival
+     - Action
+   * - *t* = 0 of an epoch started by the timer (the cycle the last slot
+       expired)
+     - on time, no correction
+   * - *b*\ (C_TS - K/2) <= *t* < *b*\ (C_TS) (early)
+     - epoch ends at once, dt = *b*\ (C_TS) - *t*,
+       D_TS_new = D_TS - dt/C_TS
+   * - 1 <= *t* < *b*\ (K/2) in an epoch started by the timer (late)
+     - epoch restarts, dt = *t*, D_TS_new = D_TS + dt/C_TS
+       (equation 2)
+   * - anywhere else
+     - irrelevant, counted
+   * - third irrelevant code with no relevant code between
+     - epoch ends, engine unsynchronized, dt measured from this code
+   * - first epoch code after an irrelevant run
+     - new epoch, D_TS_new = dt/C_TS (equation 5), synchronized
+   * - out-of-sequence code after an irrelevant run
+     - dt measured again from this code
+   * - first epoch code after reset or after entering slave mode
+     - new epoch with the configured D_TS, synchronized
+
+The early case completes the reference, which stops short of a code that
+arrives in the last K/2 slots. Each division is truncated to the 8 fraction
+bits: the correction is floor(dt x 256 / C_TS) in units of 1/256 cycle.
+
+A computed D_TS below 1,014 cycles or above 42,925,000 cycles is not applied.
+These limits lie about 1% outside the configured range, so that a slave keeps
+its 1,024-cycle or 100 ms slots when its master drifts by 200 ppm. The code
+then counts as irrelevant (and as a range rejection), but an epoch that it
+already ended or restarted stays so. After an irrelevant run, such a code
+restarts the measurement of dt. Because the division takes up to 64 cycles,
+``synced`` rises at most 64 cycles after the code that synchronizes the
+engine.
+
+A new D_TS applies from the epoch that the code starts. Writes of D_TS, C_TS
+and K apply from the next epoch start.
+
+Watchdogs
+~~~~~~~~~
+
+A relevant code more than ``TOL`` cycles early sets the early flag and counts
+an early event. A relevant code more than ``TOL`` cycles late sets the late
+flag and counts a late event. An epoch started by the timer in which no code
+has arrived when the window closes (internal boundary K/2) counts a late event
+and sets the late flag. Each flag shows the result of the latest relevant
+code or missed window and is cleared by the next relevant code within
+tolerance. The correction is applied whatever the tolerance.
+
+Master mode
+~~~~~~~~~~~
+
+In master mode the engine runs from the configured D_TS without correction
+and is always synchronized. Entering master mode starts a new epoch at once.
+Leaving it makes the engine unsynchronized until its first epoch code.
+
+Schedule tables
+~~~~~~~~~~~~~~~
+
+The schedule has 64 rows in two banks. A row holds the allowed mask of ports
+1 to 25 and the local node's whole-slot protocol field (valid bit and stream
+number). APB reads and writes the shadow bank. A swap request takes effect at
+the next internal epoch start, whatever its cause, and the current row is
+reloaded from the new active bank for slot 0. A request made in the epoch's
+last slot therefore swaps at the end of that slot. A request made in the cycle
+of an internal epoch start waits for the next one. Both banks reset to zero.
+
+Scheduling off
+~~~~~~~~~~~~~~
+
+With scheduling off, the engine still runs, but no guard checks slots and the
+local node sends round-robin.
+
+Guards
+------
+
+Each link port has a guard. The guard is active when ``GUARD_EN`` of its port
+is set, and its slot rules apply when scheduling is also on.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Behaviour
+   * - slot check
+     - a leading character must arrive (be accepted) in a cycle whose
+       published row allows the port; while unsynchronized it passes on a
+       fail-open port and is discarded on a fail-closed port
+   * - leaky bucket
+     - a leading character that passed the slot check takes one token; the
+       bucket holds up to ``DEPTH`` tokens, is full after reset and when the
+       guard is turned on, and gains one token every ``INTERVAL`` cycles; a
+       leading character that finds no token is discarded; ``INTERVAL`` = 0
+       disables the bucket
+   * - start window
+     - a passed packet can be granted only in a cycle in which the current
+       row allows the port and, while closing, the next row does too; while
+       unsynchronized the window is open on a fail-open port and closed on a
+       fail-closed one; a packet whose request is ready while the window is
+       closed is spilled and counted
+   * - maximum length
+     - a packet with more than ``MAX_LEN`` data characters is cut: the
+       crossbar sees ``MAX_LEN`` data characters and an EEP, and the rest is
+       discarded up to the node's end marker; 0 disables the rule, which
+       applies whenever the guard is active
+   * - slot overrun
+     - a granted packet still flowing ``OVERRUN`` cycles after its window
+       closed is cut the same way; the count restarts if the window opens
+       again; 0 disables the rule
+   * - sync loss
+     - on a fail-closed port loss of synchronization closes the window; on a
+       fail-open port it does not, so packets in flight continue
+
+A discarded packet is read from the FIFO and dropped whole. Every discard and
+cut is counted by reason. The guard invariant is that no guarded port's
+packet is granted in a cycle (the grant taking effect) whose published row
+does not allow the port while the engine is synchronized. A guard rule uses
+the configuration in force in the cycle in which it is evaluated.
+
+Ethernet tunnel
+---------------
+
+Frame format
+~~~~~~~~~~~~
+
+Frame bytes are listed in transmission order. Byte 0 is ``tdata[7:0]`` of the
+first beat. Multi-byte fields are big-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Field
+   * - 0
+     - 6
+     - destination address (``TUN_MAC_REMOTE`` on transmit)
+   * - 6
+     - 6
+     - source address (``TUN_MAC_LOCAL``)
+   * - 12
+     - 4
+     - 802.1Q tag ``0x8100`` and TCI, present only when ``VLAN.EN`` is set
+   * - 12 or 16
+     - 2
+     - EtherType (``ETHERTYPE``)
+   * - H
+     - 1
+     - version, ``0x01``
+   * - H+1
+     - 1
+     - reserved, zero
+   * - H+2
+     - 2
+     - sequence number
+   * - H+4
+     - 2
+     - record count
+   * - H+6
+     - 2
+     - reserved, zero
+   * - H+8
+     - ...
+     - records, each starting on a 4-byte boundary from H
+   * - ...
+     - ...
+     - zero padding up to 60 bytes
+
+H is 14, or 18 with the tag. The MAC appends the FCS. Frame sizes in this
+manual exclude the FCS.
+
+Each record starts with a 32-bit header.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Data record
+     - Time-code record
+   * - 31:30
+     - type ``01``
+     - type ``10``
+   * - 29:25
+     - source port, 1 to 25
+     - zero
+   * - 24
+     - first segment
+     - zero
+   * - 23
+     - last segment
+     - zero
+   * - 22
+     - the packet ended with EEP (last segment only)
+     - zero
+   * - 21:11
+     - zero
+     - zero
+   * - 10:0
+     - length in bytes, 0 to 256
+     - bits 7:6 flags, bits 5:0 value
+
+A data record carries one segment of one packet: its data characters in
+order, then zero padding to a 4-byte boundary. End markers are not carried.
+A zero-length record carries only the end of a packet.
+
+Transmit
+~~~~~~~~
+
+A packet granted to port 26 enters the tunnel transmitter on its input's own
+lane, after header deletion, and is sent as segments in data records with
+that input as source port. Segments of one packet appear in order in frames
+of increasing sequence number, first to last, and the last segment carries
+the end marker as its EEP flag.
+
+A frame is started when any of these holds: the staged data could fill a
+frame of the maximum size, a source has more than 128 bytes staged, the
+oldest staged byte or end marker has waited ``FLUSH`` cycles, or a time-code
+is waiting. The frame builder visits sources round-robin and takes from each
+a segment that ends at the next packet end, at the remaining frame space or
+at 256 bytes. A frame ends when it is full or no source has data. A frame
+never exceeds ``MAX_FRAME`` bytes. ``tvalid`` stays high from the first to
+the last beat of a frame, every beat but the last has ``tkeep`` = ``0xFF``,
+and ``tuser`` is zero.
+
+A time-code given to the tunnel (see Time-codes) is sent as a time-code record
+in the next frame. The sequence number is zero in the first frame after reset
+or after the tunnel is turned on and increases by one a frame.
+
+A lane never drops a character. It holds its input back while its staging
+space is full.
+
+While the tunnel is off, port 26 does not run. Turning it off lets the frame
+in progress finish, discards the staged data, counts each packet that lost
+data as spilled, and the lanes read and discard the rest of those packets.
+
+Receive
+~~~~~~~
+
+``s_mac_axis_tready`` is high whenever the block is out of reset. The MAC
+must not deliver more than 8 + *n*/2.72 beats in any *n* consecutive cycles
+(10 Gbit/s in bursts of at most 8 beats). ``tuser`` on the last beat marks a
+frame with a bad FCS.
+
+A frame is ignored and counted when the tunnel is off, when its destination
+address is not ``TUN_MAC_LOCAL``, when its EtherType is not ``ETHERTYPE``, or
+when its tag does not match: with ``VLAN.EN`` set the frame must carry a tag
+whose VID equals ``VLAN.TCI[11:0]``, and without it the frame must carry no
+tag. A frame marked bad, or malformed (wrong version, a record running past
+the frame, an unknown record type, fewer records than its count), is rolled
+back whole and counted. An ignored or rolled-back frame has no other effect.
+
+A good frame takes effect at its last beat (commit). The first good frame
+after reset or after the tunnel is turned on sets the expected sequence
+number. A later frame whose number differs from the expected one is a gap:
+every open packet is ended with EEP and counted before its records are
+applied. The expected number is then the frame's number plus one.
+
+A data record belongs to the reassembly context of its source port. A first
+segment ends an open packet of that source with EEP, then starts a new packet.
+Its first character is routed like a leading character from port 26: a path
+address is deleted, a logical address is looked up with port 26 as source,
+and addresses that spill at an input spill here too. A packet whose
+destinations include port 26 is spilled. A unicast packet to port *p* is
+queued for output *p*. Group-adaptive and distribution packets are queued
+for input 26 with their route. A continuation segment with no open packet is
+discarded and counted. A time-code record is given to the time-code unit at
+commit.
+
+The buffer holds 1,024 cells of 64 bytes. Each record's data starts a new
+cell. A queue may start a packet once its first segment is committed and
+follows the later segments as they are committed. A packet that can no longer
+be completed (a gap, the tunnel turned off, a new first segment from its
+source) is ended with EEP. Each queue has a limit in cells (``QUEUE_LIMIT`` of
+its port, input 26 using port 26's). A first segment that finds its queue at
+its limit, or no free cell, is dropped with the rest of its packet and
+counted once. A later segment that finds the same ends its packet with EEP
+and is counted.
+
+The receive stream of the throughput target offers about 110% of what the
+links can carry when counted in link characters. The buffer then fills in
+about 600 us, after which packets are dropped and counted.
+
+Registers
+---------
+
+The APB slave is 32 bits wide with byte addresses. Every access completes
+with ``pready`` high, in the access phase for registers and after a wait for
+the table windows. An access to an address not listed completes with
+``pslverr`` high, writes nothing and reads zero. ``pstrb`` and ``pprot`` are
+ignored. The register header ``sw/syw_regs.h`` gives the same map.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x000
+     - ID
+     - RO
+     - ``0x53595701``
+   * - 0x004
+     - PARAMS
+     - RO
+     - [4:0] ``N_LINKS``, [12:8] number of ports
+   * - 0x008
+     - CTRL
+     - RW
+     - [0] SCHED_EN (0), [1] MASTER (0), [2] SHARE_PRIO (0: whole-slot),
+       [3] TUNNEL_EN (0), [5:4] TC_FLAGS (0)
+   * - 0x00C
+     - STATUS
+     - RO
+     - [0] SYNCED, [1] TUNNEL_RUNNING, [2] SWAP_PENDING, [3] EARLY,
+       [4] LATE, [13:8] SLOT_INDEX, [21:16] TIME_VALUE, [23:22] TIME_FLAGS
+   * - 0x010
+     - LINK_STATUS
+     - RO
+     - bit *l*-1: link *l* running
+   * - 0x014
+     - IRQ_STATUS
+     - W1C
+     - interrupt status, see Interrupts
+   * - 0x018
+     - IRQ_ENABLE
+     - RW
+     - interrupt enables (0)
+   * - 0x01C
+     - SWAP
+     - RW
+     - write 1 to bit 0 to request a swap; reads SWAP_PENDING
+   * - 0x040
+     - DTS_INT
+     - RW
+     - [25:0] integer cycles of D_TS (4,250)
+   * - 0x044
+     - DTS_FRAC
+     - RW
+     - [7:0] fraction of D_TS in 1/256 cycle (0)
+   * - 0x048
+     - CTS
+     - RW
+     - [6:0] slots per epoch (16), values outside 2 to 64 are clamped
+   * - 0x04C
+     - K
+     - RW
+     - [6:0] relevancy window (2), rounded down to even and clamped to
+       2 to C_TS
+   * - 0x050
+     - TOL
+     - RW
+     - [15:0] watchdog tolerance in cycles (16)
+   * - 0x054
+     - DTS_CUR_INT
+     - RO
+     - [25:0] integer cycles of the running D_TS
+   * - 0x058
+     - DTS_CUR_FRAC
+     - RO
+     - [7:0] fraction of the running D_TS
+   * - 0x05C
+     - LN_PRIO
+     - RW
+     - [2s+1:2s] priority of local stream *s*, higher wins (0)
+
+A write to DTS_INT loads the configured D_TS from DTS_INT and DTS_FRAC, so
+DTS_FRAC is written first. A configured D_TS outside its range is clamped.
+
+Tunnel registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x080
+     - MAC_LOCAL_LO
+     - RW
+     - address bits 31:0 (``0x00000001``)
+   * - 0x084
+     - MAC_LOCAL_HI
+     - RW
+     - [15:0] address bits 47:32 (``0x0200``)
+   * - 0x088
+     - MAC_REMOTE_LO
+     - RW
+     - address bits 31:0 (``0x00000002``)
+   * - 0x08C
+     - MAC_REMOTE_HI
+     - RW
+     - [15:0] address bits 47:32 (``0x0200``)
+   * - 0x090
+     - VLAN
+     - RW
+     - [15:0] TCI (0), [16] EN (0)
+   * - 0x094
+     - ETHERTYPE
+     - RW
+     - [15:0] (``0x88B5``)
+   * - 0x098
+     - MAX_FRAME
+     - RW
+     - [10:0] maximum frame size in bytes (1,514), clamped to 64 to 1,518
+   * - 0x09C
+     - FLUSH
+     - RW
+     - [15:0] flush timeout in cycles (1,024), clamped to 256 to 2,600
+   * - 0x0A0
+     - TUN_FREE
+     - RO
+     - [10:0] free cells of the receive buffer
+   * - 0x0A4
+     - TUN_SEQ
+     - RO
+     - [15:0] next transmit sequence number, [31:16] expected receive
+       sequence number
+
+Bit 47 of an address is the first bit of its first byte on the wire, so
+``0x020000000001`` is sent as ``02:00:00:00:00:01``.
+
+Port registers
+~~~~~~~~~~~~~~
+
+Port *p* (1 to 26) has a block at 0x400 + 0x20 (*p* - 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields (reset value)
+   * - 0x00
+     - PORT_CTRL
+     - [0] GUARD_EN (0), [1] FAIL_OPEN (0), [2] TC_RX_EN (1),
+       [3] TC_TX_EN (1)
+   * - 0x04
+     - ALLOWED
+     - allowed destination mask (all ports)
+   * - 0x08
+     - HOL
+     - [15:0] head-of-line timeout in units of 64 cycles (1,024)
+   * - 0x0C
+     - BUCKET
+     - [7:0] DEPTH (4), [31:16] INTERVAL (0)
+   * - 0x10
+     - MAX_LEN
+     - [15:0] (0)
+   * - 0x14
+     - OVERRUN
+     - [15:0] (0)
+   * - 0x18
+     - QUEUE_LIMIT
+     - [10:0] tunnel receive queue limit in cells (256)
+
+Guard fields exist on link ports only and read zero elsewhere. Time-code
+enables exist on link ports and port 26. Queue limits exist on ports 1 to 26.
+Offset 0x1C is not mapped.
+
+Table windows
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Window
+     - Fields
+   * - 0x1000 + 4 *a*, *a* = 32 to 255
+     - routing entry for logical address *a*
+     - [25:0] port mask, [28] DELETE, [29] DISTRIBUTION, [31] VALID
+   * - 0x2000 + 8 *r*, *r* = 0 to 63
+     - shadow schedule row *r*, allowed mask
+     - [24:0] allowed ports 1 to 25
+   * - 0x2004 + 8 *r*
+     - shadow schedule row *r*, protocol field
+     - [1:0] stream, [2] VALID
+   * - 0x3000 + 4 *i*, *i* = 0 to 255
+     - protocol map entry for identifier *i*
+     - [1:0] stream, [2] VALID
+
+Mask fields are as wide as the port count. Routing entries reset to not
+valid. Routing table reads and writes wait for a free cycle of the table and
+then complete.
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits and wraps. A write of any value clears it. An event
+in the cycle of a clear is counted after the clear. A read in the cycle of an
+increment returns the value before it.
+
+Per-port counters sit at 0x800 + 0x10 (*p* - 1) for ports 1 to 26.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x0
+     - SPILL
+     - packets spilled at this input for any reason (port 26: the tunnel's
+       receive spills and timeouts and its transmit spills)
+   * - 0x4
+     - EEP
+     - EEPs appended on link error or stop (port 26: packets ended with EEP
+       by the tunnel receiver)
+   * - 0x8
+     - GUARD
+     - guard discards and cuts
+   * - 0xC
+     - DRAIN
+     - packets drained at this output, and distribution members removed
+
+Global counters sit at 0xA00 + 4 *n*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - *n*
+     - Counts
+   * - 0 to 6
+     - input spills by reason: address, unmapped, not allowed, no running
+       member, timeout, window missed; EEPs appended
+   * - 7 to 11
+     - guard: wrong slot, closed while unsynchronized, no token, maximum
+       length, slot overrun
+   * - 12, 13
+     - outputs drained, distribution members removed
+   * - 14, 15
+     - out-of-sequence time-codes, time-codes ignored in master mode
+   * - 16 to 21
+     - slot engine: irrelevant codes, synchronization lost, synchronization
+       gained, early, late, computed D_TS rejected
+   * - 22
+     - local node packets discarded by the protocol map
+   * - 23, 24
+     - tunnel frames sent, tunnel transmit spills
+   * - 25 to 34
+     - tunnel receive: good frames, bad or malformed frames, ignored frames,
+       gaps, continuation without packet, queue-limit drops, no-cell drops,
+       packets ended with EEP, spills, reader timeouts
+
+Interrupts
+~~~~~~~~~~
+
+A status bit is set by its event and cleared by writing 1. An event in the
+cycle of the clear sets it again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Event
+   * - 0
+     - any spill
+   * - 1
+     - EEP appended at an input
+   * - 2
+     - guard discard
+   * - 3
+     - guard cut
+   * - 4
+     - output drained or distribution member removed
+   * - 5
+     - out-of-sequence time-code
+   * - 6
+     - synchronization lost
+   * - 7
+     - synchronization gained
+   * - 8
+     - early or late watchdog
+   * - 9
+     - computed D_TS rejected
+   * - 10
+     - protocol map discard
+   * - 11
+     - tunnel frame bad, malformed or ignored
+   * - 12
+     - tunnel sequence gap
+   * - 13
+     - tunnel drop, orphan or packet ended with EEP
+   * - 14
+     - schedule swap done
+   * - 15
+     - epoch start (published)
+
+Reset
+-----
+
+While ``rst_n`` is low, every ready output (``s_link_ready``, the stream
+``tready`` outputs, ``s_mac_axis_tready``) and ``s_apb_pready`` is low, every
+valid output and tick is low, and every control register, pointer, counter,
+valid bit and table held in flops returns to its reset value. RAM contents
+survive reset and are treated as unknown. In the first cycle after reset,
+every interface accepts a transfer.
+
+A reset does not reach the codecs, the node or the MAC, so they may be in the
+middle of a packet or frame. The router closes these cleanly.
+
+- A link that runs in the first cycle after reset discards its received
+  characters up to and including the first end marker, uncounted.
+- Every running link output sends one EEP before its first packet. The EEP is
+  dropped if the link stops first.
+- Every local receive stream first delivers one beat with ``tkeep`` = 0x1,
+  ``tdata`` = 0, ``tlast`` and ``tuser`` set.
+- The MAC transmit stream first delivers one beat with ``tkeep`` = 0x01,
+  ``tdata`` = 0, ``tlast`` and ``tuser`` set, which the MAC drops as an
+  aborted frame.
+- A local transmit stream's packet in progress is read up to ``tlast`` and
+  discarded. The receive MAC stream's frame in progress is ignored up to its
+  ``tlast``.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - APB write to a routing entry in the cycle a lookup reads it
+     - the lookup returns the old or the new entry whole, order free
+   * - swap request in the cycle of an internal epoch start
+     - swaps at the next epoch start
+   * - swap request in the last slot of an epoch
+     - swaps at the end of that slot
+   * - two outputs grant one group-adaptive input in one cycle
+     - one grant is kept by the input's rotating priority, the rest
+       re-arbitrate from the next cycle
+   * - time-code in the cycle the last slot expires
+     - on time, no correction, one epoch start
+   * - counter read in the cycle it increments
+     - returns the value before the increment
+   * - counter clear in the cycle it increments
+     - the increment is counted after the clear
+   * - interrupt clear in the cycle of its event
+     - the bit stays set
+   * - head-of-line timeout in the cycle of the grant
+     - the grant wins and the packet is sent
+   * - link stop in the cycle an output is granted
+     - the packet is drained and counted
+   * - time-codes on several ports in one cycle
+     - handled in increasing port order, one a cycle
+   * - tunnel turned off during a frame
+     - the frame in progress completes, staged data is discarded
+
+Run-time mode changes
+---------------------
+
+Every mode bit takes effect in the cycle after its APB write completes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Effect on packets in flight
+   * - scheduling on or off
+     - granted packets continue; waiting packets follow the new mode at
+       their grant; guards judge new leading characters by the new mode
+   * - master or slave
+     - see Master mode; packets continue
+   * - guard on or off, fail open or closed
+     - granted packets continue, subject to the cut rules in force;
+       waiting packets are judged at their grant
+   * - whole-slot or priority sharing
+     - a granted local packet runs to ``tlast``; offers follow the new rule
+   * - tunnel on or off
+     - see Transmit and Receive

@@ -1,0 +1,72 @@
+import os
+from pathlib import Path
+
+from cocotb_tools.runner import get_runner
+
+from cocotb_tools.check_results import get_results
+
+ROOT = Path(__file__).resolve().parents[1]
+RTL = ROOT / "rtl"
+
+
+def rtl_files(list_name="syw.f"):
+    """Sources named in an rtl/ file list, in order."""
+    files = []
+    for line in (RTL / list_name).read_text().splitlines():
+        line = line.strip()
+        if line and not line.startswith("#") and not line.startswith("+"):
+            files.append(RTL / line)
+    return files
+
+
+def run(
+    name,
+    toplevel,
+    sources,
+    test_module,
+    test_dir,
+    parameters=None,
+    testcase=None,
+    seed=1,
+    extra_args=(),
+    extra_env=None,
+):
+    """Build `toplevel` into build/<name> and run `test_module` from `test_dir`.
+
+    Fails (raises) when the build fails, when the simulator stops early or when
+    any test in the module fails."""
+    build_dir = ROOT / "build" / name
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[str(s) for s in sources],
+        includes=[str(RTL / "include")],
+        hdl_toplevel=toplevel,
+        parameters=parameters or {},
+        build_args=[
+            "--assert",
+            "--x-initial",
+            "unique",
+            "--x-assign",
+            "unique",
+            "-Wno-fatal",
+            "-O2",
+            *extra_args,
+        ],
+        build_dir=build_dir,
+        always=False,
+    )
+    env = {"PYTHONPATH": os.pathsep.join([str(test_dir), str(ROOT / "dv")])}
+    env.update(extra_env or {})
+    results = runner.test(
+        test_module=test_module,
+        hdl_toplevel=toplevel,
+        test_dir=test_dir,
+        build_dir=build_dir,
+        testcase=testcase,
+        seed=seed,
+        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        extra_env=env,
+    )
+    total, failed = get_results(results)
+    assert total > 0, f"{test_module}: no test ran"
+    assert failed == 0, f"{test_module}: {failed} of {total} tests failed"
