@@ -1,0 +1,185 @@
+Shaoyang-SpW units and their interfaces
+=======================================
+
+The block is built from the units below, all instantiated in ``syw_top``.
+Their port lists are in ``rtl/``, and the widths, fields and encodings they
+share are the ``SYW_`` macros of ``rtl/include/syw_defs.vh``. This manual
+gives the rules of every internal interface. What is seen at the block's own
+ports is in the interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Instances
+     - Function
+   * - ``syw_port_in``
+     - one per link, one for the local node
+     - input FIFO (none on the local node port), leading character, route
+       request, header deletion, EEP on link error, head-of-line timeout,
+       spill
+   * - ``syw_guard``
+     - one per link
+     - slot check, leaky bucket, start window, maximum length, slot overrun
+   * - ``syw_route``
+     - 1
+     - routing table in four RAM copies, lookup arbitration, allowed masks,
+       group-adaptive member filter
+   * - ``syw_xbar``
+     - 1
+     - per-output round-robin, data path, distribution reservation, output
+       stages, link-down drain, tunnel lanes
+   * - ``syw_tcode``
+     - 1
+     - time counter, forwarding rule, master generation, enables
+   * - ``syw_slot``
+     - 1
+     - slot timer, corrections, relevancy window, watchdogs, divider,
+       schedule banks
+   * - ``syw_lnode``
+     - 1
+     - transport scheduler into port 25, protocol map from output 25
+   * - ``syw_tun_tx``
+     - 1
+     - staging, records, frames, sequence, flush
+   * - ``syw_tun_rx``
+     - 1
+     - filter, parser, sequence check, reassembly buffer, queues, readers
+   * - ``syw_csr``
+     - 1
+     - APB slave, registers, table windows, counters, interrupts
+   * - ``syw_fifo``, ``syw_rr_arb``, ``syw_ram_1rw``, ``syw_ram_1r1w``
+     - shared
+     - flop FIFO, round-robin arbiter, RAM wrappers
+
+Port and index conventions
+--------------------------
+
+Port *p* is bit *p*-1 of a mask and slice *p*-1 of a packed vector of
+per-port fields. Route lookup sources are ports 1 to 25 and the tunnel
+receiver as source 26. Crossbar regular inputs are ports 1 to 25 and the
+tunnel's queue as input 26. Crossbar outputs 1 to 25 have a character
+stream each, and output 26 is the set of per-input lanes into the tunnel
+transmitter. Every event output is a set of one-cycle pulses, at most one per
+bit and cycle, counted by ``syw_csr``.
+
+Route lookup
+------------
+
+A source raises ``lookup_valid`` with ``lookup_addr`` (32 to 255) and holds
+both until ``lookup_ready`` is high in the same cycle. The response is valid
+in the second cycle after that cycle (``resp_valid`` pulse). ``resp_status``
+is OK, UNMAPPED, DENIED or NO_MEMBER. With OK, ``resp_mask`` is the
+destination set (unicast: one bit; group-adaptive: the running members;
+distribution: the whole entry mask), ``resp_multi`` is the distribution bit
+and ``resp_delete`` the header-deletion bit.
+
+Copy 0 serves sources 1 to 8, copy 1 sources 9 to 16, copy 2 sources 17 to
+24 and copy 3 the local node and the tunnel. Each copy accepts at most one
+lookup a cycle, round-robin among its waiting sources.
+
+The table window is a request held until a one-cycle ``tbl_ack``. A write
+goes to all four copies in its ack cycle and takes that cycle from their
+lookups. A read uses copy 3, and ``tbl_rdata`` is valid in the ack cycle.
+Entry data is the mask in bits ``N_LINKS+1:0``, then the deletion bit, the
+distribution bit and the valid bit.
+
+Crossbar request and grant
+--------------------------
+
+An input presents ``req_valid`` with ``req_mask`` and ``req_multi``
+(distribution). There is no handshake on the request: it may change or drop
+in any cycle. The crossbar decides in cycle *t* from the requests valid in
+*t* and pulses ``grant`` in *t* + 1. An input that sees its grant owns its
+outputs from that cycle and must send its packet, even if it dropped its
+request meanwhile. The crossbar ignores an input's request from its grant
+until the end marker of the granted packet has been transferred. A tunnel
+direct lane works the same way with ``dir_req_valid`` and ``dir_grant`` and
+names only its own output.
+
+After the grant, characters move on the input's ``valid``/``ready`` stream.
+The end marker is the last character of the packet and releases the outputs
+once it has been transferred. Port 26 in a request from inputs 1 to 25 is
+granted at once while ``tunnel_running`` is high, because each of these
+inputs has its own lane.
+
+Guard hooks
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Meaning
+   * - ``lead_valid``
+     - port_in
+     - a leading character is accepted from the codec in this cycle
+   * - ``lead_verdict``
+     - guard
+     - verdict for that character, computed in the same cycle from
+       registered state, stored with it in the FIFO
+   * - ``start_ok``
+     - guard
+     - the start window is open; the port presents its request only while
+       it is high
+   * - ``pkt_grant``
+     - port_in
+     - the port's packet is granted (grant pulse)
+   * - ``pkt_char``
+     - port_in
+     - a data character of the granted packet is transferred
+   * - ``pkt_end``
+     - port_in
+     - the end marker of the granted packet is transferred
+   * - ``cut``
+     - guard
+     - stop the granted packet: an end marker next in the FIFO passes as it
+       is, otherwise an EEP is sent and the rest is discarded up to the
+       node's end marker
+   * - ``pkt_cut``
+     - port_in
+     - the EEP of a cut is transferred (with ``pkt_end``)
+
+A packet whose verdict is not PASS is discarded whole at the FIFO head. A
+packet ready to request while ``start_ok`` is low is spilled as a missed
+window on link ports. The local node port has no guard: its ``start_ok``
+comes from ``syw_lnode`` and a low ``start_ok`` only holds the request back.
+
+Local node offer
+----------------
+
+``syw_lnode`` offers the leading character of one stream on ``m_offer_*``.
+Port 25 takes it only after its grant, or when it spills the packet. Until
+then the local node may withdraw the offer by dropping ``m_offer_valid`` for
+at least one cycle, and port 25 abandons its lookup or request. Once the
+leading character is taken, the rest of the packet follows on the same
+stream, ending with the EOP or EEP character. ``start_ok`` tells whether the
+offered stream may start in this cycle, including the closing-flag
+lookahead.
+
+Schedule outputs
+----------------
+
+``row_cur`` and ``row_next`` carry the allowed mask of ports 1 to 25 in bits
+``N_LINKS:0``, the protocol number above it and the protocol valid bit on
+top, so their top three bits are ``{valid, stream}`` as in the protocol map.
+``closing``, ``synced``, ``slot_start`` and ``epoch_start`` are as in the
+interface specification.
+
+Time-code paths
+---------------
+
+``syw_tcode`` pulses ``slot_tc_seq`` for an epoch time-code and
+``slot_tc_jump`` for an out-of-sequence code. It sends codes to the tunnel
+with a ``tun_tx_valid`` pulse, and ``syw_tun_tx`` holds one waiting code, a
+newer one replacing it. ``syw_tun_rx`` delivers received codes with a
+``tc_valid`` pulse at commit.
+
+Configuration windows
+---------------------
+
+``sch_write`` and ``pid_write`` are one-cycle write pulses. ``sch_rdata`` and
+``pid_rdata`` show the shadow row ``sch_row`` and the map entry
+``pid_addr`` in the same cycle, so ``syw_csr`` merges a field write into the
+row it reads. ``swap_req`` and ``cfg_dts_write`` are one-cycle pulses.
