@@ -208,8 +208,9 @@ Head-of-line timeout
 
 Every crossbar source has a head-of-line timer: the 25 inputs and the 26
 tunnel queue readers. The timer starts when the packet's request is first
-presented and is cleared by its grant. A packet that is not granted within
-``HOL`` x 64 cycles of its port's register is spilled and counted. The tunnel
+presented and is cleared by its grant. The timer counts in steps of 64
+cycles, so a packet that is still not granted between (``HOL`` - 1) x 64 and
+``HOL`` x 64 cycles after its request is spilled and counted. The tunnel
 readers use port 26's register. ``HOL`` = 0 disables the timer.
 
 Errors at the input
@@ -636,7 +637,8 @@ The APB slave is 32 bits wide with byte addresses. Every access completes
 with ``pready`` high, in the access phase for registers and after a wait for
 the table windows. An access to an address not listed completes with
 ``pslverr`` high, writes nothing and reads zero. ``pstrb`` and ``pprot`` are
-ignored. The register header ``sw/syw_regs.h`` gives the same map.
+ignored. The register header ``sw/syw_regs.h`` gives the same map. A field
+whose value is clamped stores and reads back the clamped value.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -955,17 +957,19 @@ A reset does not reach the codecs, the node or the MAC, so they may be in the
 middle of a packet or frame. The router closes these cleanly.
 
 - A link that runs in the first cycle after reset discards its received
-  characters up to and including the first end marker, uncounted.
-- Every running link output sends one EEP before its first packet. The EEP is
-  dropped if the link stops first.
+  characters up to and including the first end marker, uncounted. A packet
+  that starts on such a link after the reset is lost in this way, because
+  the router cannot tell it from the tail of an earlier one.
+- Every link output whose link runs in the first cycle after reset sends one
+  EEP before its first packet. The EEP is dropped if the link stops first.
 - Every local receive stream first delivers one beat with ``tkeep`` = 0x1,
   ``tdata`` = 0, ``tlast`` and ``tuser`` set.
 - The MAC transmit stream first delivers one beat with ``tkeep`` = 0x01,
   ``tdata`` = 0, ``tlast`` and ``tuser`` set, which the MAC drops as an
   aborted frame.
-- A local transmit stream's packet in progress is read up to ``tlast`` and
-  discarded. The receive MAC stream's frame in progress is ignored up to its
-  ``tlast``.
+
+The local node's transmit streams and the MAC's receive stream must start
+with a new packet or frame after a reset of the block.
 
 Requests that meet
 ------------------

@@ -15,7 +15,7 @@ def rtl_files(list_name="syw.f"):
     for line in (RTL / list_name).read_text().splitlines():
         line = line.strip()
         if line and not line.startswith("#") and not line.startswith("+"):
-            files.append(RTL / line)
+            files.append(ROOT / line)
     return files
 
 

@@ -1,16 +1,16 @@
-+incdir+include
-syw_fifo.v
-syw_rr_arb.v
-syw_ram_1rw.v
-syw_ram_1r1w.v
-syw_port_in.v
-syw_guard.v
-syw_route.v
-syw_xbar.v
-syw_tcode.v
-syw_slot.v
-syw_lnode.v
-syw_tun_tx.v
-syw_tun_rx.v
-syw_csr.v
-syw_top.v
++incdir+rtl/include
+rtl/syw_fifo.v
+rtl/syw_rr_arb.v
+rtl/syw_ram_1rw.v
+rtl/syw_ram_1r1w.v
+rtl/syw_port_in.v
+rtl/syw_guard.v
+rtl/syw_route.v
+rtl/syw_xbar.v
+rtl/syw_tcode.v
+rtl/syw_slot.v
+rtl/syw_lnode.v
+rtl/syw_tun_tx.v
+rtl/syw_tun_rx.v
+rtl/syw_csr.v
+rtl/syw_top.v
