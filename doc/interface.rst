@@ -104,7 +104,8 @@ Codec interface
 
 The codec model delivers received characters on ``s_link_*`` and takes
 characters to send on ``m_link_*``. A codec accepts characters only while its
-link runs, so ``m_link_ready`` is low while ``link_running`` is low.
+link runs, so ``m_link_ready`` is low while ``link_running`` is low. A codec
+whose link stops may withdraw a character it has offered.
 
 A time-code tick is a one-cycle pulse. The codec must take every
 ``tc_tx_tick``, and the router takes every ``tc_rx_tick``.
@@ -449,8 +450,9 @@ is set, and its slot rules apply when scheduling is also on.
        fail-closed one; a packet whose request is ready while the window is
        closed is spilled and counted
    * - maximum length
-     - a packet with more than ``MAX_LEN`` data characters is cut: the
-       crossbar sees ``MAX_LEN`` data characters and an EEP, and the rest is
+     - a packet with more than ``MAX_LEN`` data characters (a logical
+       address that is kept counts as one) is cut: the crossbar sees
+       ``MAX_LEN`` data characters and an EEP, and the rest is
        discarded up to the node's end marker; 0 disables the rule, which
        applies whenever the guard is active
    * - slot overrun

@@ -84,6 +84,9 @@ lookups. A read uses copy 3, and ``tbl_rdata`` is valid in the ack cycle.
 Entry data is the mask in bits ``N_LINKS+1:0``, then the deletion bit, the
 distribution bit and the valid bit.
 
+A source that abandons a lookup keeps it presented until ``lookup_ready`` and
+ignores the response.
+
 Crossbar request and grant
 --------------------------
 
@@ -136,7 +139,9 @@ Guard hooks
      - guard
      - stop the granted packet: an end marker next in the FIFO passes as it
        is, otherwise an EEP is sent and the rest is discarded up to the
-       node's end marker
+       node's end marker; for the length rule it is high in the cycle after
+       the ``pkt_char`` that reaches the limit, and a character already
+       presented and stalled is never replaced
    * - ``pkt_cut``
      - port_in
      - the EEP of a cut is transferred (with ``pkt_end``)
@@ -156,7 +161,9 @@ at least one cycle, and port 25 abandons its lookup or request. Once the
 leading character is taken, the rest of the packet follows on the same
 stream, ending with the EOP or EEP character. ``start_ok`` tells whether the
 offered stream may start in this cycle, including the closing-flag
-lookahead.
+lookahead. If the offer is withdrawn in the cycle of the grant, port 25 sends
+a lone EEP to the granted outputs, which the receiver drops as an empty
+packet.
 
 Schedule outputs
 ----------------
@@ -183,3 +190,10 @@ Configuration windows
 ``pid_rdata`` show the shadow row ``sch_row`` and the map entry
 ``pid_addr`` in the same cycle, so ``syw_csr`` merges a field write into the
 row it reads. ``swap_req`` and ``cfg_dts_write`` are one-cycle pulses.
+
+RAM wrappers
+------------
+
+``syw_ram_1rw`` and ``syw_ram_1r1w`` give read data in the cycle after the
+read only. A user that needs the data later keeps its own copy, because the
+platform macros do not hold their output.

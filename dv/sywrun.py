@@ -64,6 +64,7 @@ def run(
         build_dir=build_dir,
         testcase=testcase,
         seed=seed,
+        results_xml=str(build_dir / f"{test_module}.results.xml"),
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env=env,
     )

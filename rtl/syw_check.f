@@ -1,0 +1,3 @@
+rtl/checkers/syw_fifo_check.sv
+rtl/checkers/syw_port_in_check.sv
+rtl/checkers/syw_route_check.sv

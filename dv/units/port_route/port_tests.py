@@ -1,0 +1,394 @@
+import random
+
+import cocotb
+
+from port_env import (
+    EEP,
+    EOP,
+    EV_ADDR,
+    EV_DENIED,
+    EV_EEP,
+    EV_NAMES,
+    EV_NO_MEMBER,
+    EV_TIMEOUT,
+    EV_UNMAPPED,
+    EV_WINDOW,
+    N_PORTS,
+    SLOTS,
+    Entry,
+    Env,
+    packet_chars,
+)
+
+ALL = (1 << N_PORTS) - 1
+
+
+def check_delivery(env, slot, sent):
+    """Compare what left the port with the outcome of each sent packet."""
+    expected_packets = []
+    expected_events = [0] * 7
+    for chars in sent:
+        outcome = env.expect(slot, chars[0])
+        if outcome[0] == "spill":
+            expected_events[outcome[1]] += 1
+            continue
+        _, mask, multi, delete = outcome
+        body = chars[1:] if delete else chars
+        expected_packets.append((mask, multi, body))
+    seen = [(p["mask"], p["multi"], p["chars"]) for p in env.packets[slot]]
+    assert seen == expected_packets, f"slot {slot}: delivered {seen}, expected {expected_packets}"
+    counts = env.event_counts(slot)
+    assert counts[:6] == expected_events[:6], f"slot {slot}: spill events {counts}, expected {expected_events}"
+
+
+async def standard_table(env):
+    table = {
+        32: Entry(0b000010),  # unicast to port 2, kept
+        33: Entry(0b000100, delete=True),  # unicast to port 3, deleted
+        40: Entry(0b000110),  # group of ports 2 and 3
+        41: Entry(0b001100, multi=True),  # distribution to ports 3 and 4
+        42: Entry(0b000000),  # valid with zero mask
+        43: Entry(0b000100, valid=False),
+        44: Entry(0b011000),  # group of ports 4 and 5
+        45: Entry(0b110000),  # group of ports 5 and 6
+        200: Entry(0b100000, delete=True),  # tunnel
+        255: Entry(0b010001),  # group of ports 1 and 5
+    }
+    await env.write_table(table)
+
+
+@cocotb.test()
+async def decode_and_spill(dut):
+    """Every address class, each spill reason with its event, deletion."""
+    env = Env(dut, seed=11)
+    await env.start()
+    await standard_table(env)
+    env.allowed[0] = ALL & ~0b001000  # port 1 may not reach port 4
+    env.running = ALL & ~0b111000  # ports 4 to 6 down
+    rng = random.Random(3)
+    addresses = [0, 1, 2, 3, 4, 5, 6, 7, 31, 32, 33, 40, 41, 42, 43, 44, 45, 200, 255, 100]
+    sent = []
+    for address in addresses:
+        chars = packet_chars(address, rng.randrange(1, 6), rng.choice([EOP, EEP]), rng)
+        sent.append(chars)
+        env.send(0, chars)
+        env.send(0, [EOP])  # empty packet, dropped uncounted
+    await env.run_until_idle()
+    check_delivery(env, 0, sent)
+    counts = env.event_counts(0)
+    dut._log.info("spill events by reason: %s", dict(zip(EV_NAMES, counts)))
+    for reason in (EV_ADDR, EV_UNMAPPED, EV_DENIED, EV_NO_MEMBER):
+        assert counts[reason] > 0, f"no {EV_NAMES[reason]} spill seen"
+    assert len(env.lead_pulses[0]) == len(sent), "lead_valid count differs from packets"
+
+
+@cocotb.test()
+async def latency(dut):
+    """First character transfer after the address character is accepted."""
+    env = Env(dut, seed=5)
+    await env.start()
+    await env.write_table({50: Entry(0b000010), 51: Entry(0b000010, delete=True)})
+    results = {}
+    for name, address in (("kept logical", 50), ("deleted path", 2), ("deleted logical", 51)):
+        start = len(env.packets[0])
+        env.send(0, [address, 0x11, 0x22, EOP])
+        await env.run_until_idle()
+        accept_cycle = [c for c, ch in env.accepted[0] if ch == address][-1]
+        packet = env.packets[0][start]
+        results[name] = (packet["request_cycle"] - accept_cycle, packet["grant_cycle"] - accept_cycle,
+                         packet["first_cycle"] - accept_cycle)
+        dut._log.info(
+            "%s: request in cycle %d, grant in cycle %d, first character transferred in cycle %d",
+            name, *results[name])
+    assert results["kept logical"][0] <= 5 and results["kept logical"][2] <= 6
+    assert results["deleted path"][0] <= 2 and results["deleted path"][2] <= 4
+    # the crossbar adds two cycles to the output: the block target is 10
+    for name, (_, _, first) in results.items():
+        dut._log.info("%s: output valid by cycle %d with a two-cycle crossbar", name, first + 2)
+
+
+@cocotb.test()
+async def head_of_line_timeout(dut):
+    """Spill between (HOL-1)x64 and HOLx64 cycles after the first request."""
+    env = Env(dut, seed=7)
+    await env.start()
+    env.grant_enable[0] = False
+    for hol in (1, 2, 3, 5):
+        env.hol[0] = hol
+        first = len(env.events)
+        env.send(0, [3, 1, 2, EOP])
+        await env.run(hol * 64 + 20)
+        timeouts = [e for e in env.events[first:] if e[2] == EV_TIMEOUT]
+        assert len(timeouts) == 1, f"HOL {hol}: {len(timeouts)} timeouts"
+        request = env.first_request[0] if env.first_request[0] is not None else None
+        requests = [c for c in env.request_cycles[0] if c <= timeouts[0][0]]
+        start = requests[0]
+        env.request_cycles[0] = []
+        env.first_request[0] = None
+        waited = timeouts[0][0] - 1 - start  # the event is registered
+        dut._log.info("HOL %d: spilled %d cycles after the first request", hol, waited)
+        assert (hol - 1) * 64 <= waited <= hol * 64, f"HOL {hol}: waited {waited}"
+        assert not env.queue[0]
+    assert not env.packets[0]
+
+    # zero disables the timer
+    env.hol[0] = 0
+    env.send(0, [3, 1, EOP])
+    await env.run(600)
+    assert not [e for e in env.events if e[2] == EV_TIMEOUT and e[0] > env.cycle - 600]
+    env.grant_enable[0] = True
+    await env.run_until_idle()
+    assert len(env.packets[0]) == 1
+
+
+@cocotb.test()
+async def timeout_grant_race(dut):
+    """A grant in the cycle of the timeout wins."""
+    env = Env(dut, seed=8)
+    await env.start()
+    env.hol[0] = 2
+    env.grant_enable[0] = False
+    env.send(0, [3, 7, EOP])
+    await env.run(200)
+    spill = [e for e in env.events if e[2] == EV_TIMEOUT][0][0] - 1
+    offset = spill - env.request_cycles[0][0]
+
+    # same timing from a fresh reset, granted for the request of the cycle
+    # before the spill, so the grant lands in the spill cycle
+    env2 = Env(dut, seed=8)
+    await env2.reset()
+    env2.hol[0] = 2
+    target = {}
+
+    def policy(slot, cycle):
+        if "start" not in target and env2.request_cycles[0]:
+            target["start"] = env2.request_cycles[0][0]
+        return "start" in target and cycle == target["start"] + offset
+
+    env2.grant_policy = policy
+    env2.send(0, [3, 7, EOP])
+    await env2.run(200)
+    dut._log.info("timeout %d cycles after the request, grant placed in that cycle", offset)
+    assert [p["chars"] for p in env2.packets[0]] == [[7, EOP]], env2.packets[0]
+    assert not [e for e in env2.events if e[2] == EV_TIMEOUT]
+
+
+@cocotb.test()
+async def window_spill(dut):
+    """Link port: a request ready while start_ok is low is spilled."""
+    env = Env(dut, seed=9)
+    await env.start()
+    env.start_ok[0] = 0
+    env.send(0, [3, 1, 2, EOP])
+    await env.run(30)
+    assert env.event_counts(0)[EV_WINDOW] == 1
+    assert not env.request_cycles[0], "request presented while start_ok was low"
+    env.start_ok[0] = 1
+
+    # window closes while the request waits for a busy output
+    env.grant_enable[0] = False
+    env.send(0, [3, 4, EOP])
+    await env.run(10)
+    env.start_ok[0] = 0
+    await env.run(10)
+    assert env.event_counts(0)[EV_WINDOW] == 2
+    env.start_ok[0] = 1
+    env.grant_enable[0] = True
+    env.send(0, [3, 5, EOP])
+    await env.run_until_idle()
+    assert [p["chars"] for p in env.packets[0]] == [[5, EOP]]
+    assert sum(env.event_counts(0)[:6]) == 2
+
+
+@cocotb.test()
+async def link_error_and_stop(dut):
+    """EEP appended on a link error or stop inside a packet, counted once."""
+    env = Env(dut, seed=10)
+    await env.start()
+    env.send(0, [3, 1, 2])
+    await env.run(5)
+    env.link_error[0] = 1
+    await env.step()
+    env.link_error[0] = 0
+    env.send(0, [3, 9, EOP])  # a new packet after the error
+    await env.run_until_idle()
+    assert [p["chars"] for p in env.packets[0]] == [[1, 2, EEP], [9, EOP]], env.packets[0]
+    assert env.event_counts(0)[EV_EEP] == 1
+
+    # link stop inside a packet, with the output held so the fifo fills
+    env.grant_enable[0] = False
+    env.send(0, [3] + list(range(10, 20)))
+    await env.run(20)
+    env.link_running[0] = 0
+    # the codec holds nothing back once its link stops
+    env.queue[0].clear()
+    taken = [ch for _, ch in env.accepted[0][-11:] if 10 <= ch < 20]
+    await env.run(3)
+    assert env.event_counts(0)[EV_EEP] == 1, "EEP counted before it had room"
+    env.grant_enable[0] = True
+    await env.run(40)
+    env.link_running[0] = 1
+    env.send(0, [4, 33, EOP])
+    await env.run_until_idle()
+    assert [p["chars"] for p in env.packets[0]][2:] == [taken + [EEP], [33, EOP]], env.packets[0]
+    assert env.event_counts(0)[EV_EEP] == 2
+
+    # error between packets does nothing
+    env.link_error[0] = 1
+    await env.step()
+    env.link_error[0] = 0
+    await env.run(10)
+    assert env.event_counts(0)[EV_EEP] == 2
+
+
+@cocotb.test()
+async def reset_discard(dut):
+    """A link running in the first cycle after reset drops up to its first end marker."""
+    env = Env(dut, seed=12)
+    await env.start(running_at_reset=True)
+    env.send(0, [0x55, 0x66, EOP, 3, 1, EOP])
+    env.send(1, [3, 2, EOP])
+    await env.run_until_idle()
+    assert [p["chars"] for p in env.packets[0]] == [[1, EOP]]
+    assert env.packets[1] == [], "a packet starting on a running link after reset is discarded"
+    assert all(c == [0] * 7 for c in (env.event_counts(0), env.event_counts(1)))
+
+    # a stopped link clears the discard
+    env2 = Env(dut, seed=13)
+    await env2.reset(running_at_reset=True)
+    env2.link_running[0] = 0
+    await env2.run(2)
+    env2.link_running[0] = 1
+    env2.send(0, [3, 1, EOP])
+    await env2.run_until_idle()
+    assert [p["chars"] for p in env2.packets[0]] == [[1, EOP]]
+
+    # a link not running after reset keeps its first packet
+    env3 = Env(dut, seed=14)
+    await env3.reset(running_at_reset=False)
+    env3.link_running = [1, 1, 1]
+    env3.send(0, [3, 1, EOP])
+    await env3.run_until_idle()
+    assert [p["chars"] for p in env3.packets[0]] == [[1, EOP]]
+
+
+@cocotb.test()
+async def guard_hooks(dut):
+    """Verdict discard, cut, and the pkt_* pulses."""
+    env = Env(dut, seed=15)
+    await env.start()
+    env.verdict[0] = 1
+    env.send(0, [3, 1, 2, EOP])
+    await env.run(15)
+    env.verdict[0] = 0
+    env.send(0, [3, 4, EOP])
+    await env.run_until_idle()
+    assert [p["chars"] for p in env.packets[0]] == [[4, EOP]]
+    assert sum(env.event_counts(0)) == 0, "a guard discard must not count at the input"
+
+    # cut after three data characters
+    def cut_hook(e):
+        e.cut[0] = int(e.pkt_counts[0]["char"] - base >= 3 and e.owned[0])
+
+    counts = env.pkt_counts[0]
+    base = counts["char"]
+    env.hooks.append(cut_hook)
+    env.ready_probability[0] = 0.5
+    env.send(0, [3] + list(range(1, 9)) + [EOP])
+    await env.run_until_idle()
+    env.hooks.clear()
+    env.cut[0] = 0
+    await env.step()
+    assert env.packets[0][-1]["chars"] == [1, 2, 3, EEP], env.packets[0][-1]
+    assert counts["cut"] == 1
+
+    # a cut with the end marker next passes it unchanged
+    base = counts["char"]
+    env.hooks.append(cut_hook)
+    env.send(0, [3, 1, 2, 3, EOP])
+    await env.run_until_idle()
+    env.hooks.clear()
+    env.cut[0] = 0
+    assert env.packets[0][-1]["chars"] == [1, 2, 3, EOP]
+    assert counts["cut"] == 1
+    assert counts["grant"] == counts["end"] == len(env.packets[0])
+    env.send(0, [3, 7, EOP])
+    await env.run_until_idle()
+    assert env.packets[0][-1]["chars"] == [7, EOP]
+
+
+@cocotb.test()
+async def offer_withdrawal(dut):
+    """Port 25: withdrawn offers are abandoned at every stage."""
+    env = Env(dut, seed=16)
+    await env.start()
+    await env.write_table({60: Entry(0b000010), 61: Entry(0b000100, delete=True)})
+    local = 2
+
+    for hold in range(0, 8):
+        env.grant_enable[local] = False
+        env.send(local, [60, 1, 2, EOP])
+        await env.run(hold)
+        env.offer_enable = False
+        await env.step()
+        # the node offers another packet instead
+        del env.queue[local][:4]
+        env.offer_enable = True
+        env.grant_enable[local] = True
+        env.send(local, [61, 5, EOP])
+        await env.run_until_idle()
+        assert env.packets[local][-1]["chars"] == [5, EOP], (hold, env.packets[local])
+        assert env.packets[local][-1]["mask"] == 0b000100
+    assert len(env.packets[local]) == 8
+    assert all(ch != 60 for _, ch in env.accepted[local]), "a withdrawn offer was taken"
+    assert sum(env.event_counts(local)) == 0
+
+    # start_ok low holds the request back without a spill
+    env.start_ok[local] = 0
+    env.send(local, [60, 3, EOP])
+    await env.run(50)
+    assert not env.request_cycles[local] or env.request_cycles[local][-1] < env.cycle - 50
+    env.start_ok[local] = 1
+    await env.run_until_idle()
+    assert env.packets[local][-1]["chars"] == [60, 3, EOP]
+    assert sum(env.event_counts(local)) == 0
+
+    # spills take the offer
+    env.send(local, [7, 1, EOP, 60, 4, EOP])
+    await env.run_until_idle()
+    assert env.event_counts(local)[EV_ADDR] == 1
+    assert env.packets[local][-1]["chars"] == [60, 4, EOP]
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random packets on both links and the local node with random stalls."""
+    env = Env(dut, seed=17)
+    await env.start()
+    rng = random.Random(99)
+    table = {}
+    for address in range(32, 256):
+        if rng.random() < 0.7:
+            table[address] = Entry(rng.randrange(0, 1 << N_PORTS), rng.random() < 0.5,
+                                   rng.random() < 0.2, rng.random() < 0.9)
+    await env.write_table(table)
+    env.allowed[0] = rng.randrange(1 << N_PORTS) | 0b000110
+    env.allowed[1] = ALL
+    env.allowed[4] = rng.randrange(1 << N_PORTS) | 0b000011
+    env.running = rng.randrange(1 << N_PORTS)
+    env.ready_probability = [0.6, 0.8, 0.7]
+    env.source_gap = [0.3, 0.5, 0.2]
+    env.grant_policy = lambda slot, cycle: rng.random() < 0.5
+    sent = [[] for _ in range(SLOTS)]
+    for _ in range(120):
+        for slot in range(SLOTS):
+            address = rng.choice([rng.randrange(0, 8), rng.randrange(8, 32), rng.randrange(32, 256),
+                                  rng.randrange(32, 256)])
+            chars = packet_chars(address, rng.randrange(1, 12), rng.choice([EOP, EOP, EEP]), rng)
+            sent[slot].append(chars)
+            env.send(slot, chars)
+    await env.run_until_idle(limit=60000)
+    for slot in range(SLOTS):
+        check_delivery(env, slot, sent[slot])
+        dut._log.info("slot %d: %d packets sent, %d delivered, events %s", slot, len(sent[slot]),
+                      len(env.packets[slot]), env.event_counts(slot))

@@ -1,0 +1,96 @@
+`include "syw_defs.vh"
+
+module syw_port_in_check #(
+    parameter int N_LINKS  = 24,
+    parameter int HAS_FIFO = 1
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    s_valid,
+    input logic [ `SYW_CHAR_W-1:0] s_data,
+    input logic                    s_ready,
+    input logic                    link_running,
+    input logic                    lead_valid,
+    input logic                    pkt_grant,
+    input logic                    pkt_end,
+    input logic                    lookup_valid,
+    input logic [ `SYW_ADDR_W-1:0] lookup_addr,
+    input logic                    lookup_ready,
+    input logic                    req_valid,
+    input logic                    m_valid,
+    input logic [ `SYW_CHAR_W-1:0] m_data,
+    input logic                    m_ready,
+    input logic [`SYW_EV_IN_W-1:0] evt
+);
+
+  localparam int MARKER = `SYW_CHAR_W - 1;
+
+  // the local node offer may be withdrawn until its leading character is
+  // taken, so its stream rules start after that
+  logic offer_taken;
+  always_ff @(posedge clk) begin
+    if (!rst_n) offer_taken <= 1'b0;
+    else if (s_valid && s_ready) offer_taken <= !s_data[MARKER];
+  end
+
+  logic owned;
+  always_ff @(posedge clk) begin
+    if (!rst_n) owned <= 1'b0;
+    else if (pkt_end) owned <= 1'b0;
+    else if (pkt_grant) owned <= 1'b1;
+  end
+
+  wire stream_rules = HAS_FIFO != 0 || offer_taken;
+
+  // stream stability, a codec whose link stops drops what it offered
+  a_s_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stream_rules && s_valid && !s_ready |=> !link_running || (s_valid && $stable(
+      s_data
+  )));
+  a_m_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+      m_data
+  ));
+  a_lookup_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lookup_valid && !lookup_ready |=> lookup_valid && $stable(
+      lookup_addr
+  ));
+
+  // characters only while the packet is owned, requests only before
+  a_m_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> owned || pkt_grant);
+  a_req_unowned :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !owned);
+  a_lead_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) lead_valid |-> s_valid && s_ready);
+
+  // one spill reason at a time
+  a_one_spill :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(evt[`SYW_EV_IN_SPILL_WINDOW:0]));
+
+endmodule
+
+bind syw_port_in syw_port_in_check #(
+    .N_LINKS (N_LINKS),
+    .HAS_FIFO(HAS_FIFO)
+) u_port_in_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_valid(s_valid),
+    .s_data(s_data),
+    .s_ready(s_ready),
+    .link_running(link_running),
+    .lead_valid(lead_valid),
+    .pkt_grant(pkt_grant),
+    .pkt_end(pkt_end),
+    .lookup_valid(lookup_valid),
+    .lookup_addr(lookup_addr),
+    .lookup_ready(lookup_ready),
+    .req_valid(req_valid),
+    .m_valid(m_valid),
+    .m_data(m_data),
+    .m_ready(m_ready),
+    .evt(evt)
+);
