@@ -334,7 +334,9 @@ cycles later. Every published output (``slot_index``, the current row,
 ``slot_start``, ``epoch_start``) equals the internal value of two cycles
 earlier. The closing flag is high in a cycle in which an internal slot or
 epoch start happened in that cycle or the previous one, and the next row is
-the internal current row. A grant decided in cycle *t* takes effect in cycle
+the internal current row. ``synced`` is published with the same delay.
+``slot_start`` pulses at every slot start, slot 0 included. A grant decided in
+cycle *t* takes effect in cycle
 *t* + 1, so a grant checked against the current row and, while closing, the
 next row always falls in an allowed published slot.
 
@@ -384,8 +386,20 @@ restarts the measurement of dt. Because the division takes up to 64 cycles,
 ``synced`` rises at most 64 cycles after the code that synchronizes the
 engine.
 
-A new D_TS applies from the epoch that the code starts. Writes of D_TS, C_TS
-and K apply from the next epoch start.
+A new D_TS applies from the epoch that the code starts, and the division uses
+the C_TS of that epoch. Writes of D_TS, C_TS and K apply from the next epoch
+start. A correction replaces a D_TS written before the epoch start that the
+code caused, and if the correction is rejected the written value stays in
+force. ``DTS_CUR`` shows the configured D_TS until the first code.
+
+While unsynchronized, the timer is stopped, and no slot or epoch start happens
+until the next epoch code. After the third irrelevant code the engine stays in
+slot 0 of the epoch that code started. A code that would resynchronize but
+whose computed D_TS is rejected still starts an epoch, the engine stays
+unsynchronized, its timer stops again, and dt is measured from that code. A
+rejected correction counts as an irrelevant code in the run it would have
+ended. If it is the third, the engine becomes unsynchronized without another
+epoch start, and dt is measured from it.
 
 Watchdogs
 ~~~~~~~~~
@@ -394,9 +408,12 @@ A relevant code more than ``TOL`` cycles early sets the early flag and counts
 an early event. A relevant code more than ``TOL`` cycles late sets the late
 flag and counts a late event. An epoch started by the timer in which no code
 has arrived when the window closes (internal boundary K/2) counts a late event
-and sets the late flag. Each flag shows the result of the latest relevant
-code or missed window and is cleared by the next relevant code within
-tolerance. The correction is applied whatever the tolerance.
+and sets the late flag, in slave mode while synchronized. Every relevant code
+rewrites both flags, and a flag is set only when that code was more than
+``TOL`` cycles early or late. A missed window sets the late flag and clears
+the early flag. The flags are set when the code arrives, even if its
+correction is then rejected. The correction is applied whatever the
+tolerance.
 
 Master mode
 ~~~~~~~~~~~
@@ -414,7 +431,9 @@ number). APB reads and writes the shadow bank. A swap request takes effect at
 the next internal epoch start, whatever its cause, and the current row is
 reloaded from the new active bank for slot 0. A request made in the epoch's
 last slot therefore swaps at the end of that slot. A request made in the cycle
-of an internal epoch start waits for the next one. Both banks reset to zero.
+of an internal epoch start waits for the next one. SWAP_PENDING clears at the
+internal epoch start, two cycles before the published row changes. Both banks
+reset to zero.
 
 Scheduling off
 ~~~~~~~~~~~~~~
@@ -439,10 +458,11 @@ is set, and its slot rules apply when scheduling is also on.
        fail-open port and is discarded on a fail-closed port
    * - leaky bucket
      - a leading character that passed the slot check takes one token; the
-       bucket holds up to ``DEPTH`` tokens, is full after reset and when the
-       guard is turned on, and gains one token every ``INTERVAL`` cycles; a
-       leading character that finds no token is discarded; ``INTERVAL`` = 0
-       disables the bucket
+       bucket holds up to ``DEPTH`` tokens, is full after reset, while
+       ``INTERVAL`` = 0 and while the guard is off, and gains one token every
+       ``INTERVAL`` cycles of a free-running interval counter; a leading
+       character that finds no token is discarded; ``INTERVAL`` = 0 disables
+       the bucket
    * - start window
      - a passed packet can be granted only in a cycle in which the current
        row allows the port and, while closing, the next row does too; while
@@ -456,17 +476,21 @@ is set, and its slot rules apply when scheduling is also on.
        discarded up to the node's end marker; 0 disables the rule, which
        applies whenever the guard is active
    * - slot overrun
-     - a granted packet still flowing ``OVERRUN`` cycles after its window
-       closed is cut the same way; the count restarts if the window opens
-       again; 0 disables the rule
+     - a granted packet still flowing ``OVERRUN`` cycles after its start
+       window (closing lookahead included) closed is cut the same way; the
+       count starts at the grant and restarts if the window opens again; 0
+       disables the rule
    * - sync loss
      - on a fail-closed port loss of synchronization closes the window; on a
        fail-open port it does not, so packets in flight continue
 
 A discarded packet is read from the FIFO and dropped whole. Every discard and
 cut is counted by reason. The guard invariant is that no guarded port's
-packet is granted in a cycle (the grant taking effect) whose published row
-does not allow the port while the engine is synchronized. A guard rule uses
+packet is granted, with the grant decided and taking effect while the engine
+is synchronized and the slot rules apply, in a cycle whose published row does
+not allow the port. A grant decided on a fail-open port while unsynchronized
+can take effect in the first synchronized cycle, in a slot that does not
+allow the port. A guard rule uses
 the configuration in force in the cycle in which it is evaluated.
 
 Ethernet tunnel

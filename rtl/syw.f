@@ -8,6 +8,9 @@ rtl/syw_guard.v
 rtl/syw_route.v
 rtl/syw_xbar.v
 rtl/syw_tcode.v
+rtl/syw_slot_div.v
+rtl/syw_slot_bank.v
+rtl/syw_slot_timer.v
 rtl/syw_slot.v
 rtl/syw_lnode.v
 rtl/syw_tun_tx.v

@@ -1,3 +1,5 @@
 rtl/checkers/syw_fifo_check.sv
 rtl/checkers/syw_port_in_check.sv
 rtl/checkers/syw_route_check.sv
+rtl/checkers/syw_slot_check.sv
+rtl/checkers/syw_guard_check.sv

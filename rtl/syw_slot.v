@@ -7,38 +7,173 @@ module syw_slot #(
     input wire rst_n,
 
     // controls
-    input wire                    cfg_master,
-    input wire [`SYW_DTS_W-1:0]    cfg_dts,
-    input wire                    cfg_dts_write,
-    input wire [`SYW_CTS_W-1:0]    cfg_cts,
-    input wire [`SYW_CTS_W-1:0]    cfg_k,
-    input wire [`SYW_TOL_W-1:0]    cfg_tol,
+    input wire                  cfg_master,
+    input wire [`SYW_DTS_W-1:0] cfg_dts,
+    input wire                  cfg_dts_write,
+    input wire [`SYW_CTS_W-1:0] cfg_cts,
+    input wire [`SYW_CTS_W-1:0] cfg_k,
+    input wire [`SYW_TOL_W-1:0] cfg_tol,
 
     // time-codes from syw_tcode
     input wire tc_seq,
     input wire tc_jump,
 
     // shadow bank window
-    input  wire                    sch_write,
-    input  wire [`SYW_SLOT_W-1:0]   sch_row,
-    input  wire [N_LINKS+3:0]      sch_wdata,
-    output wire [N_LINKS+3:0]      sch_rdata,
-    input  wire                    swap_req,
-    output wire                    swap_pending,
+    input  wire                   sch_write,
+    input  wire [`SYW_SLOT_W-1:0] sch_row,
+    input  wire [    N_LINKS+3:0] sch_wdata,
+    output wire [    N_LINKS+3:0] sch_rdata,
+    input  wire                   swap_req,
+    output wire                   swap_pending,
 
     // published schedule
-    output wire                  synced,
+    output wire                   synced,
     output wire [`SYW_SLOT_W-1:0] slot_index,
-    output wire [N_LINKS+3:0]    row_cur,
-    output wire [N_LINKS+3:0]    row_next,
-    output wire                  closing,
-    output wire                  slot_start,
-    output wire                  epoch_start,
+    output wire [    N_LINKS+3:0] row_cur,
+    output wire [    N_LINKS+3:0] row_next,
+    output wire                   closing,
+    output wire                   slot_start,
+    output wire                   epoch_start,
 
     // status and events
-    output wire [`SYW_DTS_W-1:0]    dts_current,
-    output wire                    early_flag,
-    output wire                    late_flag,
+    output wire [    `SYW_DTS_W-1:0] dts_current,
+    output wire                      early_flag,
+    output wire                      late_flag,
     output wire [`SYW_EV_SLOT_W-1:0] evt
 );
+
+  localparam ROW_W = N_LINKS + 4;
+  localparam SLOT_W = `SYW_SLOT_W;
+  localparam TIME_W = 32;
+  localparam FIX_W = TIME_W + `SYW_DTS_FRAC_W;
+
+  wire                  int_synced;
+  wire                  int_slot_start;
+  wire                  int_epoch_start;
+  wire [    SLOT_W-1:0] int_slot;
+  wire [     ROW_W-1:0] int_row;
+
+  wire                  div_start;
+  wire [     FIX_W-1:0] div_dividend;
+  wire [`SYW_CTS_W-1:0] div_divisor;
+  wire                  div_done;
+  wire [     FIX_W-1:0] div_quotient;
+
+  wire [     ROW_W-1:0] row_zero;
+  wire [     ROW_W-1:0] row_prefetch;
+
+  syw_slot_timer #(
+      .TIME_W(TIME_W),
+      .FIX_W (FIX_W)
+  ) u_timer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_master(cfg_master),
+      .cfg_dts(cfg_dts),
+      .cfg_dts_write(cfg_dts_write),
+      .cfg_cts(cfg_cts),
+      .cfg_k(cfg_k),
+      .cfg_tol(cfg_tol),
+      .tc_seq(tc_seq),
+      .tc_jump(tc_jump),
+      .div_start(div_start),
+      .div_dividend(div_dividend),
+      .div_divisor(div_divisor),
+      .div_done(div_done),
+      .div_quotient(div_quotient),
+      .int_synced(int_synced),
+      .int_slot_start(int_slot_start),
+      .int_epoch_start(int_epoch_start),
+      .int_slot(int_slot),
+      .dts_current(dts_current),
+      .early_flag(early_flag),
+      .late_flag(late_flag),
+      .evt(evt)
+  );
+
+  syw_slot_div #(
+      .NUM_W(FIX_W),
+      .DEN_W(`SYW_CTS_W)
+  ) u_div (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(div_start),
+      .dividend(div_dividend),
+      .divisor(div_divisor),
+      .done(div_done),
+      .quotient(div_quotient)
+  );
+
+  syw_slot_bank #(
+      .ROW_W(ROW_W)
+  ) u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_write(sch_write),
+      .sch_row(sch_row),
+      .sch_wdata(sch_wdata),
+      .sch_rdata(sch_rdata),
+      .swap_req(swap_req),
+      .swap_pending(swap_pending),
+      .epoch_start(int_epoch_start),
+      .prefetch_slot(int_slot + 1'b1),
+      .row_zero(row_zero),
+      .row_prefetch(row_prefetch)
+  );
+
+  // internal row
+  reg [ROW_W-1:0] row_hold_reg;
+
+  assign int_row = int_epoch_start ? row_zero : int_slot_start ? row_prefetch : row_hold_reg;
+
+  // published two cycles later
+  reg              synced_d1_reg;
+  reg              synced_d2_reg;
+  reg [SLOT_W-1:0] slot_d1_reg;
+  reg [SLOT_W-1:0] slot_d2_reg;
+  reg [ ROW_W-1:0] row_d1_reg;
+  reg [ ROW_W-1:0] row_d2_reg;
+  reg              slot_start_d1_reg;
+  reg              slot_start_d2_reg;
+  reg              epoch_start_d1_reg;
+  reg              epoch_start_d2_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_hold_reg <= {ROW_W{1'b0}};
+      synced_d1_reg <= 1'b0;
+      synced_d2_reg <= 1'b0;
+      slot_d1_reg <= {SLOT_W{1'b0}};
+      slot_d2_reg <= {SLOT_W{1'b0}};
+      row_d1_reg <= {ROW_W{1'b0}};
+      row_d2_reg <= {ROW_W{1'b0}};
+      slot_start_d1_reg <= 1'b0;
+      slot_start_d2_reg <= 1'b0;
+      epoch_start_d1_reg <= 1'b0;
+      epoch_start_d2_reg <= 1'b0;
+    end else begin
+      row_hold_reg <= int_row;
+      synced_d1_reg <= int_synced;
+      synced_d2_reg <= synced_d1_reg;
+      slot_d1_reg <= int_slot;
+      slot_d2_reg <= slot_d1_reg;
+      row_d1_reg <= int_row;
+      row_d2_reg <= row_d1_reg;
+      slot_start_d1_reg <= int_slot_start;
+      slot_start_d2_reg <= slot_start_d1_reg;
+      epoch_start_d1_reg <= int_epoch_start;
+      epoch_start_d2_reg <= epoch_start_d1_reg;
+    end
+  end
+
+  assign synced = synced_d2_reg;
+  assign slot_index = slot_d2_reg;
+  assign row_cur = row_d2_reg;
+  assign slot_start = slot_start_d2_reg;
+  assign epoch_start = epoch_start_d2_reg;
+
+  // lookahead while a published start is two cycles or less away
+  assign closing = int_slot_start | slot_start_d1_reg;
+  assign row_next = int_row;
+
 endmodule

@@ -1,0 +1,19 @@
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1]))
+
+from sywrun import RTL, run  # noqa: E402
+
+SOURCES = [
+    RTL / "syw_slot_div.v",
+    RTL / "syw_slot_bank.v",
+    RTL / "syw_slot_timer.v",
+    RTL / "syw_slot.v",
+    RTL / "checkers" / "syw_slot_check.sv",
+]
+
+
+def test_slot():
+    run("slot", "syw_slot", SOURCES, "slot_bench", HERE, parameters={"N_LINKS": 24})

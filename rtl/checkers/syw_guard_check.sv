@@ -1,0 +1,62 @@
+`include "syw_defs.vh"
+
+module syw_guard_check #(
+    parameter int DEPTH_W = 8
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               cfg_sched_en,
+    input logic               cfg_guard_en,
+    input logic [DEPTH_W-1:0] cfg_bucket_depth,
+    input logic               synced,
+    input logic               row_allow,
+    input logic               lead_valid,
+    input logic [        1:0] lead_verdict,
+    input logic               pkt_grant,
+    input logic               cut,
+    input logic               in_pkt,
+    input logic [DEPTH_W-1:0] tokens
+);
+
+  logic past_valid;
+  always_ff @(posedge clk) past_valid <= rst_n;
+
+  wire guarded = cfg_sched_en && cfg_guard_en && synced;
+
+  // guard invariant, for a grant decided and taking effect under the slot rules
+  a_grant_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && pkt_grant && guarded && $past(
+      guarded
+  ) |-> row_allow);
+
+  // bucket never holds more than its depth
+  a_bucket_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> tokens <= $past(
+      cfg_bucket_depth
+  ));
+
+  a_cut_in_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> in_pkt);
+  a_off_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lead_valid && !cfg_guard_en |-> lead_verdict == 2'd0);
+
+endmodule
+
+bind syw_guard syw_guard_check #(
+    .DEPTH_W(`SYW_BUCKET_DEPTH_W)
+) u_guard_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_sched_en(cfg_sched_en),
+    .cfg_guard_en(cfg_guard_en),
+    .cfg_bucket_depth(cfg_bucket_depth),
+    .synced(synced),
+    .row_allow(row_allow),
+    .lead_valid(lead_valid),
+    .lead_verdict(lead_verdict),
+    .pkt_grant(pkt_grant),
+    .cut(cut),
+    .in_pkt(in_pkt_reg),
+    .tokens(tokens_reg)
+);
