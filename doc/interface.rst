@@ -602,12 +602,22 @@ A time-code given to the tunnel (see Time-codes) is sent as a time-code record
 in the next frame. The sequence number is zero in the first frame after reset
 or after the tunnel is turned on and increases by one a frame.
 
+A packet that reaches the tunnel with no data characters is sent as one
+zero-length record with the first and last segment flags set. A frame is full
+when fewer than 8 bytes remain below ``MAX_FRAME``, and the staged data could
+fill a frame when its data bytes alone reach ``MAX_FRAME`` less the Ethernet
+and tunnel headers. A frame is built whole in a frame buffer before its first
+beat is sent, so ``tvalid`` never drops within it.
+
 A lane never drops a character. It holds its input back while its staging
 space is full.
 
-While the tunnel is off, port 26 does not run. Turning it off lets the frame
-in progress finish, discards the staged data, counts each packet that lost
-data as spilled, and the lanes read and discard the rest of those packets.
+While the tunnel is off, port 26 does not run. Turning it off lets every
+frame in progress (from the moment the transmitter starts to build it) finish,
+discards the staged data, counts each packet that lost data characters or its
+end marker as spilled, and the lanes read and discard the rest of those
+packets. A discarded packet without data characters is not counted. A
+time-code given to the tunnel while port 26 does not run is discarded.
 
 Receive
 ~~~~~~~
@@ -796,8 +806,8 @@ Tunnel registers
    * - 0x0A4
      - TUN_SEQ
      - RO
-     - [15:0] next transmit sequence number, [31:16] expected receive
-       sequence number
+     - [15:0] sequence number of the next frame the transmitter builds,
+       [31:16] expected receive sequence number
 
 Bit 47 of an address is the first bit of its first byte on the wire, so
 ``0x020000000001`` is sent as ``02:00:00:00:00:01``.

@@ -41,7 +41,8 @@ ports is in the interface specification.
      - transport scheduler into port 25, protocol map from output 25
    * - ``syw_tun_tx``
      - 1
-     - staging, records, frames, sequence, flush
+     - staging, records, frames built whole in a frame buffer, sequence,
+       flush
    * - ``syw_tun_rx``
      - 1
      - filter, parser, sequence check, reassembly buffer, queues, readers

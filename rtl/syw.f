@@ -13,6 +13,10 @@ rtl/syw_slot_bank.v
 rtl/syw_slot_timer.v
 rtl/syw_slot.v
 rtl/syw_lnode.v
+rtl/syw_tun_tx_lane.v
+rtl/syw_tun_tx_plan.v
+rtl/syw_tun_tx_pack.v
+rtl/syw_tun_tx_mac.v
 rtl/syw_tun_tx.v
 rtl/syw_tun_rx.v
 rtl/syw_csr.v

@@ -1,0 +1,663 @@
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import RisingEdge
+
+from tunnel_frames import EEP, EOP, REC_DATA, REC_TCODE, FrameError, Reassembly, decode, mac_text
+
+CW = 9
+CLOCK_HZ = 425e6
+DATA_CYCLES = 10.625
+END_CYCLES = 4.25
+CODEC_FIFO = 8
+MAC_BYTES_PER_CYCLE = 10e9 / 8 / CLOCK_HZ
+MAC_FRAME_OVERHEAD = 4 + 20
+EV_FRAME = 1
+EV_SPILL = 2
+
+MAC_LOCAL = 0x020000000001
+MAC_REMOTE = 0x020000000002
+ETHERTYPE = 0x88B5
+
+
+class Lane:
+    """Characters offered to one lane, either back to back with optional gaps
+    or paced at the link rate through a codec FIFO."""
+
+    def __init__(self, index):
+        self.index = index
+        self.queue = deque()
+        self.paced = False
+        self.gap = 0.0
+        self.fifo = deque()
+        self.next_arrival = 0.0
+        self.offer = None
+        self.accepted = []
+        self.arrived = 0
+        self.held = 0.0
+        self.sent_packets = []
+        self.current = bytearray()
+
+    def send(self, data, end=EOP):
+        for byte in data:
+            self.queue.append(byte)
+        self.queue.append(end)
+
+    def send_chars(self, chars):
+        self.queue.extend(chars)
+
+    def idle(self):
+        return not self.queue and not self.fifo and self.offer is None
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.n_links = int(dut.N_LINKS.value)
+        self.sources = self.n_links + 1
+        self.lanes = [Lane(i) for i in range(self.sources)]
+        self.cycle = 0
+        self.mac_mode = "always"
+        self.mac_probability = 1.0
+        self.mac_budget = 0.0
+        self.mac_ready = 0
+        self.beats = []
+        self.frames = []
+        self.frame_errors = []
+        self.abort_seen = False
+        self.first_beat_checked = False
+        self.events = {EV_FRAME: 0, EV_SPILL: 0}
+        self.frame_events = []
+        self.spill_events = []
+        self.running_trace = []
+        self.tc_pulse = None
+        self.config = {}
+
+    async def start(self, **config):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.s_lane_valid.value = 0
+        dut.s_lane_data.value = 0
+        dut.tc_valid.value = 0
+        dut.tc_value.value = 0
+        dut.tc_flags.value = 0
+        dut.m_mac_tready.value = 0
+        self.configure(
+            tunnel_en=0,
+            mac_local=MAC_LOCAL,
+            mac_remote=MAC_REMOTE,
+            vlan_en=0,
+            vlan_tci=0,
+            ethertype=ETHERTYPE,
+            max_frame=1514,
+            flush=1024,
+        )
+        self.configure(**config)
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self._run())
+
+    def configure(self, **config):
+        dut = self.dut
+        names = {
+            "tunnel_en": dut.cfg_tunnel_en,
+            "mac_local": dut.cfg_mac_local,
+            "mac_remote": dut.cfg_mac_remote,
+            "vlan_en": dut.cfg_vlan_en,
+            "vlan_tci": dut.cfg_vlan_tci,
+            "ethertype": dut.cfg_ethertype,
+            "max_frame": dut.cfg_max_frame,
+            "flush": dut.cfg_flush_timeout,
+        }
+        for key, value in config.items():
+            names[key].value = value
+            self.config[key] = value
+
+    async def reset(self, cycles=3):
+        """Block reset with the configuration and the MAC left as they are."""
+        self.dut.rst_n.value = 0
+        for lane in self.lanes:
+            lane.queue.clear()
+            lane.fifo.clear()
+            lane.offer = None
+            lane.current = bytearray()
+            lane.sent_packets = []
+        await self.cycles(cycles)
+        self.beats = []
+        self.first_beat_checked = False
+        self.abort_seen = False
+        self.frames = []
+        self.dut.rst_n.value = 1
+
+    def timecode(self, value, flags):
+        self.tc_pulse = (value, flags)
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def wait_idle(self, limit, settle=0):
+        """Wait until every lane has delivered its characters, then `settle`
+        cycles more."""
+        start = self.cycle
+        while any(not lane.idle() for lane in self.lanes):
+            await RisingEdge(self.dut.clk)
+            assert self.cycle - start < limit, "lanes still busy"
+        await self.cycles(settle)
+
+    async def wait_frames(self, count, limit):
+        start = self.cycle
+        while len(self.frames) < count:
+            await RisingEdge(self.dut.clk)
+            assert self.cycle - start < limit, f"{len(self.frames)} of {count} frames after {limit} cycles"
+
+    def _mac_ready_next(self):
+        if self.mac_mode == "always":
+            return 1
+        if self.mac_mode == "random":
+            return int(random.random() < self.mac_probability)
+        if self.mac_mode == "10g":
+            self.mac_budget = min(self.mac_budget + MAC_BYTES_PER_CYCLE, 8.0)
+            return int(self.mac_budget >= 0)
+        return 0
+
+    def _lane_offer(self, lane):
+        if lane.offer is not None:
+            return lane.offer
+        if lane.paced:
+            if lane.fifo:
+                lane.offer = lane.fifo.popleft()
+        elif lane.queue:
+            if lane.gap and random.random() < lane.gap:
+                return None
+            lane.offer = lane.queue.popleft()
+        return lane.offer
+
+    def _pace(self, lane):
+        # link characters enter the codec fifo at the link rate, held back when it is full
+        if not lane.paced or not lane.queue:
+            return
+        if self.cycle >= lane.next_arrival and len(lane.fifo) < CODEC_FIFO:
+            char = lane.queue.popleft()
+            lane.fifo.append(char)
+            lane.arrived += 1
+            cost = END_CYCLES if char >= 0x100 else DATA_CYCLES
+            if self.cycle - lane.next_arrival < 1:
+                lane.next_arrival += cost
+            else:
+                lane.held += self.cycle - lane.next_arrival
+                lane.next_arrival = self.cycle + cost
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+
+            # transfers in the cycle that just ended
+            ready = int(dut.s_lane_ready.value)
+            for lane in self.lanes:
+                if lane.offer is not None and (ready >> lane.index) & 1:
+                    lane.accepted.append((self.cycle, lane.offer))
+                    if lane.offer >= 0x100:
+                        lane.sent_packets.append((bytes(lane.current), lane.offer))
+                        lane.current = bytearray()
+                    else:
+                        lane.current.append(lane.offer)
+                    lane.offer = None
+            if int(dut.m_mac_tvalid.value) and self.mac_ready:
+                self._beat()
+            evt = int(dut.evt.value)
+            if evt & EV_FRAME:
+                self.events[EV_FRAME] += 1
+                self.frame_events.append(self.cycle)
+            if evt & EV_SPILL:
+                self.events[EV_SPILL] += 1
+                self.spill_events.append(self.cycle)
+            self.running_trace.append(int(dut.tunnel_running.value))
+            if len(self.running_trace) > 64:
+                self.running_trace.pop(0)
+
+            # drive the next cycle
+            valid = 0
+            data = 0
+            for lane in self.lanes:
+                self._pace(lane)
+                char = self._lane_offer(lane)
+                if char is not None:
+                    valid |= 1 << lane.index
+                    data |= char << (CW * lane.index)
+            dut.s_lane_valid.value = valid
+            dut.s_lane_data.value = data
+            self.mac_ready = self._mac_ready_next()
+            dut.m_mac_tready.value = self.mac_ready
+            if self.tc_pulse is not None:
+                dut.tc_valid.value = 1
+                dut.tc_value.value = self.tc_pulse[0]
+                dut.tc_flags.value = self.tc_pulse[1]
+                self.tc_pulse = None
+            else:
+                dut.tc_valid.value = 0
+
+    def _beat(self):
+        dut = self.dut
+        tdata = int(dut.m_mac_tdata.value)
+        tkeep = int(dut.m_mac_tkeep.value)
+        tlast = int(dut.m_mac_tlast.value)
+        tuser = int(dut.m_mac_tuser.value)
+        if self.mac_mode == "10g":
+            self.mac_budget -= bin(tkeep).count("1") + (MAC_FRAME_OVERHEAD if tlast else 0)
+        if not self.first_beat_checked:
+            self.first_beat_checked = True
+            self.abort_seen = tkeep == 0x01 and tdata == 0 and tlast == 1 and tuser == 1
+            return
+        if tuser:
+            self.frame_errors.append(f"tuser set at cycle {self.cycle}")
+        nbytes = bin(tkeep).count("1")
+        self.beats.append((self.cycle, tdata.to_bytes(8, "little")[:nbytes]))
+        if tlast:
+            raw = b"".join(chunk for _, chunk in self.beats)
+            start = self.beats[0][0]
+            self.beats = []
+            try:
+                frame = decode(raw, start, self.cycle)
+            except FrameError as error:
+                self.frame_errors.append(f"cycle {self.cycle}: {error}: {raw.hex()}")
+                return
+            self.frames.append(frame)
+
+    def check_frames(self, reassembly=None, first_sequence=0):
+        """Format rules of every frame seen so far and packet reassembly."""
+        assert self.abort_seen, "the first beat after reset is not the aborted frame"
+        assert not self.frame_errors, self.frame_errors[:5]
+        max_frame = self.config["max_frame"]
+        reassembly = reassembly or Reassembly()
+        expected_sequence = first_sequence
+        for frame in self.frames:
+            assert len(frame.raw) <= max_frame, f"frame of {len(frame.raw)} bytes above {max_frame}"
+            assert frame.dst == mac_text(self.config["mac_remote"]), frame.dst
+            assert frame.src == mac_text(self.config["mac_local"]), frame.src
+            assert frame.ethertype == self.config["ethertype"], hex(frame.ethertype)
+            if self.config["vlan_en"]:
+                assert frame.tci == self.config["vlan_tci"], frame.tci
+            else:
+                assert frame.tci is None, "tag without VLAN.EN"
+            assert frame.sequence == expected_sequence & 0xFFFF, (frame.sequence, expected_sequence)
+            expected_sequence += 1
+            assert frame.records, "frame without records"
+            reassembly.apply(frame)
+        return reassembly
+
+    def check_packets(self, reassembly, lanes=None):
+        for lane in self.lanes if lanes is None else lanes:
+            sent = lane.sent_packets
+            got = reassembly.packets.get(lane.index + 1, [])
+            assert len(got) == len(sent), f"lane {lane.index + 1}: {len(got)} of {len(sent)} packets"
+            for number, (expected, seen) in enumerate(zip(sent, got)):
+                assert expected == seen, (
+                    f"lane {lane.index + 1} packet {number}: sent {expected[0].hex()} "
+                    f"end {expected[1]:x}, got {seen[0].hex()} end {seen[1]:x}"
+                )
+
+
+def random_bytes(rng, length):
+    return bytes(rng.getrandbits(8) for _ in range(length))
+
+
+@cocotb.test()
+async def reset_and_single_lengths(dut):
+    """One packet of each length 1 to 17 into an idle tunnel arrives whole in one
+    frame once the flush timeout has run."""
+    bench = Bench(dut)
+    flush = 300
+    await bench.start(tunnel_en=1, flush=flush)
+    await bench.cycles(20)
+    assert int(dut.tunnel_running.value) == 1
+    assert int(dut.tx_sequence.value) == 0
+    rng = random.Random(11)
+    for length in range(1, 18):
+        lane = bench.lanes[(length * 7) % bench.sources]
+        data = random_bytes(rng, length)
+        lane.send(data, EOP if length % 5 else EEP)
+        await bench.wait_idle(200)
+        first_cycle = lane.accepted[-length - 1][0]
+        await bench.wait_frames(length, flush + 400)
+        frame = bench.frames[-1]
+        assert len(frame.records) == 1, frame.records
+        record = frame.records[0]
+        assert record.kind == REC_DATA and record.port == lane.index + 1
+        assert record.first and record.last and record.data == data
+        assert record.eep == (length % 5 == 0)
+        waited = frame.start - first_cycle
+        assert flush <= waited <= flush + 200, f"length {length}: frame {waited} cycles after the first byte"
+        assert int(dut.tx_sequence.value) == length
+    await bench.cycles(50)
+    assert bench.events[EV_FRAME] == 17
+    assert bench.events[EV_SPILL] == 0
+    reassembly = bench.check_frames()
+    bench.check_packets(reassembly)
+
+
+@cocotb.test()
+async def empty_packets_and_late_end(dut):
+    """End markers with no data, more than the end queue holds, and end markers
+    that arrive after their data was sent."""
+    bench = Bench(dut)
+    flush = 256
+    await bench.start(tunnel_en=1, flush=flush)
+    await bench.cycles(10)
+    lane = bench.lanes[3 % bench.sources]
+    for number in range(10):
+        lane.send(b"", EOP if number % 3 else EEP)
+    await bench.wait_idle(2000)
+    await bench.cycles(flush + 300)
+
+    late = bench.lanes[17 % bench.sources]
+    rng = random.Random(5)
+    for end in (EOP, EEP):
+        data = random_bytes(rng, 21)
+        late.send_chars(list(data))
+        await bench.wait_idle(200)
+        frames_before = len(bench.frames)
+        await bench.wait_frames(frames_before + 1, flush + 400)
+        assert bench.frames[-1].records[-1].data == data
+        assert not bench.frames[-1].records[-1].last
+        late.send_chars([end])
+        await bench.wait_frames(frames_before + 2, flush + 400)
+        record = bench.frames[-1].records[-1]
+        assert record.port == late.index + 1 and not record.first and record.last and record.data == b""
+        assert record.eep == (end == EEP)
+    await bench.cycles(100)
+    reassembly = bench.check_frames()
+    empties = reassembly.packets.get(lane.index + 1, [])
+    assert empties == [(b"", EOP if n % 3 else EEP) for n in range(10)], empties
+    bench.check_packets(reassembly, [lane])
+    assert reassembly.packets.get(late.index + 1) == late.sent_packets[:2]
+    assert bench.events[EV_SPILL] == 0
+
+
+async def random_traffic(bench, rng, packets, lanes, max_len, settle):
+    for _ in range(packets):
+        lane = bench.lanes[rng.choice(lanes)]
+        length = rng.choice([0, 1, 2, 3, 5, 8, 13, rng.randint(1, max_len), rng.randint(1, max_len)])
+        lane.send(random_bytes(rng, length), EEP if rng.random() < 0.1 else EOP)
+    for lane in bench.lanes:
+        lane.gap = rng.choice([0.0, 0.3, 0.8])
+    await bench.wait_idle(400000)
+    await bench.cycles(settle)
+
+
+@cocotb.test()
+async def interleaved_sources_backpressure(dut):
+    """Many sources at once with random gaps, MAC holding tready low at random."""
+    bench = Bench(dut)
+    await bench.start(tunnel_en=1, flush=400)
+    bench.mac_mode = "random"
+    bench.mac_probability = 0.4
+    rng = random.Random(23)
+    await random_traffic(bench, rng, 600, range(bench.sources), 700, 4000)
+    reassembly = bench.check_frames()
+    bench.check_packets(reassembly)
+    assert bench.events[EV_FRAME] == len(bench.frames)
+    assert bench.events[EV_SPILL] == 0
+    records = sum(len(frame.records) for frame in bench.frames)
+    dut._log.info(f"{len(bench.frames)} frames, {records} records")
+
+
+@cocotb.test()
+async def maximum_frame_size(dut):
+    """Frames never exceed the maximum size, and fill to it under load."""
+    rng = random.Random(31)
+    bench = Bench(dut)
+    await bench.start(tunnel_en=1, flush=2600)
+    offset = 0
+    for max_frame, vlan in ((64, 0), (100, 1), (1000, 0), (1518, 1), (1514, 0)):
+        bench.configure(max_frame=max_frame, vlan_en=vlan, vlan_tci=0x6007)
+        await bench.cycles(5)
+        await random_traffic(bench, rng, 150, range(bench.sources), 400, 3000)
+        frames = bench.frames[offset:]
+        largest = max(len(frame.raw) for frame in frames)
+        dut._log.info(f"max {max_frame}: {len(frames)} frames, largest {largest}")
+        assert largest <= max_frame
+        # a few staging regions cannot hold a large frame, so frames start half full
+        if bench.sources * 256 >= 2 * max_frame:
+            assert largest >= max_frame - 10, f"no frame near {max_frame} bytes under load"
+        for frame in frames:
+            assert (frame.tci is not None) == bool(vlan)
+        offset = len(bench.frames)
+    # check_frames uses the configuration in force at the end, so check sizes above
+    assert not bench.frame_errors, bench.frame_errors[:5]
+    reassembly = Reassembly()
+    sequence = 0
+    for frame in bench.frames:
+        assert frame.sequence == sequence
+        sequence += 1
+        reassembly.apply(frame)
+    bench.check_packets(reassembly)
+
+
+@cocotb.test()
+async def timecode_records(dut):
+    """A waiting time-code goes first in the next frame, a newer one replaces it."""
+    bench = Bench(dut)
+    await bench.start(tunnel_en=1, flush=2600)
+    await bench.cycles(10)
+    bench.timecode(5, 2)
+    await bench.wait_frames(1, 300)
+    records = bench.frames[0].records
+    assert len(records) == 1 and records[0].kind == REC_TCODE
+    assert (records[0].value, records[0].flags) == (5, 2)
+
+    bench.timecode(6, 1)
+    await bench.cycles(1)
+    bench.timecode(7, 3)
+    await bench.wait_frames(2, 300)
+    await bench.cycles(400)
+    assert len(bench.frames) == 2, "the replaced code was sent on its own"
+    records = bench.frames[1].records
+    assert len(records) == 1 and (records[0].value, records[0].flags) == (7, 3)
+
+    lane = bench.lanes[9 % bench.sources]
+    lane.send(bytes(range(40)))
+    await bench.wait_idle(100)
+    bench.timecode(8, 0)
+    await bench.wait_frames(3, 300)
+    records = bench.frames[2].records
+    assert records[0].kind == REC_TCODE and records[0].value == 8
+    assert records[1].kind == REC_DATA and records[1].data == bytes(range(40))
+    assert int(dut.tx_sequence.value) == 3
+    reassembly = bench.check_frames()
+    bench.check_packets(reassembly)
+
+
+@cocotb.test()
+async def vlan_on_and_off(dut):
+    """Tag present with the configured TCI only while VLAN.EN is set."""
+    bench = Bench(dut)
+    await bench.start(tunnel_en=1, flush=256, ethertype=0x9000, mac_local=0x0A1122334455, mac_remote=0x0EAABBCCDDEE)
+    rng = random.Random(3)
+    for vlan, tci in ((1, 0xE123), (0, 0), (1, 0x0FFF)):
+        bench.configure(vlan_en=vlan, vlan_tci=tci)
+        await bench.cycles(5)
+        start = len(bench.frames)
+        for index in sorted({0, 12 % bench.sources, bench.sources - 1}):
+            bench.lanes[index].send(random_bytes(rng, rng.randint(1, 300)))
+        await bench.wait_idle(5000, 800)
+        for frame in bench.frames[start:]:
+            assert frame.ethertype == 0x9000
+            assert frame.dst == mac_text(0x0EAABBCCDDEE) and frame.src == mac_text(0x0A1122334455)
+            if vlan:
+                assert frame.tci == tci, frame.tci
+                assert frame.raw[12:16] == bytes([0x81, 0x00, tci >> 8, tci & 0xFF])
+            else:
+                assert frame.tci is None
+        assert len(bench.frames) > start
+    bench.config["vlan_en"] = 1
+    reassembly = Reassembly()
+    for frame in bench.frames:
+        reassembly.apply(frame)
+    bench.check_packets(reassembly)
+
+
+@cocotb.test()
+async def tunnel_off_mid_packet(dut):
+    """Turning the tunnel off finishes the frame on the wire, drops staged data,
+    counts each packet that lost data and drains the rest of open packets."""
+    bench = Bench(dut)
+    flush = 2600
+    await bench.start(tunnel_en=1, flush=flush)
+    await bench.cycles(10)
+    rng = random.Random(9)
+
+    # a frame on the wire while the tunnel turns off
+    bench.mac_mode = "random"
+    bench.mac_probability = 0.05
+    on_wire = [bench.lanes[bench.sources - 2], bench.lanes[bench.sources - 1]]
+    for lane in on_wire:
+        lane.send(random_bytes(rng, 120))
+    await bench.wait_idle(1000)
+    bench.timecode(1, 0)
+    while not int(dut.m_mac_tvalid.value) or not bench.first_beat_checked or not bench.beats:
+        await RisingEdge(dut.clk)
+
+    # staged packets that will lose data
+    bench.lanes[0].send(random_bytes(rng, 10))
+    bench.lanes[1].send_chars(list(random_bytes(rng, 20)))
+    bench.lanes[2].send(b"")
+    bench.lanes[3].send(random_bytes(rng, 10))
+    bench.lanes[3].send(random_bytes(rng, 5), EEP)
+    await bench.wait_idle(200, 10)
+    frames_before = len(bench.frames)
+    bench.configure(tunnel_en=0)
+    await bench.cycles(3)
+    assert int(dut.tunnel_running.value) == 0
+
+    # the rest of the open packet is read and dropped
+    tail = random_bytes(rng, 30)
+    bench.lanes[1].send(tail)
+    bench.lanes[4].send(random_bytes(rng, 12))
+    await bench.wait_idle(200)
+    bench.mac_mode = "always"
+    await bench.wait_frames(frames_before + 1, 3000)
+    await bench.cycles(400)
+    assert len(bench.frames) == frames_before + 1, "frames sent after the tunnel was turned off"
+    assert bench.events[EV_SPILL] == 4, f"{bench.events[EV_SPILL]} spills"
+    assert int(dut.tunnel_running.value) == 0
+    reassembly = bench.check_frames()
+    for lane in on_wire:
+        assert reassembly.packets.get(lane.index + 1) == lane.sent_packets[:1]
+
+    # turned on again: sequence restarts, new packets go through whole
+    bench.configure(tunnel_en=1)
+    await bench.cycles(5)
+    assert int(dut.tunnel_running.value) == 1
+    assert int(dut.tx_sequence.value) == 0
+    fresh = {}
+    for index in (0, 1, 3, 4):
+        data = random_bytes(rng, 30 + index)
+        bench.lanes[index].send(data)
+        fresh[index + 1] = data
+    await bench.wait_idle(500)
+    await bench.wait_frames(frames_before + 2, flush + 600)
+    frame = bench.frames[-1]
+    assert frame.sequence == 0
+    late = Reassembly()
+    late.apply(frame)
+    for port, data in fresh.items():
+        assert late.packets.get(port) == [(data, EOP)], (port, late.packets.get(port))
+    assert bench.events[EV_SPILL] == 4
+
+
+def stop_after_packet(lane):
+    kept = deque()
+    while lane.queue:
+        char = lane.queue.popleft()
+        kept.append(char)
+        if char >= 0x100:
+            break
+    lane.queue = kept
+
+
+@cocotb.test()
+async def reset_in_mid_frame(dut):
+    """A reset while a frame is on the wire: the MAC first sees the aborted frame,
+    then frames numbered from zero."""
+    bench = Bench(dut)
+    await bench.start(tunnel_en=1, flush=256)
+    bench.mac_mode = "random"
+    bench.mac_probability = 0.1
+    rng = random.Random(17)
+    for index in range(bench.sources):
+        bench.lanes[index].send(random_bytes(rng, 100))
+    await bench.wait_frames(1, 5000)
+    while len(bench.beats) < 5:
+        await RisingEdge(dut.clk)
+    await bench.reset()
+    await bench.cycles(2)
+    bench.mac_mode = "always"
+    lane = bench.lanes[1]
+    data = random_bytes(rng, 50)
+    lane.send(data)
+    await bench.wait_frames(1, 2000)
+    assert bench.abort_seen, "no aborted frame after the reset"
+    frame = bench.frames[0]
+    assert frame.sequence == 0
+    assert [(r.port, r.first, r.last, r.data) for r in frame.records] == [(2, True, True, data)]
+    assert not bench.frame_errors, bench.frame_errors[:3]
+
+
+async def saturate(dut, links):
+    bench = Bench(dut)
+    await bench.start(tunnel_en=1)
+    bench.mac_mode = "10g"
+    rng = random.Random(links)
+    window = int(100e-6 * CLOCK_HZ)
+    packet = 64
+    for index in range(links):
+        lane = bench.lanes[index]
+        lane.paced = True
+        lane.next_arrival = bench.cycle + rng.uniform(0, 600)
+        for _ in range(window // int(packet * DATA_CYCLES) + 2):
+            lane.send(random_bytes(rng, packet))
+    starts = [bench.lanes[index].next_arrival for index in range(links)]
+    await bench.cycles(int(max(starts)) - bench.cycle + 1)
+    await bench.cycles(window)
+    end = bench.cycle
+    ideal = (packet + 1) / (packet * DATA_CYCLES + END_CYCLES)
+    worst = 1.0
+    for index in range(links):
+        lane = bench.lanes[index]
+        rate = lane.arrived / (end - starts[index])
+        worst = min(worst, rate / ideal)
+        dut._log.info(
+            f"link {index + 1}: {rate * CLOCK_HZ / 1e6:.3f} Mchar/s, {100 * rate / ideal:.2f}% of line rate, "
+            f"held back {lane.held:.0f} cycles"
+        )
+    for lane in bench.lanes:
+        stop_after_packet(lane)
+    await bench.wait_idle(20000, 8000)
+    reassembly = bench.check_frames()
+    bench.check_packets(reassembly)
+    sizes = [len(frame.raw) for frame in bench.frames]
+    dut._log.info(f"{links} links: {len(sizes)} frames, mean {sum(sizes) / len(sizes):.0f} bytes, worst link {100 * worst:.2f}%")
+    assert bench.events[EV_SPILL] == 0
+    assert worst >= 0.99, f"a link ran at {100 * worst:.2f}% of line rate"
+
+
+@cocotb.test()
+async def saturated_one_link(dut):
+    await saturate(dut, 1)
+
+
+@cocotb.test()
+async def saturated_four_links(dut):
+    await saturate(dut, 4)
+
+
+@cocotb.test()
+async def saturated_all_links(dut):
+    await saturate(dut, 24)

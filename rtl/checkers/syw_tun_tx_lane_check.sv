@@ -1,0 +1,40 @@
+module syw_tun_tx_lane_check (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [8:0] write_pos,
+    input logic [8:0] committed,
+    input logic [8:0] released,
+    input logic       end_push,
+    input logic       end_pop,
+    input logic       end_full,
+    input logic       end_valid
+);
+
+  // staging region of 256 bytes
+  a_region_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 9'(write_pos - released) <= 9'd256);
+
+  a_committed_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      9'(committed - released) <= 9'(write_pos - released));
+
+  a_end_room :
+  assert property (@(posedge clk) disable iff (!rst_n) end_push |-> !end_full || end_pop);
+
+  a_end_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) end_pop |-> end_valid);
+
+endmodule
+
+bind syw_tun_tx_lane syw_tun_tx_lane_check u_lane_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .write_pos(write_pos_reg),
+    .committed(committed_reg),
+    .released(released_reg),
+    .end_push(end_push),
+    .end_pop(end_pop),
+    .end_full(end_full),
+    .end_valid(end_valid)
+);
