@@ -188,7 +188,11 @@ and the others are released and arbitrate again from the next cycle.
 At most one distribution packet holds reservations at a time. It is chosen
 round-robin among inputs with a distribution packet waiting. Each member
 output finishes its current packet and is then held for the reservation, and
-the packet is granted when all members are held. A member whose port does not
+the packet is granted when all members are held. A member is held when it
+has no owner and is not draining. A reservation lapses when its input's
+request drops or changes, and the next one is chosen round-robin. A
+distribution grant follows its reservation by one cycle. A member whose port
+does not
 run at that moment is removed and counted. A packet with no member left is
 granted to no output, and the crossbar reads and discards it. A reservation
 is not ownership. A distribution character leaves its input only in a cycle
@@ -200,8 +204,12 @@ tunnel is on.
 
 Each output has a two-entry stage, so the next packet can be granted while the
 previous end marker waits for the codec. When a link stops while its output
-is owned, the output reads and discards the rest of the current packet,
-including characters still in its stage, and counts it once. A packet for a
+is owned, the output discards its stage and reads and discards the rest of
+the current packet. It keeps discarding, and is not granted, until that
+packet's end marker has passed, even if the link runs again. One drain is
+counted for every packet whose end marker is discarded at that output,
+including a packet of which only the end marker was still in the stage. The
+EEP owed after reset is discarded without being counted. A packet for a
 port that does not run waits and is spilled by the head-of-line timeout.
 
 Head-of-line timeout

@@ -97,7 +97,9 @@ in any cycle. The crossbar decides in cycle *t* from the requests valid in
 *t* and pulses ``grant`` in *t* + 1. An input that sees its grant owns its
 outputs from that cycle and must send its packet, even if it dropped its
 request meanwhile. The crossbar ignores an input's request from its grant
-until the end marker of the granted packet has been transferred. A tunnel
+until the cycle after the end marker of the granted packet has been
+transferred, and ignores port 26 in the request of input 26. An input keeps
+the valid/ready rule on its character stream even before its grant. A tunnel
 direct lane works the same way with ``dir_req_valid`` and ``dir_grant`` and
 names only its own output.
 
@@ -105,7 +107,9 @@ After the grant, characters move on the input's ``valid``/``ready`` stream.
 The end marker is the last character of the packet and releases the outputs
 once it has been transferred. Port 26 in a request from inputs 1 to 25 is
 granted at once while ``tunnel_running`` is high, because each of these
-inputs has its own lane.
+inputs has its own lane. The crossbar stages each lane in two registers and
+never drains a lane. While the tunnel is off, the tunnel transmitter keeps
+lane ready high and discards what arrives.
 
 Guard hooks
 -----------

@@ -6,6 +6,8 @@ rtl/syw_ram_1r1w.v
 rtl/syw_port_in.v
 rtl/syw_guard.v
 rtl/syw_route.v
+rtl/syw_xbar_lane.v
+rtl/syw_xbar_out.v
 rtl/syw_xbar.v
 rtl/syw_tcode.v
 rtl/syw_slot_div.v

@@ -5,3 +5,4 @@ rtl/checkers/syw_slot_check.sv
 rtl/checkers/syw_guard_check.sv
 rtl/checkers/syw_tun_tx_check.sv
 rtl/checkers/syw_tun_tx_lane_check.sv
+rtl/checkers/syw_xbar_check.sv

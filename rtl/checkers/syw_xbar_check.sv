@@ -1,0 +1,245 @@
+module syw_xbar_check #(
+    parameter int N_LINKS = 24
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [      N_LINKS+1:0] in_req_valid,
+    input logic [      N_LINKS+1:0] in_grant,
+    input logic [      N_LINKS+1:0] s_in_valid,
+    input logic [9*(N_LINKS+2)-1:0] s_in_data,
+    input logic [      N_LINKS+1:0] s_in_ready,
+    input logic [        N_LINKS:0] dir_req_valid,
+    input logic [        N_LINKS:0] dir_grant,
+    input logic [        N_LINKS:0] s_dir_valid,
+    input logic [9*(N_LINKS+1)-1:0] s_dir_data,
+    input logic [        N_LINKS:0] s_dir_ready,
+    input logic [        N_LINKS:0] m_out_valid,
+    input logic [9*(N_LINKS+1)-1:0] m_out_data,
+    input logic [        N_LINKS:0] m_out_ready,
+    input logic [        N_LINKS:0] out_running,
+    input logic [        N_LINKS:0] m_lane_valid,
+    input logic [9*(N_LINKS+1)-1:0] m_lane_data,
+    input logic [        N_LINKS:0] m_lane_ready,
+
+    input logic [(N_LINKS+1)*(N_LINKS+3)-1:0] owner,
+    input logic [                N_LINKS+1:0] busy_reg,
+    input logic [                  N_LINKS:0] lane_own_reg,
+    input logic [                  N_LINKS:0] lane_can_take,
+    input logic [                  N_LINKS:0] out_accept,
+    input logic                               resv_fire,
+    input logic [                N_LINKS+1:0] resv_input_reg,
+    input logic [                N_LINKS+1:0] dist_take
+);
+
+  localparam int NI = N_LINKS + 2;
+  localparam int NO = N_LINKS + 1;
+  localparam int NR = N_LINKS + 3;
+  localparam int CW = 9;
+
+  // Every check reads checker flops only: q is the cycle just ended and qq
+  // the one before. Verilator samples design nets at a clock edge
+  // inconsistently between the two sides of |=> and inside $past, so the
+  // checks are written on these copies instead.
+  logic [NI-1:0] in_req_valid_q, in_req_valid_qq;
+  logic [NI-1:0] in_grant_q;
+  logic [NI-1:0] s_in_valid_q, s_in_valid_qq;
+  logic [NI-1:0] s_in_ready_q, s_in_ready_qq;
+  logic [CW*NI-1:0] s_in_data_q, s_in_data_qq;
+  logic [NO-1:0] dir_req_valid_q, dir_req_valid_qq;
+  logic [NO-1:0] dir_grant_q;
+  logic [NO-1:0] s_dir_valid_q, s_dir_valid_qq;
+  logic [NO-1:0] s_dir_ready_q, s_dir_ready_qq;
+  logic [CW*NO-1:0] s_dir_data_q, s_dir_data_qq;
+  logic [NO-1:0] m_out_valid_q, m_out_valid_qq;
+  logic [NO-1:0] m_out_ready_q, m_out_ready_qq;
+  logic [CW*NO-1:0] m_out_data_q, m_out_data_qq;
+  logic [NO-1:0] out_running_q, out_running_qq;
+  logic [NO-1:0] m_lane_valid_q, m_lane_valid_qq;
+  logic [NO-1:0] m_lane_ready_q, m_lane_ready_qq;
+  logic [CW*NO-1:0] m_lane_data_q, m_lane_data_qq;
+  logic [NO*NR-1:0] owner_q, owner_qq;
+  logic [NI-1:0] busy_q, busy_qq;
+  logic [NO-1:0] lane_own_q;
+  logic [NO-1:0] lane_can_take_q;
+  logic [NO-1:0] out_accept_q;
+  logic [NI-1:0] resv_input_q, resv_input_qq;
+  logic [NI-1:0] dist_take_q, dist_take_qq;
+  logic rst_n_q, rst_n_qq;
+
+  always_ff @(posedge clk) begin
+    in_req_valid_q   <= in_req_valid;
+    in_req_valid_qq  <= in_req_valid_q;
+    in_grant_q       <= in_grant;
+    s_in_valid_q     <= s_in_valid;
+    s_in_valid_qq    <= s_in_valid_q;
+    s_in_ready_q     <= s_in_ready;
+    s_in_ready_qq    <= s_in_ready_q;
+    s_in_data_q      <= s_in_data;
+    s_in_data_qq     <= s_in_data_q;
+    dir_req_valid_q  <= dir_req_valid;
+    dir_req_valid_qq <= dir_req_valid_q;
+    dir_grant_q      <= dir_grant;
+    s_dir_valid_q    <= s_dir_valid;
+    s_dir_valid_qq   <= s_dir_valid_q;
+    s_dir_ready_q    <= s_dir_ready;
+    s_dir_ready_qq   <= s_dir_ready_q;
+    s_dir_data_q     <= s_dir_data;
+    s_dir_data_qq    <= s_dir_data_q;
+    m_out_valid_q    <= m_out_valid;
+    m_out_valid_qq   <= m_out_valid_q;
+    m_out_ready_q    <= m_out_ready;
+    m_out_ready_qq   <= m_out_ready_q;
+    m_out_data_q     <= m_out_data;
+    m_out_data_qq    <= m_out_data_q;
+    out_running_q    <= out_running;
+    out_running_qq   <= out_running_q;
+    m_lane_valid_q   <= m_lane_valid;
+    m_lane_valid_qq  <= m_lane_valid_q;
+    m_lane_ready_q   <= m_lane_ready;
+    m_lane_ready_qq  <= m_lane_ready_q;
+    m_lane_data_q    <= m_lane_data;
+    m_lane_data_qq   <= m_lane_data_q;
+    owner_q          <= owner;
+    owner_qq         <= owner_q;
+    busy_q           <= busy_reg;
+    busy_qq          <= busy_q;
+    lane_own_q       <= lane_own_reg;
+    lane_can_take_q  <= lane_can_take;
+    out_accept_q     <= out_accept;
+    resv_input_q     <= resv_input_reg & {NI{resv_fire}};
+    resv_input_qq    <= resv_input_q;
+    dist_take_q      <= dist_take;
+    dist_take_qq     <= dist_take_q;
+    rst_n_q          <= rst_n;
+    rst_n_qq         <= rst_n_q;
+  end
+
+  wire checking = rst_n_q && rst_n_qq;
+  wire [NI-1:0] in_xfer_q = s_in_valid_q & s_in_ready_q;
+  wire [NO-1:0] dir_xfer_q = s_dir_valid_q & s_dir_ready_q;
+  wire [NO-1:0] dir_xfer_qq = s_dir_valid_qq & s_dir_ready_qq;
+  wire [NI-1:0] in_xfer_qq = s_in_valid_qq & s_in_ready_qq;
+
+  // outputs owned by each input
+  logic [NO-1:0] owned_by_q[NI];
+  always_comb begin
+    for (int i = 0; i < NI; i++) begin
+      for (int o = 0; o < NO; o++) begin
+        owned_by_q[i][o] = owner_q[NR*o+i];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NI; i++) begin : g_in
+    // stream rule and grants
+    a_in_hold :
+    assert property (@(posedge clk) disable iff (!checking)
+      !(s_in_valid_qq[i] && !s_in_ready_qq[i]) ||
+      (s_in_valid_q[i] && s_in_data_q[CW*i+:CW] == s_in_data_qq[CW*i+:CW]));
+    a_in_xfer_granted :
+    assert property (@(posedge clk) disable iff (!checking) !in_xfer_q[i] || busy_q[i]);
+    a_grant_requested :
+    assert property (@(posedge clk) disable iff (!checking)
+      !in_grant_q[i] || (in_req_valid_qq[i] && !busy_qq[i]));
+
+    // a distribution packet takes all its running members in one grant
+    a_dist_whole :
+    assert property (@(posedge clk) disable iff (!checking)
+      !resv_input_qq[i] || owned_by_q[i] == dist_take_qq[NO-1:0]);
+    if (i < NO) begin : g_lane
+      a_dist_lane :
+      assert property (@(posedge clk) disable iff (!checking)
+        !resv_input_qq[i] || lane_own_q[i] == dist_take_qq[NI-1]);
+      a_lane_atomic :
+      assert property (@(posedge clk) disable iff (!checking)
+        !(in_xfer_q[i] && lane_own_q[i]) || lane_can_take_q[i]);
+    end
+    for (genvar o = 0; o < NO; o++) begin : g_atomic
+      a_owner_busy :
+      assert property (@(posedge clk) disable iff (!checking) !owned_by_q[i][o] || busy_q[i]);
+      a_all_take :
+      assert property (@(posedge clk) disable iff (!checking) !(in_xfer_q[i] && owned_by_q[i][o]) || out_accept_q[o]);
+    end
+  end
+
+  for (genvar o = 0; o < NO; o++) begin : g_out
+    logic [NR-1:0] ends_qq;
+    always_comb begin
+      for (int r = 0; r < NI; r++) ends_qq[r] = s_in_data_qq[CW*r+CW-1];
+      ends_qq[NR-1] = s_dir_data_qq[CW*o+CW-1];
+    end
+    wire [NR-1:0] owner_now = owner_q[NR*o+:NR];
+    wire [NR-1:0] owner_before = owner_qq[NR*o+:NR];
+    wire [NR-1:0] xfer_now = {dir_xfer_q[o], in_xfer_q};
+    wire end_before = |(owner_before &{dir_xfer_qq[o], in_xfer_qq} & ends_qq);
+
+    // stream rule, an output whose port stops may drop its character
+    a_dir_hold :
+    assert property (@(posedge clk) disable iff (!checking)
+      !(s_dir_valid_qq[o] && !s_dir_ready_qq[o]) ||
+      (s_dir_valid_q[o] && s_dir_data_q[CW*o+:CW] == s_dir_data_qq[CW*o+:CW]));
+    a_out_hold :
+    assert property (@(posedge clk) disable iff (!checking)
+      !(m_out_valid_qq[o] && !m_out_ready_qq[o] && out_running_qq[o]) ||
+      (m_out_valid_q[o] && m_out_data_q[CW*o+:CW] == m_out_data_qq[CW*o+:CW]));
+    a_lane_hold :
+    assert property (@(posedge clk) disable iff (!checking)
+      !(m_lane_valid_qq[o] && !m_lane_ready_qq[o]) ||
+      (m_lane_valid_q[o] && m_lane_data_q[CW*o+:CW] == m_lane_data_qq[CW*o+:CW]));
+
+    // ownership
+    a_one_owner :
+    assert property (@(posedge clk) disable iff (!checking) $onehot0(owner_now));
+    a_owner_kept :
+    assert property (@(posedge clk) disable iff (!checking)
+      !((|owner_before) && !end_before) || owner_now == owner_before);
+    a_owner_released :
+    assert property (@(posedge clk) disable iff (!checking) !end_before || !(|owner_now));
+    a_grant_running :
+    assert property (@(posedge clk) disable iff (!checking)
+      (|owner_before) || out_running_qq[o] || !(|owner_now));
+    a_accept_owned :
+    assert property (@(posedge clk) disable iff (!checking) !out_accept_q[o] || $onehot(
+        owner_now & xfer_now
+    ));
+    a_dir_xfer_owned :
+    assert property (@(posedge clk) disable iff (!checking) !dir_xfer_q[o] || owner_now[NR-1]);
+    a_dir_grant_requested :
+    assert property (@(posedge clk) disable iff (!checking)
+      !dir_grant_q[o] || (dir_req_valid_qq[o] && !owner_before[NR-1]));
+  end
+
+endmodule
+
+bind syw_xbar syw_xbar_check #(
+    .N_LINKS(N_LINKS)
+) u_xbar_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_req_valid(in_req_valid),
+    .in_grant(in_grant),
+    .s_in_valid(s_in_valid),
+    .s_in_data(s_in_data),
+    .s_in_ready(s_in_ready),
+    .dir_req_valid(dir_req_valid),
+    .dir_grant(dir_grant),
+    .s_dir_valid(s_dir_valid),
+    .s_dir_data(s_dir_data),
+    .s_dir_ready(s_dir_ready),
+    .m_out_valid(m_out_valid),
+    .m_out_data(m_out_data),
+    .m_out_ready(m_out_ready),
+    .out_running(out_running),
+    .m_lane_valid(m_lane_valid),
+    .m_lane_data(m_lane_data),
+    .m_lane_ready(m_lane_ready),
+    .owner(owner),
+    .busy_reg(busy_reg),
+    .lane_own_reg(lane_own_reg),
+    .lane_can_take(lane_can_take),
+    .out_accept(out_accept),
+    .resv_fire(resv_fire),
+    .resv_input_reg(resv_input_reg),
+    .dist_take(dist_take)
+);
