@@ -321,7 +321,10 @@ pending code, and a newer code replaces it.
 In master mode the router increments its counter at the start of each of its
 epochs and sends the code, with the flags of ``CTRL.TC_FLAGS``, on every port
 with its transmit enable set, in the cycle in which ``epoch_start`` is
-published. Received codes are counted and ignored.
+published. Received codes pass through the same pending registers, and are
+counted one a cycle as they are handled and then ignored. A code replaced
+before its turn is not counted. A pending code is handled by the mode in force
+when its turn comes.
 
 Slot engine
 -----------
@@ -681,7 +684,8 @@ The APB slave is 32 bits wide with byte addresses. Every access completes
 with ``pready`` high, in the access phase for registers and after a wait for
 the table windows. An access to an address not listed completes with
 ``pslverr`` high, writes nothing and reads zero. ``pstrb`` and ``pprot`` are
-ignored. The register header ``sw/syw_regs.h`` gives the same map. A field
+ignored. An access whose address is not a multiple of 4 is unmapped. The
+register header ``sw/syw_regs.h`` gives the same map. A field
 whose value is clamped stores and reads back the clamped value.
 
 Global registers
@@ -763,7 +767,11 @@ Global registers
      - [2s+1:2s] priority of local stream *s*, higher wins (0)
 
 A write to DTS_INT loads the configured D_TS from DTS_INT and DTS_FRAC, so
-DTS_FRAC is written first. A configured D_TS outside its range is clamped.
+DTS_FRAC is written first. A configured D_TS outside its range is clamped,
+and DTS_INT and DTS_FRAC read back the clamped value after a DTS_INT write. A
+DTS_FRAC write alone changes only DTS_FRAC. K is clamped against the C_TS in
+force when K is written. A CTS write below K lowers K to the new C_TS rounded
+down to even, and a later, larger C_TS does not raise K again.
 
 Tunnel registers
 ~~~~~~~~~~~~~~~~
@@ -881,8 +889,9 @@ Table windows
      - [1:0] stream, [2] VALID
 
 Mask fields are as wide as the port count. Routing entries reset to not
-valid. Routing table reads and writes wait for a free cycle of the table and
-then complete.
+valid. Schedule and protocol map accesses take exactly one wait state.
+Routing table reads and writes wait for a free cycle of the table and
+complete in the cycle after its acknowledge.
 
 Counters
 ~~~~~~~~
@@ -983,7 +992,7 @@ cycle of the clear sets it again.
    * - 13
      - tunnel drop, orphan or packet ended with EEP
    * - 14
-     - schedule swap done
+     - schedule swap done (SWAP_PENDING falls)
    * - 15
      - epoch start (published)
 
@@ -1052,7 +1061,8 @@ Requests that meet
 Run-time mode changes
 ---------------------
 
-Every mode bit takes effect in the cycle after its APB write completes.
+Every mode bit takes effect in the cycle after its APB write completes, and
+so do the D_TS load and the swap request.
 
 .. list-table::
    :header-rows: 1

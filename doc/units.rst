@@ -79,7 +79,9 @@ Copy 0 serves sources 1 to 8, copy 1 sources 9 to 16, copy 2 sources 17 to
 24 and copy 3 the local node and the tunnel. Each copy accepts at most one
 lookup a cycle, round-robin among its waiting sources.
 
-The table window is a request held until a one-cycle ``tbl_ack``. A write
+The table window is a request held until a one-cycle ``tbl_ack``.
+``tbl_addr`` carries the logical address (32 to 255), as ``lookup_addr``
+does. A write
 goes to all four copies in its ack cycle and takes that cycle from their
 lookups. A read uses copy 3, and ``tbl_rdata`` is valid in the ack cycle.
 Entry data is the mask in bits ``N_LINKS+1:0``, then the deletion bit, the

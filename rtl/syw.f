@@ -21,5 +21,6 @@ rtl/syw_tun_tx_pack.v
 rtl/syw_tun_tx_mac.v
 rtl/syw_tun_tx.v
 rtl/syw_tun_rx.v
+rtl/syw_csr_count.v
 rtl/syw_csr.v
 rtl/syw_top.v

@@ -6,3 +6,5 @@ rtl/checkers/syw_guard_check.sv
 rtl/checkers/syw_tun_tx_check.sv
 rtl/checkers/syw_tun_tx_lane_check.sv
 rtl/checkers/syw_xbar_check.sv
+rtl/checkers/syw_csr_check.sv
+rtl/checkers/syw_tcode_check.sv

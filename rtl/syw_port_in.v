@@ -55,6 +55,7 @@ module syw_port_in #(
   localparam CW = `SYW_CHAR_W;
   localparam VW = `SYW_VERDICT_W;
   localparam AW = `SYW_ADDR_W;
+  localparam [AW-1:0] LAST_PATH = N_PORTS;
   localparam HOL_W = `SYW_HOL_W;
   localparam PRESCALE_W = `SYW_HOL_UNIT_LOG2;
   localparam ENTRY_W = 1 + VW + CW;
@@ -174,7 +175,7 @@ module syw_port_in #(
   // address decode at the head
   wire [AW-1:0] head_addr = head_data[AW-1:0];
   wire addr_logical = head_addr >= `SYW_ADDR_LOGICAL_FIRST;
-  wire addr_path = head_addr != 0 && head_addr <= N_PORTS;
+  wire addr_path = head_addr != 0 && head_addr <= LAST_PATH;
   wire [N_PORTS-1:0] path_mask;
   wire path_denied = |(path_mask & ~cfg_allowed);
 

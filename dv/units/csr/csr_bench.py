@@ -1,0 +1,928 @@
+import os
+import random
+import re
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+ROOT = Path(__file__).resolve().parents[3]
+MASK32 = 0xFFFFFFFF
+
+
+def load_header(path):
+    """Every #define of the register header, function-like macros as lambdas."""
+    names = {}
+    for line in path.read_text().splitlines():
+        m = re.match(r"#define\s+(\w+)(\(([^)]*)\))?\s+(.+?)\s*$", line)
+        if not m:
+            continue
+        name, args, body = m.group(1), m.group(3), m.group(4)
+        body = re.sub(r"\b(0[xX][0-9a-fA-F]+|\d+)[uU]\b", r"\1", body)
+        if args is not None:
+            names[name] = eval(f"lambda {args}: {body}", names)
+        else:
+            names[name] = eval(body, names)
+    return names
+
+
+def load_defs(path):
+    """Numeric `define values of the shared include file."""
+    names = {}
+    for line in path.read_text().splitlines():
+        m = re.match(r"`define\s+(SYW_\w+)\s+(\d+)\s*$", line)
+        if m:
+            names[m.group(1)] = int(m.group(2))
+    return names
+
+
+R = load_header(ROOT / "sw" / "syw_regs.h")
+D = load_defs(ROOT / "rtl" / "include" / "syw_defs.vh")
+
+N_LINKS = int(os.environ.get("SYW_N_LINKS", "24"))
+NP = N_LINKS + 2
+LN_PORT = N_LINKS + 1
+TUN_PORT = N_LINKS + 2
+ALL_PORTS = (1 << NP) - 1
+
+EVENT_WIDTHS = {
+    "evt_in": D["SYW_EV_IN_W"] * (N_LINKS + 1),
+    "evt_guard": D["SYW_EV_GUARD_W"] * N_LINKS,
+    "evt_out": D["SYW_EV_OUT_W"] * NP,
+    "evt_tc": D["SYW_EV_TC_W"],
+    "evt_slot": D["SYW_EV_SLOT_W"],
+    "evt_ln": D["SYW_EV_LN_W"],
+    "evt_tx": D["SYW_EV_TX_W"],
+    "evt_rx": D["SYW_EV_RX_W"],
+}
+
+
+def bit(value, n):
+    return (value >> n) & 1
+
+
+def field(value, index, width):
+    return (value >> (index * width)) & ((1 << width) - 1)
+
+
+def ev_bit(events, vector, unit, index, name):
+    width = D[f"SYW_EV_{unit}_W"]
+    return bit(field(events.get(vector, 0), index, width), D[f"SYW_EV_{unit}_{name}"])
+
+
+# counters by the specification, names from the header
+IN_SPILLS = ["SPILL_ADDR", "SPILL_UNMAPPED", "SPILL_DENIED", "SPILL_NO_MEMBER",
+             "SPILL_TIMEOUT", "SPILL_WINDOW"]
+GUARD_EVENTS = ["SLOT", "UNSYNC", "TOKEN", "LENGTH", "OVERRUN"]
+SLOT_EVENTS = ["IRRELEVANT", "SYNC_LOST", "SYNC_GAINED", "EARLY", "LATE", "RANGE"]
+RX_EVENTS = ["FRAME", "BAD", "IGNORED", "GAP", "ORPHAN", "QUEUE_DROP", "NO_CELL",
+             "EEP_END", "SPILL", "TIMEOUT"]
+
+
+def counter_increments(ev):
+    """Map of counter address to the number it grows by for one cycle's events."""
+    inc = {}
+
+    def add(addr, amount):
+        inc[addr] = inc.get(addr, 0) + amount
+
+    for p in range(1, LN_PORT + 1):
+        for name in IN_SPILLS:
+            b = ev_bit(ev, "evt_in", "IN", p - 1, name)
+            add(R["SYW_PCNT_SPILL"](p), b)
+            add(R["SYW_GCNT"](R["SYW_GCNT_" + name]), b)
+        b = ev_bit(ev, "evt_in", "IN", p - 1, "EEP_LINK")
+        add(R["SYW_PCNT_EEP"](p), b)
+        add(R["SYW_GCNT"](R["SYW_GCNT_EEP_LINK"]), b)
+    for p in range(1, N_LINKS + 1):
+        for name in GUARD_EVENTS:
+            b = ev_bit(ev, "evt_guard", "GUARD", p - 1, name)
+            add(R["SYW_PCNT_GUARD"](p), b)
+            add(R["SYW_GCNT"](R["SYW_GCNT_GUARD_" + name]), b)
+    for p in range(1, NP + 1):
+        for name, gname in (("DRAIN", "DRAIN"), ("MCAST_REMOVED", "MCAST_REMOVED")):
+            b = ev_bit(ev, "evt_out", "OUT", p - 1, name)
+            add(R["SYW_PCNT_DRAIN"](p), b)
+            add(R["SYW_GCNT"](R["SYW_GCNT_" + gname]), b)
+    add(R["SYW_PCNT_SPILL"](TUN_PORT),
+        ev_bit(ev, "evt_rx", "RX", 0, "SPILL") + ev_bit(ev, "evt_rx", "RX", 0, "TIMEOUT")
+        + ev_bit(ev, "evt_tx", "TX", 0, "SPILL"))
+    add(R["SYW_PCNT_EEP"](TUN_PORT), ev_bit(ev, "evt_rx", "RX", 0, "EEP_END"))
+    add(R["SYW_GCNT"](R["SYW_GCNT_TC_OUT_OF_SEQ"]), ev_bit(ev, "evt_tc", "TC", 0, "OUT_OF_SEQ"))
+    add(R["SYW_GCNT"](R["SYW_GCNT_TC_MASTER_IGNORED"]),
+        ev_bit(ev, "evt_tc", "TC", 0, "MASTER_IGNORED"))
+    for name in SLOT_EVENTS:
+        add(R["SYW_GCNT"](R["SYW_GCNT_SLOT_" + name]), ev_bit(ev, "evt_slot", "SLOT", 0, name))
+    add(R["SYW_GCNT"](R["SYW_GCNT_LN_PID_DROP"]), ev_bit(ev, "evt_ln", "LN", 0, "PID_DROP"))
+    add(R["SYW_GCNT"](R["SYW_GCNT_TX_FRAME"]), ev_bit(ev, "evt_tx", "TX", 0, "FRAME"))
+    add(R["SYW_GCNT"](R["SYW_GCNT_TX_SPILL"]), ev_bit(ev, "evt_tx", "TX", 0, "SPILL"))
+    for name in RX_EVENTS:
+        add(R["SYW_GCNT"](R["SYW_GCNT_RX_" + name]), ev_bit(ev, "evt_rx", "RX", 0, name))
+    return inc
+
+
+def counter_addresses():
+    addrs = []
+    for p in range(1, NP + 1):
+        addrs += [R["SYW_PCNT_SPILL"](p), R["SYW_PCNT_EEP"](p), R["SYW_PCNT_GUARD"](p),
+                  R["SYW_PCNT_DRAIN"](p)]
+    addrs += [R["SYW_GCNT"](n) for n in range(R["SYW_GCNT_COUNT"])]
+    return addrs
+
+
+def irq_events(ev, swap_fell, epoch):
+    """Interrupt status bits set by one cycle's events."""
+    bits = 0
+    spill = any(ev_bit(ev, "evt_in", "IN", p, n) for p in range(LN_PORT) for n in IN_SPILLS)
+    spill |= bool(ev_bit(ev, "evt_tx", "TX", 0, "SPILL") or ev_bit(ev, "evt_rx", "RX", 0, "SPILL")
+                  or ev_bit(ev, "evt_rx", "RX", 0, "TIMEOUT"))
+    cases = [
+        ("SYW_IRQ_SPILL", spill),
+        ("SYW_IRQ_LINK_EEP", any(ev_bit(ev, "evt_in", "IN", p, "EEP_LINK") for p in range(LN_PORT))),
+        ("SYW_IRQ_GUARD_DROP", any(ev_bit(ev, "evt_guard", "GUARD", p, n) for p in range(N_LINKS)
+                                   for n in ("SLOT", "UNSYNC", "TOKEN"))),
+        ("SYW_IRQ_GUARD_CUT", any(ev_bit(ev, "evt_guard", "GUARD", p, n) for p in range(N_LINKS)
+                                  for n in ("LENGTH", "OVERRUN"))),
+        ("SYW_IRQ_DRAIN", any(ev_bit(ev, "evt_out", "OUT", p, n) for p in range(NP)
+                              for n in ("DRAIN", "MCAST_REMOVED"))),
+        ("SYW_IRQ_TC_OUT_OF_SEQ", ev_bit(ev, "evt_tc", "TC", 0, "OUT_OF_SEQ")),
+        ("SYW_IRQ_SYNC_LOST", ev_bit(ev, "evt_slot", "SLOT", 0, "SYNC_LOST")),
+        ("SYW_IRQ_SYNC_GAINED", ev_bit(ev, "evt_slot", "SLOT", 0, "SYNC_GAINED")),
+        ("SYW_IRQ_WATCHDOG", ev_bit(ev, "evt_slot", "SLOT", 0, "EARLY")
+         or ev_bit(ev, "evt_slot", "SLOT", 0, "LATE")),
+        ("SYW_IRQ_SLOT_RANGE", ev_bit(ev, "evt_slot", "SLOT", 0, "RANGE")),
+        ("SYW_IRQ_PID_DROP", ev_bit(ev, "evt_ln", "LN", 0, "PID_DROP")),
+        ("SYW_IRQ_TUN_RX_ERROR", ev_bit(ev, "evt_rx", "RX", 0, "BAD")
+         or ev_bit(ev, "evt_rx", "RX", 0, "IGNORED")),
+        ("SYW_IRQ_TUN_RX_GAP", ev_bit(ev, "evt_rx", "RX", 0, "GAP")),
+        ("SYW_IRQ_TUN_RX_DROP", any(ev_bit(ev, "evt_rx", "RX", 0, n)
+                                    for n in ("QUEUE_DROP", "NO_CELL", "ORPHAN", "EEP_END"))),
+        ("SYW_IRQ_SWAP_DONE", swap_fell),
+        ("SYW_IRQ_EPOCH", epoch),
+    ]
+    for name, hit in cases:
+        if hit:
+            bits |= R[name]
+    return bits
+
+
+def random_events(rng, density):
+    return {name: sum(1 << i for i in range(width) if rng.random() < density)
+            for name, width in EVENT_WIDTHS.items()}
+
+
+class Bench:
+    """Cycle-by-cycle driver: APB master, event inputs and a routing table responder."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle_no = 0
+        self.apb = (0, 0, 0, 0, 0)
+        self.event_queue = []
+        self.event_fn = None
+        self.epoch_queue = []
+        self.status = {
+            "link_running": 0, "synced": 0, "slot_index": 0, "dts_current": 0,
+            "early_flag": 0, "late_flag": 0, "time_value": 0, "time_flags": 0,
+            "tunnel_running": 0, "tun_free_cells": 0, "tun_tx_sequence": 0,
+            "tun_rx_sequence": 0, "swap_pending": 0,
+        }
+        self.rt_table = {}
+        self.rt_delay = lambda: 0
+        self.rt_ack_at = None
+        self.rt_ack_cycles = []
+        self.rt_req_cycles = 0
+        self.pulses = {"sch_write": 0, "pid_write": 0, "swap_req": 0, "cfg_dts_write": 0}
+        self.hooks = []
+        self.rng = random.Random(11)
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
+        self.dut.rst_n.value = 0
+        self._drive({}, 0)
+        readies = []
+        for _ in range(4):
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            readies.append(int(self.dut.s_apb_pready.value))
+        await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        self._drive({}, 0)
+        await ReadOnly()
+        assert readies == [0, 0, 0, 0], f"pready during reset: {readies}"
+        assert int(self.dut.s_apb_pready.value) == 1, "pready low in the first cycle after reset"
+
+    def _drive(self, events, epoch):
+        d = self.dut
+        psel, penable, pwrite, paddr, pwdata = self.apb
+        d.s_apb_psel.value = psel
+        d.s_apb_penable.value = penable
+        d.s_apb_pwrite.value = pwrite
+        d.s_apb_paddr.value = paddr
+        d.s_apb_pwdata.value = pwdata
+        d.s_apb_pstrb.value = self.rng.randrange(16)
+        d.s_apb_pprot.value = self.rng.randrange(8)
+        for name, value in self.status.items():
+            getattr(d, name).value = value
+        d.epoch_start.value = epoch
+        for name in EVENT_WIDTHS:
+            getattr(d, name).value = events.get(name, 0)
+        if self.rt_ack_at == self.cycle_no:
+            d.rt_ack.value = 1
+            d.rt_rdata.value = self.rt_table.get(self.rt_addr_seen, 0)
+        else:
+            d.rt_ack.value = 0
+            d.rt_rdata.value = self.rng.getrandbits(N_LINKS + 5)
+
+    async def cycle(self):
+        await RisingEdge(self.dut.clk)
+        if self.event_queue:
+            events = self.event_queue.pop(0)
+        elif self.event_fn:
+            events = self.event_fn()
+        else:
+            events = {}
+        epoch = self.epoch_queue.pop(0) if self.epoch_queue else 0
+        self._drive(events, epoch)
+        await ReadOnly()
+        d = self.dut
+        s = {
+            "psel": self.apb[0], "penable": self.apb[1], "pwrite": self.apb[2],
+            "paddr": self.apb[3], "pwdata": self.apb[4],
+            "pready": int(d.s_apb_pready.value), "prdata": int(d.s_apb_prdata.value),
+            "pslverr": int(d.s_apb_pslverr.value), "irq": int(d.irq.value),
+            "rt_req": int(d.rt_req.value), "cycle": self.cycle_no, "epoch": epoch,
+        }
+        s["complete"] = s["psel"] and s["penable"] and s["pready"]
+        for name in self.pulses:
+            self.pulses[name] += int(getattr(d, name).value)
+
+        # routing table responder
+        if self.rt_ack_at == self.cycle_no:
+            self.rt_ack_cycles.append(self.cycle_no)
+            if int(d.rt_write.value):
+                self.rt_table[int(d.rt_addr.value)] = int(d.rt_wdata.value)
+            self.rt_ack_at = None
+        elif s["rt_req"] and self.rt_ack_at is None:
+            self.rt_addr_seen = int(d.rt_addr.value)
+            self.rt_ack_at = self.cycle_no + 1 + self.rt_delay()
+        self.rt_req_cycles += s["rt_req"]
+
+        for hook in self.hooks:
+            hook(s, events)
+        self.cycle_no += 1
+        return s
+
+    async def access(self, addr, write=False, data=0):
+        """One APB transfer. Returns (prdata, pslverr, wait cycles, completion sample)."""
+        self.apb = (1, 0, int(write), addr, data & MASK32)
+        await self.cycle()
+        self.apb = (1, 1, int(write), addr, data & MASK32)
+        waits = 0
+        while True:
+            s = await self.cycle()
+            if s["pready"]:
+                break
+            waits += 1
+            assert waits < 50, f"no pready at {addr:#x}"
+        self.apb = (0, 0, 0, 0, 0)
+        return s["prdata"], s["pslverr"], waits, s
+
+    async def read(self, addr):
+        data, err, waits, _ = await self.access(addr)
+        assert not err, f"pslverr reading {addr:#x}"
+        return data
+
+    async def write(self, addr, data):
+        _, err, _, _ = await self.access(addr, True, data)
+        assert not err, f"pslverr writing {addr:#x}"
+
+    async def idle(self, cycles):
+        for _ in range(cycles):
+            await self.cycle()
+
+    def cfg(self, name):
+        return int(getattr(self.dut.u_csr, name).value)
+
+
+# --------------------------------------------------------------------------
+# register descriptions from the specification
+
+GLOBAL_RW = {
+    # name: (reset, writable bits)
+    "SYW_CTRL": (0, 0x3F),
+    "SYW_IRQ_ENABLE": (0, 0xFFFF),
+    "SYW_DTS_FRAC": (0, 0xFF),
+    "SYW_TOL": (16, 0xFFFF),
+    "SYW_LN_PRIO": (0, 0xFF),
+    "SYW_MAC_LOCAL_LO": (0x00000001, MASK32),
+    "SYW_MAC_LOCAL_HI": (0x0200, 0xFFFF),
+    "SYW_MAC_REMOTE_LO": (0x00000002, MASK32),
+    "SYW_MAC_REMOTE_HI": (0x0200, 0xFFFF),
+    "SYW_VLAN": (0, 0x1FFFF),
+    "SYW_ETHERTYPE": (0x88B5, 0xFFFF),
+}
+GLOBAL_CLAMPED = {"SYW_DTS_INT": 4250, "SYW_CTS": 16, "SYW_K": 2, "SYW_MAX_FRAME": 1514,
+                  "SYW_FLUSH": 1024}
+
+PORT_FIELDS = ["SYW_PORT_CTRL", "SYW_PORT_ALLOWED", "SYW_PORT_HOL", "SYW_PORT_BUCKET",
+               "SYW_PORT_MAX_LEN", "SYW_PORT_OVERRUN", "SYW_PORT_QUEUE_LIMIT"]
+
+
+def port_masks(p):
+    link = p <= N_LINKS
+    ctrl = 0xF if link else (0xC if p == TUN_PORT else 0)
+    return {
+        "SYW_PORT_CTRL": ctrl,
+        "SYW_PORT_ALLOWED": ALL_PORTS,
+        "SYW_PORT_HOL": 0xFFFF,
+        "SYW_PORT_BUCKET": 0xFFFF00FF if link else 0,
+        "SYW_PORT_MAX_LEN": 0xFFFF if link else 0,
+        "SYW_PORT_OVERRUN": 0xFFFF if link else 0,
+        "SYW_PORT_QUEUE_LIMIT": 0x7FF,
+    }
+
+
+def port_resets(p):
+    link = p <= N_LINKS
+    tc = R["SYW_PORT_CTRL_TC_RX_EN"] | R["SYW_PORT_CTRL_TC_TX_EN"]
+    return {
+        "SYW_PORT_CTRL": tc if (link or p == TUN_PORT) else 0,
+        "SYW_PORT_ALLOWED": ALL_PORTS,
+        "SYW_PORT_HOL": 1024,
+        "SYW_PORT_BUCKET": 4 if link else 0,
+        "SYW_PORT_MAX_LEN": 0,
+        "SYW_PORT_OVERRUN": 0,
+        "SYW_PORT_QUEUE_LIMIT": 256,
+    }
+
+
+def check_port_outputs(tb, p, values):
+    """The per-port control outputs show the register fields of port p."""
+    i = p - 1
+    ctrl = values["SYW_PORT_CTRL"]
+    assert field(tb.cfg("cfg_allowed"), i, NP) == values["SYW_PORT_ALLOWED"]
+    assert field(tb.cfg("cfg_hol_timeout"), i, 16) == values["SYW_PORT_HOL"]
+    assert field(tb.cfg("cfg_queue_limit"), i, 11) == values["SYW_PORT_QUEUE_LIMIT"]
+    if p != LN_PORT:
+        assert bit(tb.cfg("cfg_tc_rx_en"), i) == bool(ctrl & R["SYW_PORT_CTRL_TC_RX_EN"])
+        assert bit(tb.cfg("cfg_tc_tx_en"), i) == bool(ctrl & R["SYW_PORT_CTRL_TC_TX_EN"])
+    if p <= N_LINKS:
+        assert bit(tb.cfg("cfg_guard_en"), i) == bool(ctrl & R["SYW_PORT_CTRL_GUARD_EN"])
+        assert bit(tb.cfg("cfg_fail_open"), i) == bool(ctrl & R["SYW_PORT_CTRL_FAIL_OPEN"])
+        assert field(tb.cfg("cfg_bucket_depth"), i, 8) == values["SYW_PORT_BUCKET"] & 0xFF
+        assert field(tb.cfg("cfg_bucket_interval"), i, 16) == values["SYW_PORT_BUCKET"] >> 16
+        assert field(tb.cfg("cfg_max_len"), i, 16) == values["SYW_PORT_MAX_LEN"]
+        assert field(tb.cfg("cfg_overrun"), i, 16) == values["SYW_PORT_OVERRUN"]
+
+
+def check_global_outputs(tb, regs):
+    ctrl = regs["SYW_CTRL"]
+    assert tb.cfg("cfg_sched_en") == bool(ctrl & R["SYW_CTRL_SCHED_EN"])
+    assert tb.cfg("cfg_master") == bool(ctrl & R["SYW_CTRL_MASTER"])
+    assert tb.cfg("cfg_share_prio") == bool(ctrl & R["SYW_CTRL_SHARE_PRIO"])
+    assert tb.cfg("cfg_tunnel_en") == bool(ctrl & R["SYW_CTRL_TUNNEL_EN"])
+    assert tb.cfg("cfg_tc_flags") == (ctrl >> R["SYW_CTRL_TC_FLAGS_SHIFT"]) & 3
+    assert tb.cfg("cfg_tol") == regs["SYW_TOL"]
+    assert tb.cfg("cfg_ln_prio") == regs["SYW_LN_PRIO"]
+    assert tb.cfg("cfg_mac_local") == regs["SYW_MAC_LOCAL_HI"] << 32 | regs["SYW_MAC_LOCAL_LO"]
+    assert tb.cfg("cfg_mac_remote") == regs["SYW_MAC_REMOTE_HI"] << 32 | regs["SYW_MAC_REMOTE_LO"]
+    assert tb.cfg("cfg_vlan_tci") == regs["SYW_VLAN"] & 0xFFFF
+    assert tb.cfg("cfg_vlan_en") == bool(regs["SYW_VLAN"] & R["SYW_VLAN_EN"])
+    assert tb.cfg("cfg_ethertype") == regs["SYW_ETHERTYPE"]
+
+
+def unmapped_addresses():
+    addrs = [0x020, 0x024, 0x03C, 0x060, 0x07C, 0x0A8, 0x0FC, 0x100, 0x3FC,
+             R["SYW_PORT_BASE"](NP + 1), 0x7FC, R["SYW_PCNT_BASE"](NP + 1), 0x9FC,
+             R["SYW_GCNT"](R["SYW_GCNT_COUNT"]), 0xAFC, 0xB00, 0xFFC,
+             R["SYW_ROUTE"](256), 0x1FFC, R["SYW_SCHED_MASK"](64), 0x2FFC,
+             R["SYW_PIDMAP"](256), 0x4000, 0x8000, 0xFFFC,
+             0x001, 0x002, 0x003, R["SYW_PORT_HOL"](3) + 1, R["SYW_ROUTE"](40) + 2,
+             R["SYW_SCHED_PROTO"](5) + 3, R["SYW_PIDMAP"](7) + 1, R["SYW_GCNT"](3) + 2]
+    addrs += [R["SYW_PORT_BASE"](p) + 0x1C for p in range(1, NP + 1)]
+    addrs += [R["SYW_ROUTE"](a) for a in range(32)]
+    return addrs
+
+
+# --------------------------------------------------------------------------
+# tests
+
+
+@cocotb.test()
+async def reset_values(dut):
+    """Every register reads its reset value, status registers show their inputs."""
+    tb = Bench(dut)
+    await tb.start()
+    assert await tb.read(R["SYW_ID"]) == R["SYW_ID_VALUE"]
+    assert await tb.read(R["SYW_PARAMS"]) == N_LINKS | NP << 8
+    for name, (reset, _) in GLOBAL_RW.items():
+        assert await tb.read(R[name]) == reset, name
+    for name, reset in GLOBAL_CLAMPED.items():
+        assert await tb.read(R[name]) == reset, name
+    assert await tb.read(R["SYW_IRQ_STATUS"]) == 0
+    assert await tb.read(R["SYW_SWAP"]) == 0
+    for p in range(1, NP + 1):
+        resets = port_resets(p)
+        for name in PORT_FIELDS:
+            assert await tb.read(R[name](p)) == resets[name], f"{name}({p})"
+        check_port_outputs(tb, p, resets)
+    for addr in counter_addresses():
+        assert await tb.read(addr) == 0, hex(addr)
+    assert tb.cfg("cfg_dts") == 4250 << 8
+    assert tb.cfg("cfg_cts") == 16 and tb.cfg("cfg_k") == 2
+    assert tb.cfg("cfg_max_frame") == 1514 and tb.cfg("cfg_flush_timeout") == 1024
+    assert tb.cfg("irq") == 0
+    regs = {name: reset for name, (reset, _) in GLOBAL_RW.items()}
+    check_global_outputs(tb, regs)
+
+
+@cocotb.test()
+async def status_inputs(dut):
+    """Read-only registers show their inputs and ignore writes."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(3)
+    for _ in range(20):
+        st = {
+            "link_running": rng.getrandbits(N_LINKS), "synced": rng.randrange(2),
+            "slot_index": rng.randrange(64), "dts_current": rng.getrandbits(34),
+            "early_flag": rng.randrange(2), "late_flag": rng.randrange(2),
+            "time_value": rng.randrange(64), "time_flags": rng.randrange(4),
+            "tunnel_running": rng.randrange(2), "tun_free_cells": rng.randrange(2048),
+            "tun_tx_sequence": rng.getrandbits(16), "tun_rx_sequence": rng.getrandbits(16),
+            "swap_pending": rng.randrange(2),
+        }
+        tb.status.update(st)
+        status = (st["synced"] * R["SYW_STATUS_SYNCED"]
+                  | st["tunnel_running"] * R["SYW_STATUS_TUNNEL_RUNNING"]
+                  | st["swap_pending"] * R["SYW_STATUS_SWAP_PENDING"]
+                  | st["early_flag"] * R["SYW_STATUS_EARLY"]
+                  | st["late_flag"] * R["SYW_STATUS_LATE"]
+                  | st["slot_index"] << R["SYW_STATUS_SLOT_SHIFT"]
+                  | st["time_value"] << R["SYW_STATUS_TIME_SHIFT"]
+                  | st["time_flags"] << R["SYW_STATUS_TFLAGS_SHIFT"])
+        expected = {
+            "SYW_STATUS": status,
+            "SYW_LINK_STATUS": st["link_running"],
+            "SYW_SWAP": st["swap_pending"],
+            "SYW_DTS_CUR_INT": st["dts_current"] >> 8,
+            "SYW_DTS_CUR_FRAC": st["dts_current"] & 0xFF,
+            "SYW_TUN_FREE": st["tun_free_cells"],
+            "SYW_TUN_SEQ": st["tun_rx_sequence"] << 16 | st["tun_tx_sequence"],
+            "SYW_ID": R["SYW_ID_VALUE"],
+            "SYW_PARAMS": N_LINKS | NP << 8,
+        }
+        for name, value in expected.items():
+            if name != "SYW_SWAP":
+                await tb.write(R[name], rng.getrandbits(32))
+            assert await tb.read(R[name]) == value, name
+    assert tb.pulses["swap_req"] == 0
+
+
+@cocotb.test()
+async def read_write(dut):
+    """Writable fields store what is written, unused bits read zero, zero wait states."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(4)
+    regs = {name: reset for name, (reset, _) in GLOBAL_RW.items()}
+    for _ in range(4):
+        for name, (_, mask) in GLOBAL_RW.items():
+            value = rng.getrandbits(32)
+            _, err, waits, _ = await tb.access(R[name], True, value)
+            assert not err and waits == 0
+            regs[name] = value & mask
+        for name in GLOBAL_RW:
+            data, err, waits, _ = await tb.access(R[name])
+            assert not err and waits == 0
+            assert data == regs[name], f"{name}: {data:#x} != {regs[name]:#x}"
+        check_global_outputs(tb, regs)
+
+    ports = {p: port_resets(p) for p in range(1, NP + 1)}
+    for _ in range(2):
+        for p in range(1, NP + 1):
+            masks = port_masks(p)
+            for name in PORT_FIELDS:
+                value = rng.getrandbits(32)
+                await tb.write(R[name](p), value)
+                ports[p][name] = (value & masks[name]) | (ports[p][name] & ~masks[name])
+        for p in range(1, NP + 1):
+            for name in PORT_FIELDS:
+                data = await tb.read(R[name](p))
+                assert data == ports[p][name], f"{name}({p}): {data:#x} != {ports[p][name]:#x}"
+            check_port_outputs(tb, p, ports[p])
+    assert tb.pulses["cfg_dts_write"] == 0 and tb.pulses["swap_req"] == 0
+
+
+@cocotb.test()
+async def unmapped(dut):
+    """Unlisted addresses complete at once with pslverr, read zero and write nothing."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(5)
+    pulses_before = dict(tb.pulses)
+    for addr in unmapped_addresses():
+        for write in (False, True):
+            data, err, waits, _ = await tb.access(addr, write, rng.getrandbits(32) | 1)
+            assert err == 1, f"no pslverr at {addr:#x}"
+            assert waits == 0, f"wait states at {addr:#x}"
+            if not write:
+                assert data == 0, f"{addr:#x} reads {data:#x}"
+    assert tb.rt_req_cycles == 0
+    assert tb.pulses == pulses_before
+    assert await tb.read(R["SYW_ID"]) == R["SYW_ID_VALUE"]
+    for name, (reset, _) in GLOBAL_RW.items():
+        assert await tb.read(R[name]) == reset, name
+    for name, reset in GLOBAL_CLAMPED.items():
+        assert await tb.read(R[name]) == reset, name
+    for p in range(1, NP + 1):
+        resets = port_resets(p)
+        for name in PORT_FIELDS:
+            assert await tb.read(R[name](p)) == resets[name], f"{name}({p})"
+    for addr in counter_addresses():
+        assert await tb.read(addr) == 0, hex(addr)
+    for r in range(64):
+        assert await tb.read(R["SYW_SCHED_MASK"](r)) == 0
+        assert await tb.read(R["SYW_SCHED_PROTO"](r)) == 0
+    for i in range(256):
+        assert await tb.read(R["SYW_PIDMAP"](i)) == R["SYW_PIDMAP_VALID"]
+
+
+@cocotb.test()
+async def clamping(dut):
+    """Clamped fields store and read back the clamped value."""
+    tb = Bench(dut)
+    await tb.start()
+
+    async def expect(name, written, value):
+        await tb.write(R[name], written)
+        seen = await tb.read(R[name])
+        assert seen == value, f"{name} written {written:#x}: read {seen}, expected {value}"
+
+    for written, value in [(0, 2), (1, 2), (2, 2), (3, 3), (17, 17), (64, 64), (65, 64),
+                           (127, 64), (0x80, 2), (0x1C5, 64), (16, 16)]:
+        await expect("SYW_CTS", written, value)
+        assert tb.cfg("cfg_cts") == value
+    for written, value in [(0, 2), (1, 2), (3, 2), (5, 4), (9, 8), (16, 16), (17, 16),
+                           (18, 16), (100, 16), (0x86, 6)]:
+        await expect("SYW_K", written, value)
+        assert tb.cfg("cfg_k") == value
+    await expect("SYW_CTS", 7, 7)
+    await expect("SYW_K", 7, 6)
+    await expect("SYW_K", 10, 6)
+    # a lower slot count pulls the window down with it
+    await expect("SYW_CTS", 64, 64)
+    await expect("SYW_K", 64, 64)
+    await expect("SYW_CTS", 6, 6)
+    assert await tb.read(R["SYW_K"]) == 6
+    await expect("SYW_CTS", 5, 5)
+    assert await tb.read(R["SYW_K"]) == 4
+    await expect("SYW_CTS", 64, 64)
+    assert await tb.read(R["SYW_K"]) == 4 and tb.cfg("cfg_k") == 4
+
+    for written, value in [(0, 64), (63, 64), (64, 64), (1000, 1000), (1518, 1518),
+                           (1519, 1518), (2047, 1518), (0x800, 64), (0x805DA, 1498)]:
+        await expect("SYW_MAX_FRAME", written, value)
+        assert tb.cfg("cfg_max_frame") == value
+    for written, value in [(0, 256), (255, 256), (256, 256), (2600, 2600), (2601, 2600),
+                           (0xFFFF, 2600), (0x10000, 256), (0x7FF00400, 1024)]:
+        await expect("SYW_FLUSH", written, value)
+        assert tb.cfg("cfg_flush_timeout") == value
+
+    # D_TS is loaded and clamped as a whole on the DTS_INT write
+    lo, hi = 1024 << 8, 42_500_000 << 8
+    cases = [(0x80, 100), (0x10, 1024), (0xFF, 1023), (0x01, 42_500_000), (0xFF, 42_499_999),
+             (0x00, 0x3FFFFFF), (0x40, 0xFC000000 | 5000), (0x00, 0)]
+    for frac, integer in cases:
+        pulses = tb.pulses["cfg_dts_write"]
+        await tb.write(R["SYW_DTS_FRAC"], frac)
+        assert tb.pulses["cfg_dts_write"] == pulses
+        await tb.write(R["SYW_DTS_INT"], integer)
+        await tb.idle(1)
+        want = min(max((integer & 0x3FFFFFF) << 8 | frac, lo), hi)
+        assert tb.pulses["cfg_dts_write"] == pulses + 1
+        assert tb.cfg("cfg_dts") == want, f"cfg_dts {tb.cfg('cfg_dts'):#x} != {want:#x}"
+        assert await tb.read(R["SYW_DTS_INT"]) == want >> 8
+        assert await tb.read(R["SYW_DTS_FRAC"]) == want & 0xFF
+
+    # DTS_FRAC alone changes nothing that the slot engine sees
+    before = tb.cfg("cfg_dts")
+    await tb.write(R["SYW_DTS_FRAC"], 0x33)
+    await tb.idle(2)
+    assert tb.cfg("cfg_dts") == before
+    assert await tb.read(R["SYW_DTS_FRAC"]) == 0x33
+
+
+@cocotb.test()
+async def pulses(dut):
+    """swap_req follows a write of 1 to SWAP bit 0, cfg_dts_write a write to DTS_INT."""
+    tb = Bench(dut)
+    await tb.start()
+    seen = []
+    tb.hooks.append(lambda s, ev: seen.append(
+        (s["cycle"], s["complete"] and s["pwrite"], int(tb.dut.swap_req.value),
+         int(tb.dut.u_csr.cfg_dts_write.value))))
+    await tb.write(R["SYW_SWAP"], 0xFFFFFFFE)
+    await tb.write(R["SYW_SWAP"], 1)
+    await tb.idle(2)
+    await tb.write(R["SYW_DTS_INT"], 5000)
+    await tb.idle(2)
+    writes = [c for c, w, _, _ in seen if w]
+    swaps = [c for c, _, sw, _ in seen if sw]
+    dts = [c for c, _, _, dw in seen if dw]
+    assert swaps == [writes[1] + 1], (writes, swaps)
+    assert dts == [writes[2] + 1], (writes, dts)
+    assert tb.cfg("cfg_dts") == 5000 << 8
+
+
+@cocotb.test()
+async def counters_directed(dut):
+    """Read and clear in the cycle of an increment, several events in one cycle, wrap."""
+    tb = Bench(dut)
+    await tb.start()
+    spill = R["SYW_PCNT_SPILL"](3)
+
+    def in_events(port, names):
+        bits = sum(1 << D["SYW_EV_IN_" + n] for n in names)
+        return {"evt_in": bits << (D["SYW_EV_IN_W"] * (port - 1))}
+
+    # two spill reasons in one cycle
+    tb.event_queue = [in_events(3, ["SPILL_ADDR", "SPILL_TIMEOUT"])]
+    await tb.idle(1)
+    assert await tb.read(spill) == 2
+    assert await tb.read(R["SYW_GCNT"](R["SYW_GCNT_SPILL_ADDR"])) == 1
+    assert await tb.read(R["SYW_GCNT"](R["SYW_GCNT_SPILL_TIMEOUT"])) == 1
+
+    # read in the increment cycle returns the value before it
+    tb.event_queue = [{}, in_events(3, ["SPILL_DENIED"])]
+    assert await tb.read(spill) == 2
+    assert await tb.read(spill) == 3
+
+    # clear in the increment cycle counts the increment after the clear
+    tb.event_queue = [{}, in_events(3, ["SPILL_WINDOW", "SPILL_UNMAPPED", "SPILL_NO_MEMBER"])]
+    await tb.write(spill, 0x12345678)
+    assert await tb.read(spill) == 3
+    await tb.write(spill, 0)
+    assert await tb.read(spill) == 0
+
+    # a global counter sums one reason over every input
+    tb.event_queue = [{"evt_in": sum(1 << (D["SYW_EV_IN_W"] * i + D["SYW_EV_IN_EEP_LINK"])
+                                     for i in range(LN_PORT))}]
+    await tb.idle(1)
+    assert await tb.read(R["SYW_GCNT"](R["SYW_GCNT_EEP_LINK"])) == LN_PORT
+    assert await tb.read(R["SYW_PCNT_EEP"](LN_PORT)) == 1
+    assert await tb.read(R["SYW_PCNT_EEP"](3)) == 1
+
+    # port 26 gathers the tunnel's spills and timeouts
+    tb.event_queue = [{"evt_rx": 1 << D["SYW_EV_RX_SPILL"] | 1 << D["SYW_EV_RX_TIMEOUT"]
+                       | 1 << D["SYW_EV_RX_EEP_END"], "evt_tx": 1 << D["SYW_EV_TX_SPILL"]}]
+    await tb.idle(1)
+    assert await tb.read(R["SYW_PCNT_SPILL"](TUN_PORT)) == 3
+    assert await tb.read(R["SYW_PCNT_EEP"](TUN_PORT)) == 1
+    assert await tb.read(R["SYW_GCNT"](R["SYW_GCNT_RX_SPILL"])) == 1
+    assert await tb.read(R["SYW_GCNT"](R["SYW_GCNT_TX_SPILL"])) == 1
+
+    # wrap, from a preloaded value because counting 2**32 events takes too long
+    handle = dut.u_csr.u_count.g_global_count[R["SYW_GCNT_DRAIN"]].g_count.count_reg
+    await RisingEdge(dut.clk)
+    handle.value = MASK32 - 1
+    tb.event_queue = [{"evt_out": sum(1 << (D["SYW_EV_OUT_W"] * i + D["SYW_EV_OUT_DRAIN"])
+                                      for i in range(5))}]
+    await tb.idle(1)
+    assert await tb.read(R["SYW_GCNT"](R["SYW_GCNT_DRAIN"])) == 3
+    handle = dut.u_csr.u_count.g_port_count[4 * (NP - 1) + 3].g_count.count_reg
+    await RisingEdge(dut.clk)
+    handle.value = MASK32
+    tb.event_queue = [{"evt_out": 1 << (D["SYW_EV_OUT_W"] * (NP - 1) + D["SYW_EV_OUT_MCAST_REMOVED"])}]
+    await tb.idle(1)
+    assert await tb.read(R["SYW_PCNT_DRAIN"](NP)) == 0
+
+
+@cocotb.test()
+async def counters_random(dut):
+    """Random events against a counter model, with reads and clears at random times."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(6)
+    model = {a: 0 for a in counter_addresses()}
+    stats = {"reads": 0, "clears": 0, "read_collisions": 0, "clear_collisions": 0, "errors": []}
+
+    def hook(s, ev):
+        inc = counter_increments(ev)
+        if s["complete"] and s["paddr"] in model:
+            addr = s["paddr"]
+            if s["pwrite"]:
+                model[addr] = 0
+                stats["clears"] += 1
+                stats["clear_collisions"] += bool(inc.get(addr))
+            else:
+                stats["reads"] += 1
+                stats["read_collisions"] += bool(inc.get(addr))
+                if s["prdata"] != model[addr]:
+                    stats["errors"].append((s["cycle"], hex(addr), s["prdata"], model[addr]))
+        for addr, amount in inc.items():
+            model[addr] = (model[addr] + amount) & MASK32
+
+    tb.hooks.append(hook)
+    addrs = list(model)
+    for density in (0.02, 0.3, 0.8):
+        tb.event_fn = lambda d=density: random_events(rng, d)
+        for _ in range(600):
+            addr = rng.choice(addrs)
+            if rng.random() < 0.2:
+                await tb.write(addr, rng.getrandbits(32))
+            else:
+                await tb.read(addr)
+    tb.event_fn = None
+    await tb.idle(1)
+    for addr in addrs:
+        await tb.read(addr)
+    dut._log.info("counter cases: %s", {k: v for k, v in stats.items() if k != "errors"})
+    assert not stats["errors"], stats["errors"][:10]
+    assert stats["read_collisions"] > 100 and stats["clear_collisions"] > 30
+
+
+@cocotb.test()
+async def interrupts(dut):
+    """Status bits set by events, cleared by writing 1, kept by an event in the clear cycle."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(7)
+    model = {"status": 0, "enable": 0, "swap": 0, "errors": [], "collisions": 0, "irq": 0}
+
+    def hook(s, ev):
+        swap_now = tb.status["swap_pending"]
+        fell = model["swap"] and not swap_now
+        model["swap"] = swap_now
+        events = irq_events(ev, fell, s["epoch"])
+        expected_irq = int(bool(model["status"] & model["enable"]))
+        model["irq"] += expected_irq
+        if s["irq"] != expected_irq:
+            model["errors"].append((s["cycle"], "irq", s["irq"], expected_irq))
+        if s["complete"] and s["paddr"] == R["SYW_IRQ_STATUS"]:
+            if s["pwrite"]:
+                model["collisions"] += bool(events & s["pwdata"] & model["status"])
+                model["status"] &= ~s["pwdata"]
+            elif s["prdata"] != model["status"]:
+                model["errors"].append((s["cycle"], "status", s["prdata"], model["status"]))
+        if s["complete"] and s["pwrite"] and s["paddr"] == R["SYW_IRQ_ENABLE"]:
+            model["enable"] = s["pwdata"] & 0xFFFF
+        model["status"] |= events
+
+    tb.hooks.append(hook)
+
+    # each bit alone
+    await tb.write(R["SYW_IRQ_ENABLE"], 0xFFFF)
+    singles = [
+        ({"evt_in": 1 << (D["SYW_EV_IN_W"] * (LN_PORT - 1) + D["SYW_EV_IN_SPILL_WINDOW"])}, "SYW_IRQ_SPILL"),
+        ({"evt_rx": 1 << D["SYW_EV_RX_TIMEOUT"]}, "SYW_IRQ_SPILL"),
+        ({"evt_tx": 1 << D["SYW_EV_TX_SPILL"]}, "SYW_IRQ_SPILL"),
+        ({"evt_in": 1 << D["SYW_EV_IN_EEP_LINK"]}, "SYW_IRQ_LINK_EEP"),
+        ({"evt_guard": 1 << (D["SYW_EV_GUARD_W"] * (N_LINKS - 1) + D["SYW_EV_GUARD_TOKEN"])},
+         "SYW_IRQ_GUARD_DROP"),
+        ({"evt_guard": 1 << D["SYW_EV_GUARD_OVERRUN"]}, "SYW_IRQ_GUARD_CUT"),
+        ({"evt_out": 1 << (D["SYW_EV_OUT_W"] * (NP - 1) + D["SYW_EV_OUT_MCAST_REMOVED"])},
+         "SYW_IRQ_DRAIN"),
+        ({"evt_tc": 1 << D["SYW_EV_TC_OUT_OF_SEQ"]}, "SYW_IRQ_TC_OUT_OF_SEQ"),
+        ({"evt_slot": 1 << D["SYW_EV_SLOT_SYNC_LOST"]}, "SYW_IRQ_SYNC_LOST"),
+        ({"evt_slot": 1 << D["SYW_EV_SLOT_SYNC_GAINED"]}, "SYW_IRQ_SYNC_GAINED"),
+        ({"evt_slot": 1 << D["SYW_EV_SLOT_LATE"]}, "SYW_IRQ_WATCHDOG"),
+        ({"evt_slot": 1 << D["SYW_EV_SLOT_RANGE"]}, "SYW_IRQ_SLOT_RANGE"),
+        ({"evt_ln": 1 << D["SYW_EV_LN_PID_DROP"]}, "SYW_IRQ_PID_DROP"),
+        ({"evt_rx": 1 << D["SYW_EV_RX_IGNORED"]}, "SYW_IRQ_TUN_RX_ERROR"),
+        ({"evt_rx": 1 << D["SYW_EV_RX_GAP"]}, "SYW_IRQ_TUN_RX_GAP"),
+        ({"evt_rx": 1 << D["SYW_EV_RX_ORPHAN"]}, "SYW_IRQ_TUN_RX_DROP"),
+    ]
+    for events, name in singles:
+        tb.event_queue = [events]
+        await tb.idle(1)
+        assert await tb.read(R["SYW_IRQ_STATUS"]) == R[name], name
+        assert int(dut.irq.value) == 1
+        await tb.write(R["SYW_IRQ_STATUS"], R[name])
+        await tb.idle(1)
+        assert int(dut.irq.value) == 0
+    tb.status["swap_pending"] = 1
+    await tb.idle(3)
+    tb.status["swap_pending"] = 0
+    await tb.idle(1)
+    assert await tb.read(R["SYW_IRQ_STATUS"]) == R["SYW_IRQ_SWAP_DONE"]
+    await tb.write(R["SYW_IRQ_STATUS"], MASK32)
+    tb.epoch_queue = [1]
+    await tb.idle(1)
+    assert await tb.read(R["SYW_IRQ_STATUS"]) == R["SYW_IRQ_EPOCH"]
+
+    # the clear cycle's event keeps the bit
+    ev = {"evt_tc": 1 << D["SYW_EV_TC_OUT_OF_SEQ"]}
+    tb.event_queue = [ev]
+    await tb.idle(1)
+    tb.event_queue = [{}, ev]
+    await tb.write(R["SYW_IRQ_STATUS"], MASK32)
+    assert await tb.read(R["SYW_IRQ_STATUS"]) == R["SYW_IRQ_TC_OUT_OF_SEQ"]
+
+    # disabled bits hold irq low
+    await tb.write(R["SYW_IRQ_ENABLE"], ~R["SYW_IRQ_TC_OUT_OF_SEQ"] & 0xFFFF)
+    await tb.idle(1)
+    assert int(dut.irq.value) == 0
+    await tb.write(R["SYW_IRQ_ENABLE"], R["SYW_IRQ_TC_OUT_OF_SEQ"])
+    await tb.idle(1)
+    assert int(dut.irq.value) == 1
+
+    # random events, clears and enables
+    tb.event_fn = lambda: random_events(rng, 0.002)
+    for _ in range(1500):
+        if rng.random() < 0.05:
+            tb.status["swap_pending"] ^= 1
+        if rng.random() < 0.05:
+            tb.epoch_queue = [1]
+        choice = rng.random()
+        if choice < 0.4:
+            await tb.write(R["SYW_IRQ_STATUS"], rng.getrandbits(16))
+        elif choice < 0.5:
+            await tb.write(R["SYW_IRQ_ENABLE"], rng.getrandbits(16))
+        else:
+            await tb.read(R["SYW_IRQ_STATUS"])
+    dut._log.info("interrupt collisions %d, irq cycles %d", model["collisions"], model["irq"])
+    assert not model["errors"], model["errors"][:10]
+    assert model["collisions"] > 10
+
+
+@cocotb.test()
+async def routing_window(dut):
+    """Routing entries wait for the table's acknowledge and keep their field layout."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(8)
+    tb.rt_delay = lambda: rng.randrange(4)
+    entries = {}
+    field_bits = ALL_PORTS | R["SYW_ROUTE_DELETE"] | R["SYW_ROUTE_DISTRIBUTION"] | R["SYW_ROUTE_VALID"]
+    for _ in range(300):
+        a = rng.randrange(32, 256)
+        acks = len(tb.rt_ack_cycles)
+        if rng.random() < 0.5:
+            value = rng.getrandbits(32)
+            _, err, waits, s = await tb.access(R["SYW_ROUTE"](a), True, value)
+            entries[a] = value & field_bits
+            stored = tb.rt_table[a]
+            assert stored & ALL_PORTS == value & ALL_PORTS
+            assert bit(stored, NP) == bit(value, 28)
+            assert bit(stored, NP + 1) == bit(value, 29)
+            assert bit(stored, NP + 2) == bit(value, 31)
+        else:
+            data, err, waits, s = await tb.access(R["SYW_ROUTE"](a))
+            assert data == entries.get(a, 0), f"entry {a}: {data:#x}"
+        assert not err
+        assert len(tb.rt_ack_cycles) == acks + 1
+        assert s["cycle"] == tb.rt_ack_cycles[-1] + 1, "completion is not the cycle after the ack"
+        assert waits >= 1
+    # an entry reads back whole through the table's own layout
+    mask = 0x2A5A5A5 & ALL_PORTS
+    tb.rt_table[77] = (1 << (NP + 2)) | (1 << NP) | mask
+    assert await tb.read(R["SYW_ROUTE"](77)) == R["SYW_ROUTE_VALID"] | R["SYW_ROUTE_DELETE"] | mask
+
+
+@cocotb.test()
+async def schedule_and_map_windows(dut):
+    """Schedule rows keep both fields across field writes, the map is written whole."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(9)
+    masks = [0] * 64
+    protos = [0] * 64
+    pid = [R["SYW_PIDMAP_VALID"]] * 256
+    writes = {"sch": 0, "pid": 0}
+    for _ in range(400):
+        r = rng.randrange(64)
+        choice = rng.random()
+        if choice < 0.25:
+            value = rng.getrandbits(32)
+            _, err, waits, _ = await tb.access(R["SYW_SCHED_MASK"](r), True, value)
+            masks[r] = value & ((1 << (N_LINKS + 1)) - 1)
+            writes["sch"] += 1
+        elif choice < 0.5:
+            value = rng.getrandbits(32)
+            _, err, waits, _ = await tb.access(R["SYW_SCHED_PROTO"](r), True, value)
+            protos[r] = value & 7
+            writes["sch"] += 1
+        elif choice < 0.6:
+            i = rng.randrange(256)
+            value = rng.getrandbits(32)
+            _, err, waits, _ = await tb.access(R["SYW_PIDMAP"](i), True, value)
+            pid[i] = value & 7
+            writes["pid"] += 1
+        elif choice < 0.7:
+            i = rng.randrange(256)
+            data, err, waits, _ = await tb.access(R["SYW_PIDMAP"](i))
+            assert data == pid[i]
+        elif choice < 0.85:
+            data, err, waits, _ = await tb.access(R["SYW_SCHED_MASK"](r))
+            assert data == masks[r], f"row {r} mask {data:#x} != {masks[r]:#x}"
+        else:
+            data, err, waits, _ = await tb.access(R["SYW_SCHED_PROTO"](r))
+            assert data == protos[r], f"row {r} protocol {data:#x} != {protos[r]:#x}"
+        assert not err and waits == 1
+    for r in range(64):
+        assert await tb.read(R["SYW_SCHED_MASK"](r)) == masks[r]
+        assert await tb.read(R["SYW_SCHED_PROTO"](r)) == protos[r]
+    assert tb.pulses["sch_write"] == writes["sch"] and tb.pulses["pid_write"] == writes["pid"]

@@ -1,0 +1,199 @@
+`include "syw_defs.vh"
+
+module syw_csr_bench #(
+    parameter N_LINKS = 24
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire        s_apb_psel,
+    input  wire        s_apb_penable,
+    input  wire        s_apb_pwrite,
+    input  wire [15:0] s_apb_paddr,
+    input  wire [31:0] s_apb_pwdata,
+    input  wire [ 3:0] s_apb_pstrb,
+    input  wire [ 2:0] s_apb_pprot,
+    output wire [31:0] s_apb_prdata,
+    output wire        s_apb_pready,
+    output wire        s_apb_pslverr,
+    output wire        irq,
+
+    output wire                   rt_req,
+    output wire                   rt_write,
+    output wire [`SYW_ADDR_W-1:0] rt_addr,
+    output wire [    N_LINKS+4:0] rt_wdata,
+    input  wire [    N_LINKS+4:0] rt_rdata,
+    input  wire                   rt_ack,
+
+    output wire sch_write,
+    output wire pid_write,
+    output wire swap_req,
+    input  wire swap_pending,
+
+    input wire [        N_LINKS-1:0] link_running,
+    input wire                       synced,
+    input wire [    `SYW_SLOT_W-1:0] slot_index,
+    input wire [     `SYW_DTS_W-1:0] dts_current,
+    input wire                       early_flag,
+    input wire                       late_flag,
+    input wire                       epoch_start,
+    input wire [`SYW_TC_VALUE_W-1:0] time_value,
+    input wire [`SYW_TC_FLAGS_W-1:0] time_flags,
+    input wire                       tunnel_running,
+    input wire [  `SYW_TUN_CELL_W:0] tun_free_cells,
+    input wire [               15:0] tun_tx_sequence,
+    input wire [               15:0] tun_rx_sequence,
+
+    input wire [ `SYW_EV_IN_W*(N_LINKS+1)-1:0] evt_in,
+    input wire [  `SYW_EV_GUARD_W*N_LINKS-1:0] evt_guard,
+    input wire [`SYW_EV_OUT_W*(N_LINKS+2)-1:0] evt_out,
+    input wire [             `SYW_EV_TC_W-1:0] evt_tc,
+    input wire [           `SYW_EV_SLOT_W-1:0] evt_slot,
+    input wire [             `SYW_EV_LN_W-1:0] evt_ln,
+    input wire [             `SYW_EV_TX_W-1:0] evt_tx,
+    input wire [             `SYW_EV_RX_W-1:0] evt_rx
+);
+
+  localparam NP = N_LINKS + 2;
+  localparam ROW_W = N_LINKS + 4;
+
+  wire                                         cfg_sched_en;
+  wire                                         cfg_master;
+  wire                                         cfg_share_prio;
+  wire                                         cfg_tunnel_en;
+  wire    [               `SYW_TC_FLAGS_W-1:0] cfg_tc_flags;
+  wire    [                    `SYW_DTS_W-1:0] cfg_dts;
+  wire                                         cfg_dts_write;
+  wire    [                    `SYW_CTS_W-1:0] cfg_cts;
+  wire    [                    `SYW_CTS_W-1:0] cfg_k;
+  wire    [                    `SYW_TOL_W-1:0] cfg_tol;
+  wire    [             2*`SYW_LN_STREAMS-1:0] cfg_ln_prio;
+  wire    [                         NP*NP-1:0] cfg_allowed;
+  wire    [                 `SYW_HOL_W*NP-1:0] cfg_hol_timeout;
+  wire    [                       N_LINKS-1:0] cfg_guard_en;
+  wire    [                       N_LINKS-1:0] cfg_fail_open;
+  wire    [   `SYW_BUCKET_DEPTH_W*N_LINKS-1:0] cfg_bucket_depth;
+  wire    [`SYW_BUCKET_INTERVAL_W*N_LINKS-1:0] cfg_bucket_interval;
+  wire    [        `SYW_MAX_LEN_W*N_LINKS-1:0] cfg_max_len;
+  wire    [        `SYW_OVERRUN_W*N_LINKS-1:0] cfg_overrun;
+  wire    [                            NP-1:0] cfg_tc_rx_en;
+  wire    [                            NP-1:0] cfg_tc_tx_en;
+  wire    [               `SYW_MAC_ADDR_W-1:0] cfg_mac_local;
+  wire    [               `SYW_MAC_ADDR_W-1:0] cfg_mac_remote;
+  wire                                         cfg_vlan_en;
+  wire    [                              15:0] cfg_vlan_tci;
+  wire    [                              15:0] cfg_ethertype;
+  wire    [              `SYW_FRAME_LEN_W-1:0] cfg_max_frame;
+  wire    [                  `SYW_FLUSH_W-1:0] cfg_flush_timeout;
+  wire    [              `SYW_QLIMIT_W*NP-1:0] cfg_queue_limit;
+
+  wire    [                   `SYW_SLOT_W-1:0] sch_row;
+  wire    [                         ROW_W-1:0] sch_wdata;
+  wire    [                         ROW_W-1:0] sch_rdata;
+  wire    [                   `SYW_ADDR_W-1:0] pid_addr;
+  wire    [                    `SYW_PID_W-1:0] pid_wdata;
+  wire    [                    `SYW_PID_W-1:0] pid_rdata;
+
+  // shadow bank and protocol map, read in the same cycle
+  reg     [                         ROW_W-1:0] rows                [  0:`SYW_SLOT_ROWS-1];
+  reg     [                    `SYW_PID_W-1:0] map                 [0:`SYW_PID_ENTRIES-1];
+  integer                                      i;
+
+  assign sch_rdata = rows[sch_row];
+  assign pid_rdata = map[pid_addr];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (i = 0; i < `SYW_SLOT_ROWS; i = i + 1) rows[i] <= {ROW_W{1'b0}};
+      for (i = 0; i < `SYW_PID_ENTRIES; i = i + 1) map[i] <= 3'b100;
+    end else begin
+      if (sch_write) rows[sch_row] <= sch_wdata;
+      if (pid_write) map[pid_addr] <= pid_wdata;
+    end
+  end
+
+  syw_csr #(
+      .N_LINKS(N_LINKS)
+  ) u_csr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(s_apb_pprot),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .irq(irq),
+      .cfg_sched_en(cfg_sched_en),
+      .cfg_master(cfg_master),
+      .cfg_share_prio(cfg_share_prio),
+      .cfg_tunnel_en(cfg_tunnel_en),
+      .cfg_tc_flags(cfg_tc_flags),
+      .cfg_dts(cfg_dts),
+      .cfg_dts_write(cfg_dts_write),
+      .cfg_cts(cfg_cts),
+      .cfg_k(cfg_k),
+      .cfg_tol(cfg_tol),
+      .cfg_ln_prio(cfg_ln_prio),
+      .cfg_allowed(cfg_allowed),
+      .cfg_hol_timeout(cfg_hol_timeout),
+      .cfg_guard_en(cfg_guard_en),
+      .cfg_fail_open(cfg_fail_open),
+      .cfg_bucket_depth(cfg_bucket_depth),
+      .cfg_bucket_interval(cfg_bucket_interval),
+      .cfg_max_len(cfg_max_len),
+      .cfg_overrun(cfg_overrun),
+      .cfg_tc_rx_en(cfg_tc_rx_en),
+      .cfg_tc_tx_en(cfg_tc_tx_en),
+      .cfg_mac_local(cfg_mac_local),
+      .cfg_mac_remote(cfg_mac_remote),
+      .cfg_vlan_en(cfg_vlan_en),
+      .cfg_vlan_tci(cfg_vlan_tci),
+      .cfg_ethertype(cfg_ethertype),
+      .cfg_max_frame(cfg_max_frame),
+      .cfg_flush_timeout(cfg_flush_timeout),
+      .cfg_queue_limit(cfg_queue_limit),
+      .rt_req(rt_req),
+      .rt_write(rt_write),
+      .rt_addr(rt_addr),
+      .rt_wdata(rt_wdata),
+      .rt_rdata(rt_rdata),
+      .rt_ack(rt_ack),
+      .sch_write(sch_write),
+      .sch_row(sch_row),
+      .sch_wdata(sch_wdata),
+      .sch_rdata(sch_rdata),
+      .swap_req(swap_req),
+      .swap_pending(swap_pending),
+      .pid_write(pid_write),
+      .pid_addr(pid_addr),
+      .pid_wdata(pid_wdata),
+      .pid_rdata(pid_rdata),
+      .link_running(link_running),
+      .synced(synced),
+      .slot_index(slot_index),
+      .dts_current(dts_current),
+      .early_flag(early_flag),
+      .late_flag(late_flag),
+      .epoch_start(epoch_start),
+      .time_value(time_value),
+      .time_flags(time_flags),
+      .tunnel_running(tunnel_running),
+      .tun_free_cells(tun_free_cells),
+      .tun_tx_sequence(tun_tx_sequence),
+      .tun_rx_sequence(tun_rx_sequence),
+      .evt_in(evt_in),
+      .evt_guard(evt_guard),
+      .evt_out(evt_out),
+      .evt_tc(evt_tc),
+      .evt_slot(evt_slot),
+      .evt_ln(evt_ln),
+      .evt_tx(evt_tx),
+      .evt_rx(evt_rx)
+  );
+
+endmodule
