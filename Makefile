@@ -34,10 +34,10 @@ lint-slang:
 test: test-units test-top
 
 test-units:
-	$(PYTEST) -q dv/units
+	$(PYTEST) -q -n 8 --dist loadgroup dv/units
 
 test-top:
-	$(PYTEST) -q dv/top
+	$(PYTEST) -q -n 8 --dist loadgroup dv/top
 
 elab:
 	@mkdir -p $(BUILD_DIR)
