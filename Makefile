@@ -34,7 +34,7 @@ lint-slang:
 test: test-units test-top
 
 test-units:
-	$(PYTEST) -q -n 8 --dist loadgroup dv/units
+	$(PYTEST) -q -n 8 --dist loadgroup dv/units dv/model/tests
 
 test-top:
 	$(PYTEST) -q -n 8 --dist loadgroup dv/top

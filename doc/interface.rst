@@ -354,7 +354,8 @@ next row always falls in an allowed published slot.
 Time-code cases
 ~~~~~~~~~~~~~~~
 
-Only epoch time-codes (see Time-codes) take part. Let *t* be the cycle of the
+Only epoch time-codes (see Time-codes) take part. An epoch that a time-code
+starts or restarts begins in the cycle in which the code reaches the engine. Let *t* be the cycle of the
 code's arrival at the engine counted from the internal epoch start, and *b*
 the internal boundaries of the current epoch. K is the relevancy window
 (even, 2 to C_TS).
@@ -1004,7 +1005,8 @@ While ``rst_n`` is low, every ready output (``s_link_ready``, the stream
 valid output and tick is low, and every control register, pointer, counter,
 valid bit and table held in flops returns to its reset value. RAM contents
 survive reset and are treated as unknown. In the first cycle after reset,
-every interface accepts a transfer.
+every interface accepts a transfer, except the local node's transmit streams,
+whose ``tready`` rises only at a grant.
 
 A reset does not reach the codecs, the node or the MAC, so they may be in the
 middle of a packet or frame. The router closes these cleanly.

@@ -1,0 +1,15 @@
+from .guard import Guard, GuardConfig
+from .lnode import ProtocolMap, TransportScheduler, pack_beats
+from .regs import REGS, RegisterMap
+from .routing import EEP, EOP, RouteEntry, RouteResult, Router
+from .slot import SlotConfig, SlotEngine
+from .timecode import TimeCodeUnit
+from .tunnel import (
+    DataRecord,
+    TimeCodeRecord,
+    TunnelConfig,
+    TunnelReceiver,
+    TunnelTxChecker,
+    build_frame,
+    parse_frame,
+)

@@ -1,0 +1,343 @@
+from dataclasses import dataclass, field
+
+FRACTION = 256
+SLOT_LEAD = 2
+DTS_CFG_MIN = 1024 * FRACTION
+DTS_CFG_MAX = 42_500_000 * FRACTION
+DTS_CALC_MIN = 1014 * FRACTION
+DTS_CALC_MAX = 42_925_000 * FRACTION
+DIVIDE_CYCLES = 64
+ROWS = 64
+
+
+def clamp_dts(dts):
+    return min(max(dts, DTS_CFG_MIN), DTS_CFG_MAX)
+
+
+def clamp_cts(cts):
+    return min(max(cts, 2), 64)
+
+
+def clamp_k(k, cts):
+    return min(max(k & ~1, 2), cts)
+
+
+@dataclass
+class SlotConfig:
+    dts: int = 4250 * FRACTION
+    cts: int = 16
+    k: int = 2
+    tol: int = 16
+
+    @classmethod
+    def from_registers(cls, dts_int, dts_frac, cts, k, tol):
+        cts = clamp_cts(cts & 0x7F)
+        return cls(
+            dts=clamp_dts((dts_int & 0x3FFFFFF) * FRACTION + (dts_frac & 0xFF)),
+            cts=cts,
+            k=clamp_k(k & 0x7F, cts),
+            tol=tol & 0xFFFF,
+        )
+
+
+@dataclass
+class Epoch:
+    start: int
+    cause: str
+    dts: int
+    cts: int
+    k: int
+    rows: tuple
+    synced: bool
+
+    def boundary(self, k):
+        return self.start + k * self.dts // FRACTION
+
+    @property
+    def end(self):
+        return self.boundary(self.cts)
+
+    def slot_of(self, cycle):
+        slot = (cycle - self.start) * FRACTION // self.dts
+        while slot > 0 and self.boundary(slot) > cycle:
+            slot -= 1
+        while self.boundary(slot + 1) <= cycle:
+            slot += 1
+        return min(slot, self.cts - 1)
+
+
+@dataclass
+class SlotEngine:
+    """Internal timeline of the slot engine, driven by events in cycle order.
+
+    Every event method takes the cycle in which the event reaches the engine
+    and must be called in increasing cycle order. The published timeline is
+    the internal one SLOT_LEAD cycles later."""
+
+    config: SlotConfig = field(default_factory=SlotConfig)
+    master: bool = False
+    scheduled: bool = True
+
+    def __post_init__(self):
+        self.pending = SlotConfig(**vars(self.config))
+        self.dts = self.config.dts
+        self.cts = self.config.cts
+        self.k = self.config.k
+        self.synced = False
+        self.timer = False
+        self.timer_epoch = False
+        self.fresh = True
+        self.irrelevant_run = 0
+        self.measure_from = None
+        self.window_seen = False
+        self.window_fired = False
+        self.early = False
+        self.late = False
+        self.now = 0
+        self.epochs = []
+        self.events = []
+        self.sync_changes = []
+        self.active = [0] * ROWS
+        self.shadow = [0] * ROWS
+        self.swap_request = None
+        self.swaps = []
+        if self.master:
+            self._enter_master(0)
+
+    # configuration
+    def write_config(self, cycle, **values):
+        self.advance(cycle)
+        for name, value in values.items():
+            setattr(self.pending, name, value)
+        self.pending.cts = clamp_cts(self.pending.cts)
+        self.pending.k = clamp_k(self.pending.k, self.pending.cts)
+        self.pending.dts = clamp_dts(self.pending.dts)
+        self.config.tol = self.pending.tol
+
+    def write_row(self, row, value):
+        self.shadow[row] = value
+
+    def request_swap(self, cycle):
+        self.advance(cycle)
+        if self.swap_request is None:
+            self.swap_request = cycle
+
+    def set_master(self, cycle, on):
+        self.advance(cycle)
+        if on and not self.master:
+            self.master = True
+            self._enter_master(cycle)
+        elif not on and self.master:
+            self.master = False
+            self._set_synced(cycle, False)
+            self.timer = False
+            self.fresh = True
+
+    def _enter_master(self, cycle):
+        self._set_synced(cycle, True)
+        self.dts = self.pending.dts
+        self._start_epoch(cycle, "master", timer=True)
+
+    # timeline
+    @property
+    def epoch(self):
+        return self.epochs[-1] if self.epochs else None
+
+    def _event(self, cycle, name):
+        self.events.append((cycle, name))
+
+    def _set_synced(self, cycle, value):
+        if value != self.synced:
+            self.synced = value
+            self.sync_changes.append((cycle, value))
+
+    def _start_epoch(self, cycle, cause, timer):
+        self.cts = self.pending.cts
+        self.k = self.pending.k
+        if self.pending.dts != self.config.dts:
+            self.config.dts = self.pending.dts
+            self.dts = self.pending.dts
+        self.config.cts = self.cts
+        self.config.k = self.k
+        if self.swap_request is not None and self.swap_request < cycle:
+            self.active, self.shadow = list(self.shadow), list(self.active)
+            self.swaps.append(cycle)
+            self.swap_request = None
+        self.timer = True
+        self.timer_epoch = timer
+        self.window_seen = not timer
+        self.window_fired = False
+        self.epochs.append(
+            Epoch(cycle, cause, self.dts, self.cts, self.k, tuple(self.active), self.synced)
+        )
+
+    def advance(self, cycle):
+        """Run the timer up to and including `cycle`."""
+        while self.timer and self.epoch is not None:
+            epoch = self.epoch
+            close = epoch.boundary(self.k // 2)
+            if (
+                self.synced
+                and not self.master
+                and self.timer_epoch
+                and not self.window_seen
+                and not self.window_fired
+                and close <= cycle
+            ):
+                self.window_fired = True
+                self.late = True
+                self._event(close, "late")
+            if epoch.end <= cycle:
+                self._start_epoch(epoch.end, "timer", timer=True)
+            else:
+                break
+        self.now = max(self.now, cycle)
+
+    def _apply(self, cycle, dts):
+        if DTS_CALC_MIN <= dts <= DTS_CALC_MAX:
+            self.dts = dts
+            return True
+        self._event(cycle, "range")
+        self._irrelevant(cycle)
+        return False
+
+    def _irrelevant(self, cycle):
+        self._event(cycle, "irrelevant")
+        self.irrelevant_run += 1
+        if self.irrelevant_run >= 3 and self.synced:
+            self.irrelevant_run = 0
+            self._set_synced(cycle, False)
+            self._event(cycle, "sync_lost")
+            self.timer = False
+            self.measure_from = cycle
+
+    def _watchdog(self, cycle, name, dt):
+        if dt > self.config.tol:
+            setattr(self, name, True)
+            self._event(cycle, name)
+        else:
+            self.early = False
+            self.late = False
+
+    def code(self, cycle):
+        """An epoch time-code reaches the engine."""
+        self.advance(cycle)
+        if self.master:
+            return "master"
+        if self.fresh:
+            self.fresh = False
+            self.irrelevant_run = 0
+            self.dts = self.pending.dts
+            self._set_synced(cycle, True)
+            self._event(cycle, "sync_gained")
+            self._start_epoch(cycle, "first", timer=False)
+            return "first"
+        if not self.synced:
+            dt = cycle - self.measure_from
+            if dt <= 0 or not DTS_CALC_MIN <= dt * FRACTION // self.pending.cts <= DTS_CALC_MAX:
+                self._event(cycle, "range")
+                self._event(cycle, "irrelevant")
+                self.measure_from = cycle
+                return "range"
+            self.dts = dt * FRACTION // self.pending.cts
+            self.irrelevant_run = 0
+            self._set_synced(cycle, True)
+            self._event(cycle, "sync_gained")
+            self._start_epoch(cycle, "resync", timer=False)
+            return "resync"
+        epoch = self.epoch
+        t = cycle - epoch.start
+        if t == 0 and self.timer_epoch and epoch.cause == "timer":
+            self.window_seen = True
+            self.irrelevant_run = 0
+            self.early = False
+            self.late = False
+            return "on_time"
+        if epoch.boundary(self.cts - self.k // 2) <= cycle < epoch.end:
+            dt = epoch.end - cycle
+            new = self.dts - dt * FRACTION // self.cts
+            self._start_epoch(cycle, "early", timer=False)
+            if self._apply(cycle, new):
+                self.epoch.dts = self.dts
+                self.irrelevant_run = 0
+                self._watchdog(cycle, "early", dt)
+                return "early"
+            return "range"
+        if self.timer_epoch and 1 <= t and cycle < epoch.boundary(self.k // 2):
+            new = self.dts + t * FRACTION // self.cts
+            self.window_seen = True
+            self._start_epoch(cycle, "late", timer=False)
+            if self._apply(cycle, new):
+                self.epoch.dts = self.dts
+                self.irrelevant_run = 0
+                self._watchdog(cycle, "late", t)
+                return "late"
+            return "range"
+        self._irrelevant(cycle)
+        return "irrelevant"
+
+    def jump(self, cycle):
+        """An out-of-sequence time-code reaches the engine."""
+        self.advance(cycle)
+        if not self.synced and not self.fresh and self.measure_from is not None:
+            self.measure_from = cycle
+
+    # queries
+    def epoch_at(self, cycle, published=True):
+        internal = cycle - SLOT_LEAD if published else cycle
+        found = None
+        for epoch in reversed(self.epochs):
+            if epoch.start <= internal:
+                found = epoch
+                break
+        return found
+
+    def slot_at(self, cycle, published=True):
+        epoch = self.epoch_at(cycle, published)
+        if epoch is None:
+            return None
+        internal = cycle - SLOT_LEAD if published else cycle
+        return epoch.slot_of(internal)
+
+    def row_at(self, cycle, published=True):
+        epoch = self.epoch_at(cycle, published)
+        if epoch is None:
+            return 0
+        return epoch.rows[self.slot_at(cycle, published)]
+
+    def boundaries(self, published=True):
+        lead = SLOT_LEAD if published else 0
+        result = []
+        for index, epoch in enumerate(self.epochs):
+            stop = self.epochs[index + 1].start if index + 1 < len(self.epochs) else None
+            for k in range(epoch.cts):
+                b = epoch.boundary(k)
+                if stop is not None and b >= stop:
+                    break
+                result.append((b + lead, k))
+        return result
+
+    def epoch_starts(self, published=True):
+        lead = SLOT_LEAD if published else 0
+        return [e.start + lead for e in self.epochs]
+
+    def counts(self):
+        result = {}
+        for _, name in self.events:
+            result[name] = result.get(name, 0) + 1
+        return result
+
+
+def run(codes, until, config=None, master=False):
+    """Drive an engine from (cycle, kind) pairs, kind 'seq' or 'jump'.
+
+    Returns the engine, whose epochs, boundaries(), events, sync_changes and
+    dts history give the expected values of a slot engine bench."""
+    engine = SlotEngine(config or SlotConfig(), master=master)
+    for cycle, kind in sorted(codes):
+        if kind == "seq":
+            engine.code(cycle)
+        else:
+            engine.jump(cycle)
+    engine.advance(until)
+    return engine

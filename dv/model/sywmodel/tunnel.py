@@ -1,0 +1,373 @@
+import struct
+from dataclasses import dataclass, field
+
+from scapy.layers.l2 import Dot1Q, Ether
+from scapy.packet import Raw
+
+from .routing import EEP, EOP
+
+VERSION = 0x01
+MIN_FRAME = 60
+SEGMENT_MAX = 256
+HEADER_BYTES = 8
+REC_DATA = 0b01
+REC_TCODE = 0b10
+CELL_BYTES = 64
+CELLS = 1024
+
+
+def mac_text(value):
+    return ":".join(f"{value >> (40 - 8 * i) & 0xFF:02x}" for i in range(6))
+
+
+def mac_value(text):
+    return int(text.replace(":", ""), 16)
+
+
+@dataclass
+class TunnelConfig:
+    local: int = 0x020000000001
+    remote: int = 0x020000000002
+    vlan_en: bool = False
+    tci: int = 0
+    ethertype: int = 0x88B5
+    max_frame: int = 1514
+    flush: int = 1024
+
+    @staticmethod
+    def clamp_max_frame(value):
+        return min(max(value & 0x7FF, 64), 1518)
+
+    @staticmethod
+    def clamp_flush(value):
+        return min(max(value & 0xFFFF, 256), 2600)
+
+
+@dataclass
+class DataRecord:
+    source: int
+    data: bytes
+    first: bool = True
+    last: bool = True
+    eep: bool = False
+
+    def header(self):
+        return (
+            REC_DATA << 30
+            | (self.source & 0x1F) << 25
+            | self.first << 24
+            | self.last << 23
+            | (self.eep and self.last) << 22
+            | len(self.data)
+        )
+
+
+@dataclass
+class TimeCodeRecord:
+    value: int
+    flags: int = 0
+
+    def header(self):
+        return REC_TCODE << 30 | (self.flags & 3) << 6 | (self.value & 0x3F)
+
+
+@dataclass
+class Frame:
+    dst: int
+    src: int
+    ethertype: int
+    vlan: int = None
+    sequence: int = 0
+    records: list = field(default_factory=list)
+    version: int = VERSION
+    count: int = None
+    length: int = 0
+
+
+class FrameError(Exception):
+    pass
+
+
+def encode_records(records):
+    body = b""
+    for record in records:
+        body += struct.pack(">I", record.header())
+        if isinstance(record, DataRecord):
+            body += bytes(record.data) + bytes(-len(record.data) % 4)
+    return body
+
+
+def build_frame(config, sequence, records, dst=None, src=None, ethertype=None,
+                vlan=None, version=VERSION, count=None, pad=True):
+    """Frame bytes as the tunnel sends them, FCS excluded."""
+    dst = config.remote if dst is None else dst
+    src = config.local if src is None else src
+    ethertype = config.ethertype if ethertype is None else ethertype
+    if vlan is None and config.vlan_en:
+        vlan = config.tci
+    header = struct.pack(
+        ">BBHHH", version, 0, sequence & 0xFFFF,
+        len(records) if count is None else count, 0,
+    )
+    payload = header + encode_records(records)
+    ether = Ether(dst=mac_text(dst), src=mac_text(src))
+    if vlan is not None:
+        packet = ether / Dot1Q(prio=vlan >> 13, dei=vlan >> 12 & 1, vlan=vlan & 0xFFF,
+                               type=ethertype) / Raw(payload)
+    else:
+        ether.type = ethertype
+        packet = ether / Raw(payload)
+    data = bytes(packet)
+    if pad and len(data) < MIN_FRAME:
+        data += bytes(MIN_FRAME - len(data))
+    return data
+
+
+def parse_header(data):
+    """Ethernet and 802.1Q fields through scapy, and the tunnel payload."""
+    if len(data) < 14:
+        raise FrameError("frame shorter than its Ethernet header")
+    packet = Ether(bytes(data))
+    frame = Frame(mac_value(packet.dst), mac_value(packet.src), packet.type, length=len(data))
+    layer = packet.payload
+    offset = 14
+    if packet.type == 0x8100 and isinstance(layer, Dot1Q):
+        frame.vlan = layer.prio << 13 | layer.dei << 12 | layer.vlan
+        frame.ethertype = layer.type
+        offset = 18
+    return frame, bytes(data[offset:])
+
+
+def parse_frame(data, strict=False):
+    """Decode a frame. With `strict`, also check what a transmitter must
+    produce: zero reserved fields, zero padding and the record count."""
+    frame, payload = parse_header(data)
+    if len(payload) < HEADER_BYTES:
+        raise FrameError("no tunnel header")
+    version, reserved1, sequence, count, reserved2 = struct.unpack(">BBHHH", payload[:8])
+    frame.version, frame.sequence, frame.count = version, sequence, count
+    if version != VERSION:
+        raise FrameError(f"version {version:#x}")
+    if strict and (reserved1 or reserved2):
+        raise FrameError("reserved header field not zero")
+    offset = HEADER_BYTES
+    while len(frame.records) < count:
+        if offset + 4 > len(payload):
+            raise FrameError(f"{len(frame.records)} records of {count}")
+        (word,) = struct.unpack(">I", payload[offset : offset + 4])
+        offset += 4
+        kind = word >> 30
+        if kind == REC_DATA:
+            length = word & 0x7FF
+            source = word >> 25 & 0x1F
+            if offset + length > len(payload):
+                raise FrameError("record runs past the frame")
+            if strict:
+                if length > SEGMENT_MAX or word >> 11 & 0x7FF:
+                    raise FrameError(f"bad data record header {word:#010x}")
+                pad = payload[offset + length : offset + length + (-length % 4)]
+                if any(pad):
+                    raise FrameError("record padding not zero")
+            frame.records.append(
+                DataRecord(source, payload[offset : offset + length], bool(word >> 24 & 1),
+                           bool(word >> 23 & 1), bool(word >> 22 & 1))
+            )
+            offset += length + (-length % 4)
+        elif kind == REC_TCODE:
+            if strict and word & 0x3FFFFF00:
+                raise FrameError(f"bad time-code record {word:#010x}")
+            frame.records.append(TimeCodeRecord(word & 0x3F, word >> 6 & 3))
+        else:
+            raise FrameError(f"record type {kind}")
+    if strict:
+        if any(payload[offset:]):
+            raise FrameError("frame padding not zero")
+        if len(data) < MIN_FRAME:
+            raise FrameError(f"frame of {len(data)} bytes")
+    return frame
+
+
+class TunnelTxChecker:
+    """Rebuilds the packets sent through the tunnel from the MAC's frames and
+    checks the transmit rules on every frame."""
+
+    def __init__(self, config, n_links):
+        self.config = config
+        self.n_links = n_links
+        self.sequence = 0
+        self.open = {}
+        self.packets = []
+        self.time_codes = []
+        self.frames = 0
+        self.errors = []
+
+    def restart(self):
+        self.sequence = 0
+        self.open = {}
+
+    def _error(self, text):
+        self.errors.append(f"frame {self.frames}: {text}")
+
+    def frame(self, data, cycle=None):
+        self.frames += 1
+        try:
+            frame = parse_frame(data, strict=True)
+        except FrameError as error:
+            self._error(str(error))
+            return None
+        config = self.config
+        if frame.dst != config.remote or frame.src != config.local:
+            self._error(f"addresses {frame.dst:012x} {frame.src:012x}")
+        if frame.ethertype != config.ethertype:
+            self._error(f"ethertype {frame.ethertype:#06x}")
+        if (frame.vlan is not None) != config.vlan_en or (
+            config.vlan_en and frame.vlan != config.tci
+        ):
+            self._error(f"tag {frame.vlan}")
+        if len(data) > config.max_frame:
+            self._error(f"{len(data)} bytes above the maximum {config.max_frame}")
+        if frame.sequence != self.sequence:
+            self._error(f"sequence {frame.sequence}, expected {self.sequence}")
+        self.sequence = (frame.sequence + 1) & 0xFFFF
+        for record in frame.records:
+            if isinstance(record, TimeCodeRecord):
+                self.time_codes.append((record.value, record.flags, cycle))
+                continue
+            if not 1 <= record.source <= self.n_links + 1:
+                self._error(f"source port {record.source}")
+            chars = self.open.get(record.source)
+            if record.first:
+                if chars is not None:
+                    self._error(f"first segment of port {record.source} with a packet open")
+                chars = []
+            elif chars is None:
+                self._error(f"continuation of port {record.source} without a first segment")
+                chars = []
+            chars += list(record.data)
+            if record.last:
+                self.packets.append((record.source, chars, EEP if record.eep else EOP, cycle))
+                self.open.pop(record.source, None)
+            else:
+                if record.eep:
+                    self._error("EEP flag on a segment that is not the last")
+                self.open[record.source] = chars
+        return frame
+
+
+@dataclass
+class RxContext:
+    chars: list
+    result: object
+    discard: bool = False
+
+
+class TunnelReceiver:
+    """Receive side of the tunnel: filter, sequence, reassembly and routing.
+
+    Each good frame is applied at commit. Delivered packets are listed per
+    queue (1 to 25 direct, 26 for group-adaptive and distribution) with the
+    characters that leave the router and their end marker. Queue limits and
+    cell exhaustion are modelled by cell counts only, without reader timing."""
+
+    def __init__(self, config, router):
+        self.config = config
+        self.router = router
+        self.on = False
+        self.expected = None
+        self.contexts = {}
+        self.queues = {p: [] for p in range(1, router.ports + 1)}
+        self.time_codes = []
+        self.counts = {}
+
+    def _count(self, name, n=1):
+        self.counts[name] = self.counts.get(name, 0) + n
+
+    def set_on(self, on):
+        if self.on and not on:
+            for source in list(self.contexts):
+                self._end_eep(source)
+        if on and not self.on:
+            self.expected = None
+        self.on = on
+
+    def _end_eep(self, source):
+        context = self.contexts.pop(source, None)
+        if context is None or context.discard:
+            return
+        self._count("eep_end")
+        self._emit(context, EEP)
+
+    def _emit(self, context, end):
+        result = context.result
+        chars = self.router.output_chars(context.chars, result)
+        queue = result.ports[0] if result.kind == "unicast" else self.router.tunnel_port
+        self.queues[queue].append((chars, end, result))
+
+    def frame(self, data, bad=False):
+        if not self.on:
+            self._count("ignored")
+            return "ignored"
+        try:
+            header, _ = parse_header(data)
+        except FrameError:
+            self._count("bad")
+            return "bad"
+        config = self.config
+        tag_ok = (
+            header.vlan is not None and (header.vlan & 0xFFF) == (config.tci & 0xFFF)
+            if config.vlan_en
+            else header.vlan is None
+        )
+        if header.dst != config.local or header.ethertype != config.ethertype or not tag_ok:
+            self._count("ignored")
+            return "ignored"
+        if bad:
+            self._count("bad")
+            return "bad"
+        try:
+            frame = parse_frame(data)
+        except FrameError:
+            self._count("bad")
+            return "bad"
+        self._count("good")
+        if self.expected is not None and frame.sequence != self.expected:
+            self._count("gap")
+            for source in list(self.contexts):
+                self._end_eep(source)
+        self.expected = (frame.sequence + 1) & 0xFFFF
+        for record in frame.records:
+            if isinstance(record, TimeCodeRecord):
+                self.time_codes.append((record.value, record.flags))
+                continue
+            self._data(record)
+        return "good"
+
+    def _data(self, record):
+        source = record.source
+        data = list(record.data)
+        if record.first:
+            self._end_eep(source)
+            if not data:
+                self._count("spill")
+                return
+            result = self.router.route(self.router.tunnel_port, data[0])
+            if not result.spilled and self.router.tunnel_port in result.ports:
+                result = type(result)("spill", reason="tunnel")
+            context = RxContext(data, result, discard=result.spilled)
+            if result.spilled:
+                self._count("spill")
+            if record.last:
+                if not context.discard:
+                    self._emit(context, EEP if record.eep else EOP)
+            else:
+                self.contexts[source] = context
+            return
+        context = self.contexts.get(source)
+        if context is None:
+            self._count("orphan")
+            return
+        context.chars += data
+        if record.last:
+            del self.contexts[source]
+            if not context.discard:
+                self._emit(context, EEP if record.eep else EOP)

@@ -1,0 +1,151 @@
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+
+from sywmodel import (  # noqa: E402
+    REGS,
+    DataRecord,
+    Router,
+    SlotConfig,
+    TimeCodeRecord,
+    TimeCodeUnit,
+    TunnelConfig,
+    TunnelReceiver,
+    TunnelTxChecker,
+    build_frame,
+    parse_frame,
+)
+from sywmodel.routing import EEP, EOP  # noqa: E402
+from sywmodel.slot import FRACTION, SlotEngine, run  # noqa: E402
+
+
+def test_register_header():
+    assert REGS.ID_VALUE == 0x53595701
+    assert REGS.PORT_CTRL(26) == 0x720
+    assert REGS.PCNT_DRAIN(26) == 0x800 + 0x10 * 25 + 0xC
+    assert REGS.GCNT(REGS.GCNT_RX_TIMEOUT) == 0xA88
+    assert REGS.ROUTE(32) == 0x1080
+    assert REGS.SCHED_PROTO(63) == 0x2000 + 8 * 63 + 4
+
+
+def test_route_order():
+    router = Router(24)
+    router.set_entry(40, 1 << 2)
+    router.set_entry(41, 0b11 << 3)
+    router.set_entry(42, 0b11 << 3, distribution=True, delete=True)
+    router.set_entry(43, 0, valid=True)
+    router.allowed[1] = router.all_mask & ~(1 << 3)
+    assert router.route(2, 0).reason == "address"
+    assert router.route(2, 27).reason == "address"
+    assert router.route(2, 31).reason == "address"
+    assert router.route(2, 26).kind == "unicast"
+    assert router.route(2, 50).reason == "unmapped"
+    assert router.route(2, 43).reason == "unmapped"
+    assert router.route(1, 41).reason == "denied"
+    assert router.route(1, 4).reason == "denied"
+    assert router.route(2, 40).ports == (3,)
+    assert router.route(2, 41, running={25}).reason == "no_member"
+    assert router.route(2, 41, running={5}).kind == "group"
+    assert router.route(2, 42, running=set()).kind == "distribution"
+    assert router.output_chars([42, 1, 2], router.route(2, 42)) == [1, 2]
+    assert router.output_chars([40, 1, 2], router.route(2, 40)) == [40, 1, 2]
+
+
+def test_small_router_addresses():
+    router = Router(4)
+    assert router.route(1, 6).ports == (6,)
+    assert router.route(1, 7).reason == "address"
+
+
+def test_time_code_rule():
+    unit = TimeCodeUnit(4)
+    assert unit.receive(1, 1, 2).ports == (2, 3, 4)
+    assert unit.receive(2, 1, 0).kind == "ignore"
+    assert unit.receive(3, 10, 0).kind == "jump"
+    unit.tunnel_on = True
+    assert unit.receive(4, 11, 0).ports == (1, 2, 3, 6)
+    unit.master = True
+    assert unit.receive(1, 12, 0).kind == "master_ignored"
+    assert unit.master_epoch(3).value == 12
+
+
+def test_slot_master_timeline():
+    engine = SlotEngine(SlotConfig(dts=1024 * FRACTION + 128, cts=3), master=True)
+    engine.advance(20000)
+    starts = engine.epoch_starts(published=False)
+    assert starts[:3] == [0, 3073, 6146]
+    assert [b for b, _ in engine.boundaries(published=False)][:4] == [0, 1024, 2049, 3073]
+    assert engine.epoch_starts()[1] == 3075
+
+
+def test_slot_corrections():
+    config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
+    period = 8000
+    # first code synchronizes, the next arrives 40 cycles late, then early
+    engine = run([(100, "seq"), (100 + period + 40, "seq")], 30000, config)
+    assert engine.epochs[0].cause == "first"
+    late = [e for e in engine.epochs if e.cause == "late"]
+    assert late and late[0].dts == 2000 * FRACTION + 40 * FRACTION // 4
+    assert [c for c, n in engine.events if n == "late"][0] == 100 + period + 40
+    engine = run([(100, "seq"), (100 + period - 30, "seq")], 30000, config)
+    early = [e for e in engine.epochs if e.cause == "early"]
+    assert early and early[0].dts == 2000 * FRACTION - 30 * FRACTION // 4
+    on_time = run([(100, "seq"), (100 + period, "seq")], 17000, config)
+    assert on_time.epochs[1].cause == "timer" and len(on_time.epochs) >= 2
+    assert not on_time.counts().get("late") and not on_time.counts().get("early")
+
+
+def test_slot_resync_and_range():
+    config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
+    codes = [(100, "seq"), (3100, "seq"), (4100, "seq"), (5100, "seq"), (5100 + 12000, "seq")]
+    engine = run(codes, 40000, config)
+    assert engine.counts()["sync_lost"] == 1
+    resync = [e for e in engine.epochs if e.cause == "resync"]
+    assert resync and resync[0].dts == 12000 * FRACTION // 4
+    # two codes a few cycles apart after the loss are out of range
+    codes = codes[:4] + [(5110, "seq")]
+    engine = run(codes, 20000, config)
+    assert engine.counts()["range"] == 1 and not engine.synced
+
+
+def test_slot_missed_window():
+    config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
+    engine = run([(0, "seq")], 8000 + 2000 + 5, config)
+    assert ("late" in dict((n, c) for c, n in engine.events)) and engine.late
+
+
+def test_frame_round_trip():
+    config = TunnelConfig(vlan_en=True, tci=0x6123)
+    records = [DataRecord(3, bytes(range(13)), first=True, last=False), TimeCodeRecord(9, 1),
+               DataRecord(3, b"", first=False, last=True, eep=True)]
+    data = build_frame(config, 7, records)
+    frame = parse_frame(data, strict=True)
+    assert frame.vlan == 0x6123 and frame.sequence == 7 and frame.count == 3
+    checker = TunnelTxChecker(TunnelConfig(vlan_en=True, tci=0x6123), 4)
+    checker.sequence = 7
+    checker.frame(data)
+    assert not checker.errors
+    assert checker.packets[0][:3] == (3, list(range(13)), EEP)
+
+
+def test_receive_gap_and_orphan():
+    router = Router(4)
+    config = TunnelConfig()
+    receiver = TunnelReceiver(config, router)
+    receiver.set_on(True)
+    first = build_frame(config, 0, [DataRecord(2, bytes([3, 1, 2, 3]), first=True, last=False)],
+                        dst=config.local)
+    gap = build_frame(config, 2, [DataRecord(2, bytes([9]), first=False, last=True)],
+                      dst=config.local)
+    assert receiver.frame(first) == "good"
+    assert receiver.frame(gap) == "good"
+    assert receiver.counts["gap"] == 1 and receiver.counts["eep_end"] == 1
+    assert receiver.counts["orphan"] == 1
+    assert receiver.queues[3] == [([1, 2, 3], EEP, receiver.queues[3][0][2])]
+    wrong = build_frame(config, 3, [], dst=0x1234)
+    assert receiver.frame(wrong) == "ignored"
+    assert receiver.frame(build_frame(config, 3, [], dst=config.local), bad=True) == "bad"
+    loop = build_frame(config, 3, [DataRecord(1, bytes([6, 0]))], dst=config.local)
+    receiver.frame(loop)
+    assert receiver.counts["spill"] == 1

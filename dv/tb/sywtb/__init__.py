@@ -1,0 +1,3 @@
+from .env import Testbench
+from .links import EEP, EOP, LinkBank
+from .scoreboard import Scoreboard
