@@ -284,8 +284,9 @@ identifier, gives a valid bit and a stream number. A packet whose entry is
 valid is delivered whole, address and identifier included, on that stream,
 four characters a beat, with ``tkeep`` marking the filled bytes, ``tlast`` on
 the last beat and ``tuser`` set on the last beat if the packet ended with EEP.
-A packet whose entry is not valid, or that has fewer than two data
-characters, is discarded and counted. The map resets to valid, stream 0, for
+A packet whose entry is not valid, or that has one data character, is
+discarded and counted. An end marker with no data before it is discarded
+without being counted. The map resets to valid, stream 0, for
 every identifier.
 
 Time-codes

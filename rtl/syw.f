@@ -14,6 +14,8 @@ rtl/syw_slot_div.v
 rtl/syw_slot_bank.v
 rtl/syw_slot_timer.v
 rtl/syw_slot.v
+rtl/syw_lnode_tx.v
+rtl/syw_lnode_rx.v
 rtl/syw_lnode.v
 rtl/syw_tun_tx_lane.v
 rtl/syw_tun_tx_plan.v
