@@ -675,6 +675,26 @@ its limit, or no free cell, is dropped with the rest of its packet and
 counted once. A later segment that finds the same ends its packet with EEP
 and is counted.
 
+Each queue keeps one cell in reserve for its next packet, and each open
+packet keeps one for its next segment, so ``TUN_FREE`` reads 1,024 less one
+cell per queue on an idle receiver. A queue's limit counts every cell it
+holds, including these reserved cells. A segment that needs *k* new cells is
+refused when the count plus *k* exceeds the limit, or when fewer than *k*
+cells are free. A first segment that is refused takes no cells. A packet ended
+with EEP is delivered with what it has. A first segment of length zero ends
+the open packet of its source and is discarded uncounted. A gap or turning the
+tunnel off closes every context, including one that is discarding a dropped
+packet.
+
+The tunnel state applies to a frame when the receiver starts to parse it,
+which can be up to 64 beats after its arrival, so turning the tunnel off
+takes effect between frames. A frame that fails the filter is counted as
+ignored even when it is marked bad, and a frame that ends before its Ethernet
+header is complete is ignored. A frame is also malformed if a data record has
+source port 0 or above ``N_LINKS``\ +1, or a length above 256. Only the last
+time-code record of a frame is delivered, at its commit. Receive events of a
+frame are counted after its commit, one a cycle and event.
+
 The receive stream of the throughput target offers about 110% of what the
 links can carry when counted in link characters. The buffer then fills in
 about 600 us, after which packets are dropped and counted.

@@ -22,6 +22,11 @@ rtl/syw_tun_tx_plan.v
 rtl/syw_tun_tx_pack.v
 rtl/syw_tun_tx_mac.v
 rtl/syw_tun_tx.v
+rtl/syw_tun_rx_pick.v
+rtl/syw_tun_rx_cells.v
+rtl/syw_tun_rx_parse.v
+rtl/syw_tun_rx_write.v
+rtl/syw_tun_rx_reader.v
 rtl/syw_tun_rx.v
 rtl/syw_csr_count.v
 rtl/syw_csr.v

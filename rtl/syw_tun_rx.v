@@ -9,55 +9,396 @@ module syw_tun_rx #(
     // frames from the MAC, tuser on the last beat marks a bad frame
     input  wire [`SYW_MAC_DATA_W-1:0] s_mac_tdata,
     input  wire [`SYW_MAC_KEEP_W-1:0] s_mac_tkeep,
-    input  wire                      s_mac_tvalid,
-    output wire                      s_mac_tready,
-    input  wire                      s_mac_tlast,
-    input  wire                      s_mac_tuser,
+    input  wire                       s_mac_tvalid,
+    output wire                       s_mac_tready,
+    input  wire                       s_mac_tlast,
+    input  wire                       s_mac_tuser,
 
     // controls
     input wire                                 cfg_tunnel_en,
-    input wire [`SYW_MAC_ADDR_W-1:0]            cfg_mac_local,
+    input wire [          `SYW_MAC_ADDR_W-1:0] cfg_mac_local,
     input wire                                 cfg_vlan_en,
-    input wire [`SYW_VID_W-1:0]                 cfg_vlan_vid,
-    input wire [15:0]                          cfg_ethertype,
-    input wire [`SYW_QLIMIT_W*(N_LINKS+2)-1:0]  cfg_queue_limit,
-    input wire [`SYW_HOL_W-1:0]                 cfg_hol_timeout,
+    input wire [               `SYW_VID_W-1:0] cfg_vlan_vid,
+    input wire [                         15:0] cfg_ethertype,
+    input wire [`SYW_QLIMIT_W*(N_LINKS+2)-1:0] cfg_queue_limit,
+    input wire [               `SYW_HOL_W-1:0] cfg_hol_timeout,
 
     // route lookup as source N_LINKS+2
     output wire                        lookup_valid,
-    output wire [`SYW_ADDR_W-1:0]       lookup_addr,
+    output wire [     `SYW_ADDR_W-1:0] lookup_addr,
     input  wire                        lookup_ready,
     input  wire                        resp_valid,
-    input  wire [N_LINKS+1:0]          resp_mask,
+    input  wire [         N_LINKS+1:0] resp_mask,
     input  wire                        resp_delete,
     input  wire                        resp_multi,
-    input  wire [`SYW_LK_STATUS_W-1:0]  resp_status,
+    input  wire [`SYW_LK_STATUS_W-1:0] resp_status,
 
     // direct lanes to outputs 1 to N_LINKS+1
-    output wire [N_LINKS:0]                  dir_req_valid,
-    input  wire [N_LINKS:0]                  dir_grant,
-    output wire [N_LINKS:0]                  m_dir_valid,
+    output wire [                  N_LINKS:0] dir_req_valid,
+    input  wire [                  N_LINKS:0] dir_grant,
+    output wire [                  N_LINKS:0] m_dir_valid,
     output wire [`SYW_CHAR_W*(N_LINKS+1)-1:0] m_dir_data,
-    input  wire [N_LINKS:0]                  m_dir_ready,
-    input  wire [N_LINKS:0]                  out_running,
+    input  wire [                  N_LINKS:0] m_dir_ready,
+    input  wire [                  N_LINKS:0] out_running,
 
     // regular input N_LINKS+2 of the crossbar
-    output wire                  req_valid,
-    output wire [N_LINKS+1:0]    req_mask,
-    output wire                  req_multi,
-    input  wire                  grant,
-    output wire                  m_in_valid,
+    output wire                   req_valid,
+    output wire [    N_LINKS+1:0] req_mask,
+    output wire                   req_multi,
+    input  wire                   grant,
+    output wire                   m_in_valid,
     output wire [`SYW_CHAR_W-1:0] m_in_data,
-    input  wire                  m_in_ready,
+    input  wire                   m_in_ready,
 
     // received time-codes
-    output wire                      tc_valid,
+    output wire                       tc_valid,
     output wire [`SYW_TC_VALUE_W-1:0] tc_value,
     output wire [`SYW_TC_FLAGS_W-1:0] tc_flags,
 
     // status and events
     output wire [`SYW_TUN_CELL_W:0] free_cells,
-    output wire [15:0]             rx_sequence,
-    output wire [`SYW_EV_RX_W-1:0]  evt
+    output wire [             15:0] rx_sequence,
+    output wire [ `SYW_EV_RX_W-1:0] evt
 );
+
+  localparam N_SRC = N_LINKS + 1;
+  localparam N_Q = N_LINKS + 2;
+  localparam CW = `SYW_TUN_CELL_W;
+  localparam DESC_W = 36 + N_Q;
+
+  // parser to writer
+  wire                item_valid;
+  wire [         2:0] item_kind;
+  wire [        31:0] item_data;
+  wire                item_ready;
+  wire                route_valid;
+  wire                route_spill;
+  wire [         4:0] route_queue;
+  wire                route_delete;
+  wire                route_multi;
+  wire [     N_Q-1:0] route_mask;
+  wire                route_ready;
+  wire                ev_ignored;
+
+  // cells
+  wire [      CW-1:0] take_cell0;
+  wire [      CW-1:0] take_cell1;
+  wire [         2:0] take_avail;
+  wire [         1:0] take_count;
+  wire                cells_commit;
+  wire                cells_rollback;
+  wire [        CW:0] free_total;
+  reg                 release_valid;
+  reg  [      CW-1:0] release_cell;
+  reg  [         4:0] release_queue;
+
+  // rams
+  wire                data_we;
+  wire [        CW:0] data_waddr;
+  wire [       255:0] data_wdata;
+  wire [       255:0] data_rdata;
+  wire                desc_we;
+  wire [      CW-1:0] desc_waddr;
+  wire [  DESC_W-1:0] desc_wdata;
+  wire [  DESC_W-1:0] desc_rdata;
+
+  // committed state
+  wire                init_done;
+  wire [   N_SRC-1:0] ctx_open;
+  wire [CW*N_SRC-1:0] ctx_res;
+  wire [  CW*N_Q-1:0] queue_res;
+
+  wire                ev_frame;
+  wire                ev_bad;
+  wire                ev_gap;
+  wire                ev_orphan;
+  wire                ev_queue_drop;
+  wire                ev_no_cell;
+  wire                ev_eep_end;
+  wire                ev_spill;
+
+  syw_tun_rx_parse #(
+      .N_LINKS(N_LINKS)
+  ) u_parse (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_mac_tdata(s_mac_tdata),
+      .s_mac_tkeep(s_mac_tkeep),
+      .s_mac_tvalid(s_mac_tvalid),
+      .s_mac_tready(s_mac_tready),
+      .s_mac_tlast(s_mac_tlast),
+      .s_mac_tuser(s_mac_tuser),
+      .cfg_tunnel_en(cfg_tunnel_en),
+      .cfg_mac_local(cfg_mac_local),
+      .cfg_vlan_en(cfg_vlan_en),
+      .cfg_vlan_vid(cfg_vlan_vid),
+      .cfg_ethertype(cfg_ethertype),
+      .lookup_valid(lookup_valid),
+      .lookup_addr(lookup_addr),
+      .lookup_ready(lookup_ready),
+      .resp_valid(resp_valid),
+      .resp_mask(resp_mask),
+      .resp_delete(resp_delete),
+      .resp_multi(resp_multi),
+      .resp_status(resp_status),
+      .m_item_valid(item_valid),
+      .m_item_kind(item_kind),
+      .m_item_data(item_data),
+      .m_item_ready(item_ready),
+      .m_route_valid(route_valid),
+      .m_route_spill(route_spill),
+      .m_route_queue(route_queue),
+      .m_route_delete(route_delete),
+      .m_route_multi(route_multi),
+      .m_route_mask(route_mask),
+      .m_route_ready(route_ready),
+      .ignored(ev_ignored)
+  );
+
+  syw_tun_rx_write #(
+      .N_LINKS(N_LINKS),
+      .DESC_W (DESC_W)
+  ) u_write (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_item_valid(item_valid),
+      .s_item_kind(item_kind),
+      .s_item_data(item_data),
+      .s_item_ready(item_ready),
+      .s_route_valid(route_valid),
+      .s_route_spill(route_spill),
+      .s_route_queue(route_queue),
+      .s_route_delete(route_delete),
+      .s_route_multi(route_multi),
+      .s_route_mask(route_mask),
+      .s_route_ready(route_ready),
+      .cfg_queue_limit(cfg_queue_limit),
+      .take_cell0(take_cell0),
+      .take_cell1(take_cell1),
+      .take_avail(take_avail),
+      .take_count(take_count),
+      .cells_commit(cells_commit),
+      .cells_rollback(cells_rollback),
+      .free_total(free_total),
+      .release_valid(release_valid),
+      .release_queue(release_queue),
+      .data_we(data_we),
+      .data_waddr(data_waddr),
+      .data_wdata(data_wdata),
+      .desc_we(desc_we),
+      .desc_waddr(desc_waddr),
+      .desc_wdata(desc_wdata),
+      .init_done(init_done),
+      .ctx_open(ctx_open),
+      .ctx_res(ctx_res),
+      .queue_res(queue_res),
+      .tc_valid(tc_valid),
+      .tc_value(tc_value),
+      .tc_flags(tc_flags),
+      .rx_sequence(rx_sequence),
+      .ev_frame(ev_frame),
+      .ev_bad(ev_bad),
+      .ev_gap(ev_gap),
+      .ev_orphan(ev_orphan),
+      .ev_queue_drop(ev_queue_drop),
+      .ev_no_cell(ev_no_cell),
+      .ev_eep_end(ev_eep_end),
+      .ev_spill(ev_spill)
+  );
+
+  syw_tun_rx_cells #(
+      .CELLS (1 << CW),
+      .CELL_W(CW)
+  ) u_cells (
+      .clk(clk),
+      .rst_n(rst_n),
+      .take_cell0(take_cell0),
+      .take_cell1(take_cell1),
+      .take_avail(take_avail),
+      .take_count(take_count),
+      .commit(cells_commit),
+      .rollback(cells_rollback),
+      .release_valid(release_valid),
+      .release_cell(release_cell),
+      .free_total(free_total)
+  );
+
+  assign free_cells = free_total;
+
+  // readers share one descriptor read and one data read a cycle
+  wire [            N_Q-1:0] desc_req;
+  wire [            N_Q-1:0] desc_read;
+  wire [         CW*N_Q-1:0] desc_cell;
+  wire [            N_Q-1:0] desc_free;
+  wire [         CW*N_Q-1:0] free_cell;
+  wire [            N_Q-1:0] data_req;
+  wire [     (CW+1)*N_Q-1:0] data_addr;
+  wire [            N_Q-1:0] out_req;
+  wire [        N_Q*N_Q-1:0] out_mask;
+  wire [            N_Q-1:0] out_multi;
+  wire [            N_Q-1:0] out_grant;
+  wire [            N_Q-1:0] lane_valid;
+  wire [`SYW_CHAR_W*N_Q-1:0] lane_data;
+  wire [            N_Q-1:0] lane_ready;
+  wire [            N_Q-1:0] ev_timeout;
+
+  wire [            N_Q-1:0] desc_grant;
+  wire [                4:0] desc_index;
+  wire                       desc_any;
+  wire [            N_Q-1:0] data_grant;
+  wire [                4:0] data_index;
+  wire                       data_any;
+
+  syw_tun_rx_pick #(
+      .N(N_Q)
+  ) u_desc_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(desc_req),
+      .enable(1'b1),
+      .grant(desc_grant),
+      .index(desc_index),
+      .any(desc_any)
+  );
+
+  // the writer has the data ram first
+  syw_tun_rx_pick #(
+      .N(N_Q)
+  ) u_data_pick (
+      .clk(clk),
+      .rst_n(rst_n),
+      .req(data_req),
+      .enable(!data_we),
+      .grant(data_grant),
+      .index(data_index),
+      .any(data_any)
+  );
+
+  wire data_read = data_any && !data_we;
+
+  syw_ram_1rw #(
+      .WORDS (2 << CW),
+      .WIDTH (256),
+      .ADDR_W(CW + 1)
+  ) u_data_ram (
+      .clk(clk),
+      .ce(data_we || data_read),
+      .we(data_we),
+      .addr(data_we ? data_waddr : data_addr[(CW+1)*data_index+:CW+1]),
+      .wdata(data_wdata),
+      .rdata(data_rdata)
+  );
+
+  syw_ram_1r1w #(
+      .WORDS (1 << CW),
+      .WIDTH (DESC_W),
+      .ADDR_W(CW)
+  ) u_desc_ram (
+      .clk  (clk),
+      .ren  (desc_any && desc_read[desc_index]),
+      .raddr(desc_cell[CW*desc_index+:CW]),
+      .rdata(desc_rdata),
+      .wen  (desc_we),
+      .waddr(desc_waddr),
+      .wdata(desc_wdata),
+      .wmask({DESC_W{1'b1}})
+  );
+
+  always @(*) begin
+    release_valid = desc_any && desc_free[desc_index];
+    release_cell  = free_cell[CW*desc_index+:CW];
+    release_queue = desc_index;
+  end
+
+  // head-of-line timer steps
+  reg [`SYW_HOL_UNIT_LOG2-1:0] hol_prescale_reg;
+  wire hol_tick = hol_prescale_reg == {`SYW_HOL_UNIT_LOG2{1'b1}};
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hol_prescale_reg <= {`SYW_HOL_UNIT_LOG2{1'b0}};
+    end else begin
+      hol_prescale_reg <= hol_prescale_reg + 1'b1;
+    end
+  end
+
+  genvar q;
+  generate
+    for (q = 0; q < N_Q; q = q + 1) begin : g_reader
+      syw_tun_rx_reader #(
+          .N_LINKS(N_LINKS),
+          .DESC_W (DESC_W)
+      ) u_reader (
+          .clk(clk),
+          .rst_n(rst_n),
+          .init_done(init_done),
+          .queue_res(queue_res[CW*q+:CW]),
+          .ctx_open(ctx_open),
+          .ctx_res(ctx_res),
+          .desc_req(desc_req[q]),
+          .desc_read(desc_read[q]),
+          .desc_cell(desc_cell[CW*q+:CW]),
+          .desc_free(desc_free[q]),
+          .free_cell(free_cell[CW*q+:CW]),
+          .desc_grant(desc_grant[q]),
+          .desc_rdata(desc_rdata),
+          .data_req(data_req[q]),
+          .data_addr(data_addr[(CW+1)*q+:CW+1]),
+          .data_grant(data_grant[q]),
+          .data_rdata(data_rdata),
+          .out_req(out_req[q]),
+          .out_mask(out_mask[N_Q*q+:N_Q]),
+          .out_multi(out_multi[q]),
+          .out_grant(out_grant[q]),
+          .m_valid(lane_valid[q]),
+          .m_data(lane_data[`SYW_CHAR_W*q+:`SYW_CHAR_W]),
+          .m_ready(lane_ready[q]),
+          .hol_tick(hol_tick),
+          .cfg_hol_timeout(cfg_hol_timeout),
+          .ev_timeout(ev_timeout[q])
+      );
+    end
+  endgenerate
+
+  // queues 1 to N_LINKS+1 are the direct lanes, the last queue is input N_LINKS+2
+  assign dir_req_valid = out_req[N_Q-2:0];
+  assign out_grant = {grant, dir_grant};
+  assign m_dir_valid = lane_valid[N_Q-2:0];
+  assign m_dir_data = lane_data[`SYW_CHAR_W*(N_Q-1)-1:0];
+  assign lane_ready = {m_in_ready, m_dir_ready};
+  assign req_valid = out_req[N_Q-1];
+  assign req_mask = out_mask[N_Q*(N_Q-1)+:N_Q];
+  assign req_multi = out_multi[N_Q-1];
+  assign m_in_valid = lane_valid[N_Q-1];
+  assign m_in_data = lane_data[`SYW_CHAR_W*(N_Q-1)+:`SYW_CHAR_W];
+
+  // reader timeouts can coincide, they are paid out one a cycle
+  reg [5:0] timeout_owed_reg;
+  reg [5:0] timeout_count;
+  integer k;
+  always @(*) begin
+    timeout_count = 6'd0;
+    for (k = 0; k < N_Q; k = k + 1) begin
+      timeout_count = timeout_count + {5'd0, ev_timeout[k]};
+    end
+  end
+  wire timeout_event = timeout_owed_reg != 6'd0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timeout_owed_reg <= 6'd0;
+    end else begin
+      timeout_owed_reg <= timeout_owed_reg + timeout_count - {5'd0, timeout_event};
+    end
+  end
+
+  assign evt[`SYW_EV_RX_FRAME] = ev_frame;
+  assign evt[`SYW_EV_RX_BAD] = ev_bad;
+  assign evt[`SYW_EV_RX_IGNORED] = ev_ignored;
+  assign evt[`SYW_EV_RX_GAP] = ev_gap;
+  assign evt[`SYW_EV_RX_ORPHAN] = ev_orphan;
+  assign evt[`SYW_EV_RX_QUEUE_DROP] = ev_queue_drop;
+  assign evt[`SYW_EV_RX_NO_CELL] = ev_no_cell;
+  assign evt[`SYW_EV_RX_EEP_END] = ev_eep_end;
+  assign evt[`SYW_EV_RX_SPILL] = ev_spill;
+  assign evt[`SYW_EV_RX_TIMEOUT] = timeout_event;
+
 endmodule

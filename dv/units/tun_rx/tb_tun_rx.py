@@ -1,0 +1,510 @@
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from tunrx_model import (
+    EEP,
+    EOP,
+    EV_BAD,
+    EV_EEP_END,
+    EV_FRAME,
+    EV_GAP,
+    EV_IGNORED,
+    EV_NO_CELL,
+    EV_ORPHAN,
+    EV_QUEUE_DROP,
+    EV_SPILL,
+    EV_TIMEOUT,
+    MAC_LOCAL,
+    Route,
+    RxModel,
+    data_record,
+    frame,
+    tc_record,
+)
+
+N_LINKS = int(os.environ.get("SYW_N_LINKS", "4"))
+N_Q = N_LINKS + 2
+CHAR_W = 9
+
+
+class Bench:
+    def __init__(self, dut, table=None, limits=None, hold=False, hol=1024, seed=1, fast=False):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.table = table if table is not None else {}
+        self.limits = limits or [256] * N_Q
+        self.hold = set(range(1, N_Q + 1)) if hold is True else set(hold or [])
+        self.hol = hol
+        self.model = RxModel(N_LINKS, self.table, self.limits, hold=bool(self.hold))
+        self.frames = []
+        self.events = [0] * 10
+        self.out = {q: [] for q in range(1, N_Q + 1)}
+        self.masks = []
+        self.tc = []
+        self.burst = False
+        self.fast = fast
+        self.cycle = 0
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.s_mac_tvalid.value = 0
+        dut.s_mac_tdata.value = 0
+        dut.s_mac_tkeep.value = 0
+        dut.s_mac_tlast.value = 0
+        dut.s_mac_tuser.value = 0
+        dut.cfg_tunnel_en.value = 1
+        dut.cfg_mac_local.value = MAC_LOCAL
+        dut.cfg_vlan_en.value = 0
+        dut.cfg_vlan_vid.value = 0
+        dut.cfg_ethertype.value = 0x88B5
+        limit = 0
+        for q, value in enumerate(self.limits):
+            limit |= value << (11 * q)
+        dut.cfg_queue_limit.value = limit
+        dut.cfg_hol_timeout.value = self.hol
+        dut.lookup_ready.value = 0
+        dut.resp_valid.value = 0
+        dut.resp_mask.value = 0
+        dut.resp_delete.value = 0
+        dut.resp_multi.value = 0
+        dut.resp_status.value = 0
+        dut.dir_grant.value = 0
+        dut.m_dir_ready.value = 0
+        dut.out_running.value = (1 << (N_LINKS + 1)) - 1
+        dut.grant.value = 0
+        dut.m_in_ready.value = 0
+        await ClockCycles(dut.clk, 5)
+        dut.rst_n.value = 1
+        cocotb.start_soon(self.mac())
+        cocotb.start_soon(self.environment())
+
+    # frames to the MAC stream, at most 8 + n/2.72 beats in any n cycles
+    def send(self, raw, bad=False, **kwargs):
+        self.frames.append((raw, bad))
+        return self.model.receive(raw, bad=bad, **kwargs)
+
+    async def mac(self):
+        dut = self.dut
+        tokens = 8.0
+        beats = []
+        while True:
+            await RisingEdge(dut.clk)
+            tokens = min(8.0, tokens + 1 / 2.72)
+            if not beats and self.frames:
+                raw, bad = self.frames.pop(0)
+                chunks = [raw[i : i + 8] for i in range(0, len(raw), 8)]
+                beats = [(c, i == len(chunks) - 1, bad) for i, c in enumerate(chunks)]
+            send = beats and tokens >= 1 and (self.burst or self.rng.random() < 0.8)
+            if send:
+                chunk, last, bad = beats.pop(0)
+                tokens -= 1
+                dut.s_mac_tdata.value = int.from_bytes(chunk.ljust(8, b"\0"), "little")
+                dut.s_mac_tkeep.value = (1 << len(chunk)) - 1
+                dut.s_mac_tlast.value = int(last)
+                dut.s_mac_tuser.value = int(last and bad)
+                dut.s_mac_tvalid.value = 1
+            else:
+                dut.s_mac_tvalid.value = 0
+                dut.s_mac_tlast.value = 0
+                dut.s_mac_tuser.value = 0
+
+    def idle(self):
+        return not self.frames
+
+    # route lookups, lanes and events, sampled once a cycle
+    async def environment(self):
+        dut = self.dut
+        responses = []
+        owner = {q: False for q in range(1, N_Q + 1)}
+        current = {q: [] for q in range(1, N_Q + 1)}
+        grant_next = 0
+        in_grant_next = 0
+        running = (1 << (N_LINKS + 1)) - 1
+        while True:
+            await RisingEdge(dut.clk)
+            self.cycle += 1
+            if responses and responses[0][0] <= self.cycle:
+                _, address = responses.pop(0)
+                entry = self.table.get(address)
+                status, mask, delete, multi = 1, 0, 0, 0
+                if entry is not None and entry.valid and entry.mask != 0:
+                    status, mask, delete, multi = 0, entry.mask, int(entry.delete), int(entry.multi)
+                    ports = bin(entry.mask).count("1")
+                    if not entry.multi and ports > 1:
+                        mask = entry.mask & (running | (1 << (N_Q - 1)))
+                        if mask == 0:
+                            status = 3
+                dut.resp_valid.value = 1
+                dut.resp_status.value = status
+                dut.resp_mask.value = mask
+                dut.resp_delete.value = delete
+                dut.resp_multi.value = multi
+            else:
+                dut.resp_valid.value = 0
+            dut.lookup_ready.value = int(self.fast or self.rng.random() < 0.7)
+            dut.dir_grant.value = grant_next
+            dut.grant.value = in_grant_next
+            ready = 0
+            for q in range(1, N_Q):
+                if self.fast or self.rng.random() < 0.6:
+                    ready |= 1 << (q - 1)
+            dut.m_dir_ready.value = ready
+            dut.m_in_ready.value = int(self.fast or self.rng.random() < 0.6)
+
+            await ReadOnly()
+            if int(dut.lookup_valid.value) and int(dut.lookup_ready.value):
+                responses.append((self.cycle + 2, int(dut.lookup_addr.value)))
+            evt = int(dut.evt.value)
+            for i in range(10):
+                if evt >> i & 1:
+                    self.events[i] += 1
+            if int(dut.tc_valid.value):
+                self.tc.append((int(dut.tc_value.value), int(dut.tc_flags.value)))
+
+            grant_next = 0
+            in_grant_next = 0
+            req = int(dut.dir_req_valid.value)
+            valid = int(dut.m_dir_valid.value)
+            data = int(dut.m_dir_data.value)
+            for q in range(1, N_Q + 1):
+                if q < N_Q:
+                    lane_req = req >> (q - 1) & 1
+                    lane_valid = valid >> (q - 1) & 1
+                    lane_ready = ready >> (q - 1) & 1
+                    char = data >> (CHAR_W * (q - 1)) & 0x1FF
+                else:
+                    lane_req = int(dut.req_valid.value)
+                    lane_valid = int(dut.m_in_valid.value)
+                    lane_ready = int(dut.m_in_ready.value)
+                    char = int(dut.m_in_data.value)
+                if not owner[q]:
+                    assert not lane_valid, f"lane {q} valid without a grant"
+                    if lane_req and q not in self.hold and (self.fast or self.rng.random() < 0.5):
+                        owner[q] = True
+                        if q < N_Q:
+                            grant_next |= 1 << (q - 1)
+                        else:
+                            in_grant_next = 1
+                            self.masks.append((int(dut.req_mask.value), int(dut.req_multi.value)))
+                elif lane_valid and lane_ready:
+                    if char & 0x100:
+                        self.out[q].append((bytes(current[q]), char))
+                        current[q] = []
+                        owner[q] = False
+                    else:
+                        current[q].append(char)
+
+    async def drain(self, cycles=3000):
+        while not self.idle():
+            await ClockCycles(self.dut.clk, 50)
+        await ClockCycles(self.dut.clk, cycles)
+
+    async def settle(self, limit=200000, queues=None):
+        """Wait until every expected packet has left, or the limit."""
+        await self.drain(500)
+        waited = 0
+        while waited < limit:
+            if all(len(self.out[q]) >= len(self.model.delivered(q)) for q in queues or range(1, N_Q + 1)):
+                break
+            await ClockCycles(self.dut.clk, 500)
+            waited += 500
+        await ClockCycles(self.dut.clk, 500)
+
+    def check(self, queues=None, events=True):
+        for q in queues or range(1, N_Q + 1):
+            expected = self.model.delivered(q)
+            seen = self.out[q]
+            for i, (got, want) in enumerate(zip(seen, expected)):
+                assert got == want, (
+                    f"queue {q} packet {i}: seen {len(got[0])} bytes end {got[1]:#x} {got[0][:12].hex()}, "
+                    f"expected {len(want[0])} bytes end {want[1]:#x} {want[0][:12].hex()}"
+                )
+            assert len(seen) == len(expected), f"queue {q}: {len(seen)} of {len(expected)} packets delivered"
+        if events:
+            for i in range(10):
+                if i == EV_TIMEOUT:
+                    continue
+                assert self.events[i] == self.model.events[i], (
+                    f"event {i}: seen {self.events[i]}, expected {self.model.events[i]}"
+                )
+
+
+def payload(rng, address, length):
+    return bytes([address]) + bytes(rng.randrange(256) for _ in range(length - 1))
+
+
+@cocotb.test()
+async def good_frames(dut):
+    """Single and multi-record frames to path and logical addresses, time-codes at commit."""
+    table = {40: Route(1 << 1), 41: Route(1 << 2, delete=True), 42: Route(0b1001, multi=True)}
+    bench = Bench(dut, table=table)
+    await bench.start()
+    rng = bench.rng
+    seq = 0
+    for n in range(12):
+        records = []
+        for src in range(1, N_LINKS + 2):
+            address = rng.choice([1, 2, 3, N_LINKS + 1, 40, 41, 42])
+            records.append(data_record(src, True, True, payload(rng, address, rng.randrange(1, 200))))
+        if n % 4 == 0:
+            records.append(tc_record(n, 1))
+        bench.send(frame(seq, records))
+        seq += 1
+    await bench.settle()
+    bench.check()
+    assert bench.tc == bench.model.tc
+    assert all(m == (0b1001, 1) for m in bench.masks)
+    assert int(dut.rx_sequence.value) == seq
+    assert int(dut.free_cells.value) == 1024 - N_Q
+
+
+@cocotb.test()
+async def segmented_and_interleaved(dut):
+    """Packets of up to 2,000 bytes cut into segments, sources interleaved in one frame."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    open_packets = {}
+    seq = 0
+    for _ in range(60):
+        records = []
+        for src in rng.sample(range(1, N_LINKS + 2), 3):
+            if src not in open_packets:
+                address = rng.choice([1, 2, N_LINKS + 1])
+                open_packets[src] = payload(rng, address, rng.randrange(1, 2000))
+            data = open_packets[src]
+            first = len(data) == 0 or not hasattr(data, "started")
+            cut = min(len(data), rng.choice([0, 1, 3, 64, 65, 200, 256]))
+            piece, rest = data[:cut], data[cut:]
+            started = src in getattr(bench, "started", set())
+            bench.started = getattr(bench, "started", set())
+            last = not rest
+            records.append(data_record(src, not started, last, piece, eep=rng.random() < 0.1))
+            if last:
+                del open_packets[src]
+                bench.started.discard(src)
+            else:
+                open_packets[src] = rest
+                bench.started.add(src)
+            del first
+        bench.send(frame(seq, records))
+        seq += 1
+    await bench.settle()
+    bench.check()
+
+
+@cocotb.test()
+async def bad_and_malformed(dut):
+    """Bad FCS and malformed frames in the middle of a segmented packet are rolled back."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    head = payload(rng, 2, 100)
+    bench.send(frame(0, [data_record(1, True, False, head)]))
+    bench.send(frame(1, [data_record(1, False, False, bytes(50))]), bad=True)
+    bench.send(frame(1, [data_record(1, False, False, bytes(range(50)))]))
+    bench.send(frame(2, [data_record(1, False, True, bytes(range(10)))], version=2))
+    bench.send(frame(2, [data_record(1, False, True, bytes(8)), bytes([0xC0, 0, 0, 0])], count=2))
+    bench.send(frame(2, [data_record(1, False, True, bytes(8))], count=3))
+    bench.send(frame(2, [data_record(1, False, True, bytes(range(20)))]))
+    await bench.settle()
+    bench.check()
+    assert bench.model.events[EV_BAD] == 4
+
+
+@cocotb.test()
+async def ignored_frames(dut):
+    """Frames for another address, EtherType or tag are ignored and counted."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    good = lambda seq: frame(seq, [data_record(1, True, True, payload(rng, 1, 30))])
+    bench.send(good(0))
+    bench.send(frame(1, [data_record(1, True, True, payload(rng, 1, 30))], dst=MAC_LOCAL + 1))
+    bench.send(frame(1, [data_record(1, True, True, payload(rng, 1, 30))], ethertype=0x0800))
+    bench.send(frame(1, [data_record(1, True, True, payload(rng, 1, 30))], vid=5))
+    bench.send(good(1))
+    await bench.settle()
+    bench.check()
+    assert bench.model.events[EV_IGNORED] == 3
+
+
+@cocotb.test()
+async def vlan_tagged(dut):
+    """With the tag rule on, only frames with the configured VID are taken."""
+    bench = Bench(dut)
+    await bench.start()
+    dut.cfg_vlan_en.value = 1
+    dut.cfg_vlan_vid.value = 0x123
+    rng = bench.rng
+    bench.send(frame(0, [data_record(2, True, True, payload(rng, 2, 40))], vid=0x123), vlan=0x123)
+    bench.send(frame(1, [data_record(2, True, True, payload(rng, 2, 40))], vid=0x124), vlan=0x123)
+    bench.send(frame(1, [data_record(2, True, True, payload(rng, 2, 40))]), vlan=0x123)
+    bench.send(frame(1, [data_record(2, True, True, payload(rng, 3, 40))], vid=0x123), vlan=0x123)
+    await bench.settle()
+    bench.check()
+
+
+@cocotb.test()
+async def gaps_and_wrap(dut):
+    """A lost frame in mid-packet ends open packets, the sequence wraps without a gap."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    bench.send(frame(0xFFFE, [data_record(1, True, False, payload(rng, 1, 80)), data_record(2, True, False, payload(rng, 2, 10))]))
+    bench.send(frame(0xFFFF, [data_record(1, False, False, bytes(30))]))
+    bench.send(frame(0x0000, [data_record(1, False, False, bytes(30))]))
+    # frame 1 is lost
+    bench.send(frame(0x0002, [data_record(1, False, True, bytes(30)), data_record(3, True, True, payload(rng, 3, 5))]))
+    await bench.settle()
+    bench.check()
+    assert bench.model.events[EV_GAP] == 1 and bench.model.events[EV_ORPHAN] == 1
+    assert int(dut.rx_sequence.value) == 3
+
+
+@cocotb.test()
+async def tunnel_off_on(dut):
+    """Turning the tunnel off in mid-packet ends the packet; the next frame sets the sequence."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    bench.send(frame(10, [data_record(1, True, False, payload(rng, 1, 70))]))
+    await bench.drain(500)
+    dut.cfg_tunnel_en.value = 0
+    bench.model.tunnel_off()
+    await ClockCycles(dut.clk, 100)
+    bench.model.tunnel_on = False
+    bench.send(frame(11, [data_record(1, False, False, bytes(40))]))
+    await bench.drain(500)
+    dut.cfg_tunnel_en.value = 1
+    bench.model.tunnel_on = True
+    bench.send(frame(40, [data_record(1, False, True, bytes(40)), data_record(2, True, True, payload(rng, 2, 9))]))
+    await bench.settle()
+    bench.check()
+    assert bench.model.events[EV_EEP_END] == 1
+
+
+@cocotb.test()
+async def queue_limit(dut):
+    """A held queue takes packets up to its limit; the next first segment is dropped and a later segment ends its packet."""
+    limits = [256] * N_Q
+    limits[0] = 8
+    bench = Bench(dut, limits=limits, hold=[1])
+    await bench.start()
+    rng = bench.rng
+    bench.send(frame(0, [data_record(1, True, True, payload(rng, 1, 100))]))
+    bench.send(frame(1, [data_record(2, True, False, payload(rng, 1, 64))]))
+    bench.send(frame(2, [data_record(3, True, True, payload(rng, 1, 200))]))
+    bench.send(frame(3, [data_record(2, False, False, bytes(200))]))
+    bench.send(frame(4, [data_record(2, False, True, bytes(2))]))
+    await bench.drain()
+    bench.check(queues=range(2, N_Q + 1))
+    assert bench.model.events[EV_QUEUE_DROP] == 1 and bench.model.events[EV_EEP_END] == 1
+    assert bench.events[EV_QUEUE_DROP] == 1 and bench.events[EV_EEP_END] == 1
+    bench.hold.clear()
+    await bench.settle()
+    bench.check()
+
+
+@cocotb.test()
+async def buffer_full(dut):
+    """With every output held, first segments find no cell once the buffer is used up."""
+    bench = Bench(dut, limits=[2047] * N_Q, hold=True)
+    await bench.start()
+    rng = bench.rng
+    seq = 0
+    for n in range(300):
+        records = [data_record(src, True, True, payload(rng, src, 256)) for src in (1, 2)]
+        bench.send(frame(seq, records))
+        seq += 1
+    await bench.drain()
+    assert bench.model.events[EV_NO_CELL] > 0
+    assert bench.events[EV_NO_CELL] == bench.model.events[EV_NO_CELL]
+    assert int(dut.free_cells.value) == bench.model.free
+    bench.hold.clear()
+    await bench.settle()
+    bench.check()
+    assert int(dut.free_cells.value) == 1024 - N_Q
+
+
+@cocotb.test()
+async def cells_reused(dut):
+    """Random traffic long enough to use every cell several times."""
+    table = {50: Route(1 << 3), 51: Route(0b0110)}
+    bench = Bench(dut, table=table)
+    await bench.start()
+    rng = bench.rng
+    seq = 0
+    started = set()
+    for _ in range(400):
+        records = []
+        for src in rng.sample(range(1, N_LINKS + 2), 2):
+            first = src not in started
+            data = payload(rng, rng.choice([1, 2, 3, 4, 50, 51]), rng.randrange(1, 256)) if first else bytes(rng.randrange(0, 256))
+            last = rng.random() < 0.5
+            records.append(data_record(src, first, last, data))
+            if last:
+                started.discard(src)
+            else:
+                started.add(src)
+        bench.send(frame(seq, records), bad=rng.random() < 0.05)
+        seq += 1
+        if len(bench.frames) > 20:
+            await ClockCycles(dut.clk, 200)
+    closing = [data_record(src, False, True, bytes(3)) for src in range(1, N_LINKS + 2)]
+    bench.send(frame(seq, closing))
+    await bench.settle()
+    bench.check()
+    assert not bench.model.ctx
+    assert int(dut.free_cells.value) == 1024 - N_Q
+
+
+@cocotb.test()
+async def minimum_records_burst(dut):
+    """Frames of minimum-size records at the MAC's fastest contracted pattern."""
+    table = {60: Route(1 << 0), 61: Route(1 << 3)}
+    bench = Bench(dut, table=table, fast=True)
+    bench.burst = True
+    await bench.start()
+    rng = bench.rng
+    seq = 0
+    for _ in range(8):
+        addresses = [1, 2, 3, 4, 5, 60, 61]
+        records = [data_record(rng.randrange(1, N_LINKS + 2), True, True, bytes([rng.choice(addresses), 1, 2, 3])) for _ in range(180)]
+        bench.send(frame(seq, records))
+        seq += 1
+    await bench.settle()
+    bench.check()
+
+
+@cocotb.test()
+async def reader_timeout(dut):
+    """A packet whose output never grants is spilled by the head-of-line timeout."""
+    bench = Bench(dut, hold=[3], hol=4)
+    await bench.start()
+    rng = bench.rng
+    bench.send(frame(0, [data_record(1, True, True, payload(rng, 3, 20))]))
+    bench.send(frame(1, [data_record(2, True, True, payload(rng, 2, 20))]))
+    await bench.drain(1000)
+    assert bench.events[EV_TIMEOUT] == 1
+    assert bench.out[3] == []
+    bench.check(queues=[2])
+
+
+@cocotb.test()
+async def restart_hidden_by_loss(dut):
+    """The remote restarts and its first frame is lost: no gap is seen and the continuation joins the old packet."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    bench.send(frame(0, [data_record(1, True, False, payload(rng, 1, 20))]))
+    # remote restarts, frame 0 of the new run (a first segment of source 1) is lost
+    bench.send(frame(1, [data_record(1, False, True, bytes(range(7)))]))
+    await bench.settle()
+    bench.check()

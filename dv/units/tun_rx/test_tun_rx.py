@@ -1,0 +1,35 @@
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2]))
+from sywrun import ROOT, run  # noqa: E402
+
+HERE = Path(__file__).resolve().parent
+RTL = ROOT / "rtl"
+
+SOURCES = [
+    RTL / "syw_ram_1rw.v",
+    RTL / "syw_ram_1r1w.v",
+    RTL / "syw_tun_rx_pick.v",
+    RTL / "syw_tun_rx_cells.v",
+    RTL / "syw_tun_rx_parse.v",
+    RTL / "syw_tun_rx_write.v",
+    RTL / "syw_tun_rx_reader.v",
+    RTL / "syw_tun_rx.v",
+    RTL / "checkers" / "syw_tun_rx_check.sv",
+]
+
+
+@pytest.mark.parametrize("n_links", [4])
+def test_tun_rx(n_links):
+    run(
+        name=f"tun_rx_n{n_links}",
+        toplevel="syw_tun_rx",
+        sources=SOURCES,
+        test_module="tb_tun_rx",
+        test_dir=HERE,
+        parameters={"N_LINKS": n_links},
+        extra_env={"SYW_N_LINKS": str(n_links)},
+    )

@@ -1,0 +1,28 @@
+#!/bin/sh
+# Build and run the tunnel receive models. Each run stops after five minutes.
+set -e
+root=$(cd "$(dirname "$0")/.." && pwd)
+build="$root/build/model"
+mkdir -p "$build"
+
+check() {
+  name=$1
+  shift
+  rumur --threads 2 --deadlock-detection stuck "$@" --output "$build/$name.c" "$build/$name.m"
+  cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
+  if ! timeout 300 "$build/$name" > "$build/$name.log" 2>&1; then
+    echo "$name: failed or timed out, see $build/$name.log"
+    exit 1
+  fi
+  grep -q "No error found" "$build/$name.log" || { echo "$name: no verdict"; exit 1; }
+  echo "$name: $(grep 'states,' "$build/$name.log")"
+}
+
+cp "$root/model/tun_link.m" "$build/tun_link.m"
+check tun_link
+
+sed 's/^  NQ: 2;/  NQ: 1;/' "$root/model/tun_buffer.m" > "$build/tun_buffer_q1.m"
+check tun_buffer_q1
+
+cp "$root/model/tun_buffer.m" "$build/tun_buffer_d16.m"
+check tun_buffer_d16 --bound 16

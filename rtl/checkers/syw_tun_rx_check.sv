@@ -1,0 +1,90 @@
+module syw_tun_rx_check #(
+    parameter N_LINKS = 24
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire s_mac_tready,
+    input wire lookup_valid,
+    input wire [7:0] lookup_addr,
+    input wire lookup_ready,
+    input wire [N_LINKS:0] m_dir_valid,
+    input wire [9*(N_LINKS+1)-1:0] m_dir_data,
+    input wire [N_LINKS:0] m_dir_ready,
+    input wire m_in_valid,
+    input wire [8:0] m_in_data,
+    input wire m_in_ready,
+    input wire [1023:0] free_map,
+    input wire [1023:0] frame_mask,
+    input wire [10:0] free_total
+);
+
+  property ready_out_of_reset;
+    @(posedge clk) rst_n |-> s_mac_tready;
+  endproperty
+  a_ready :
+  assert property (ready_out_of_reset);
+
+  property lookup_held;
+    @(posedge clk) disable iff (!rst_n) lookup_valid && !lookup_ready |=> lookup_valid && $stable(
+        lookup_addr
+    );
+  endproperty
+  a_lookup_held :
+  assert property (lookup_held);
+
+  property in_held;
+    @(posedge clk) disable iff (!rst_n) m_in_valid && !m_in_ready |=> m_in_valid && $stable(
+        m_in_data
+    );
+  endproperty
+  a_in_held :
+  assert property (in_held);
+
+  genvar l;
+  generate
+    for (l = 0; l <= N_LINKS; l = l + 1) begin : g_lane
+      property lane_held;
+        @(posedge clk) disable iff (!rst_n)
+          m_dir_valid[l] && !m_dir_ready[l] |=> m_dir_valid[l] && $stable(
+            m_dir_data[9*l+:9]
+        );
+      endproperty
+      a_lane_held :
+      assert property (lane_held);
+    end
+  endgenerate
+
+  // a cell taken by the open frame is never free
+  property cell_owned;
+    @(posedge clk) disable iff (!rst_n) (free_map & frame_mask) == 1024'd0;
+  endproperty
+  a_cell_owned :
+  assert property (cell_owned);
+
+  property free_bounded;
+    @(posedge clk) disable iff (!rst_n) free_total <= 11'd1024;
+  endproperty
+  a_free_bounded :
+  assert property (free_bounded);
+
+endmodule
+
+bind syw_tun_rx syw_tun_rx_check #(
+    .N_LINKS(N_LINKS)
+) u_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_mac_tready(s_mac_tready),
+    .lookup_valid(lookup_valid),
+    .lookup_addr(lookup_addr),
+    .lookup_ready(lookup_ready),
+    .m_dir_valid(m_dir_valid),
+    .m_dir_data(m_dir_data),
+    .m_dir_ready(m_dir_ready),
+    .m_in_valid(m_in_valid),
+    .m_in_data(m_in_data),
+    .m_in_ready(m_in_ready),
+    .free_map(u_cells.free_map_reg),
+    .frame_mask(u_cells.frame_mask_reg),
+    .free_total(free_cells)
+);
