@@ -19,6 +19,7 @@ module syw_lnode #(
     output wire [`SYW_CHAR_W-1:0] m_offer_data,
     input  wire                   m_offer_ready,
     output wire                   start_ok,
+    input  wire                   offer_grant,
 
     // crossbar output N_LINKS+1
     input  wire                   s_out_valid,
@@ -66,6 +67,7 @@ module syw_lnode #(
       .m_offer_data(m_offer_data),
       .m_offer_ready(m_offer_ready),
       .start_ok(start_ok),
+      .offer_grant(offer_grant),
       .cfg_sched_en(cfg_sched_en),
       .cfg_share_prio(cfg_share_prio),
       .cfg_prio(cfg_prio),

@@ -18,6 +18,7 @@ module syw_lnode_tx (
     output wire [`SYW_CHAR_W-1:0] m_offer_data,
     input  wire                   m_offer_ready,
     output wire                   start_ok,
+    input  wire                   offer_grant,
 
     input wire                         cfg_sched_en,
     input wire                         cfg_share_prio,
@@ -36,8 +37,6 @@ module syw_lnode_tx (
   localparam KEEP_W = `SYW_LN_KEEP_W;
   localparam COUNT_W = 3;
   localparam PRIO_W = 2;
-  localparam QUIET_W = 6;
-  localparam [QUIET_W-1:0] QUIET_HOLD = 6'd32;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_OFFER = 2'd1;
@@ -61,10 +60,8 @@ module syw_lnode_tx (
   reg word_valid_next;
   reg start_ok_reg;
   reg start_ok_next;
-  reg requested_reg;
-  reg requested_next;
-  reg [QUIET_W-1:0] quiet_reg;
-  reg [QUIET_W-1:0] quiet_next;
+  reg granted_reg;
+  reg granted_next;
   reg [SEL_W-1:0] rr_reg;
   reg [SEL_W-1:0] rr_next;
   reg cand_valid_reg;
@@ -174,12 +171,11 @@ module syw_lnode_tx (
   // offer, serializer and stream handshake
   wire cand_ready = cand_valid_reg && s_tx_tvalid[cand_reg];
 
-  // An offer that may have been requested is held until start_ok has been low
-  // for QUIET_HOLD cycles, because port 25 can be granted and still wait for
-  // its output stage before it takes the leading character.
-  wire quiet = quiet_reg == QUIET_HOLD;
+  // port 25 requests only while start_ok is high and its grant follows one
+  // cycle later, so an offer is withdrawn only after a cycle with start_ok low
+  // and never once the grant has been seen
   wire moved_on = !cand_valid_reg || cand_reg != sel_reg;
-  wire withdraw = !take && !start_ok_reg && (!requested_reg || quiet) && moved_on;
+  wire withdraw = !take && !start_ok_reg && !offer_grant && !granted_reg && moved_on;
 
   always @* begin
     state_next = state_reg;
@@ -248,12 +244,7 @@ module syw_lnode_tx (
     // effect in the cycle after the request.
     start_ok_next = eligible[sel_next];
 
-    requested_next = 1'b0;
-    quiet_next = {QUIET_W{1'b0}};
-    if (state_reg == ST_OFFER && state_next == ST_OFFER) begin
-      requested_next = requested_reg || start_ok_reg;
-      if (!start_ok_reg) quiet_next = quiet ? quiet_reg : quiet_reg + 1'b1;
-    end
+    granted_next = state_next == ST_OFFER && (granted_reg || offer_grant);
   end
 
   always @(posedge clk) begin
@@ -266,8 +257,7 @@ module syw_lnode_tx (
       user_reg <= 1'b0;
       word_valid_reg <= 1'b0;
       start_ok_reg <= 1'b0;
-      requested_reg <= 1'b0;
-      quiet_reg <= {QUIET_W{1'b0}};
+      granted_reg <= 1'b0;
       rr_reg <= {SEL_W{1'b0}};
       cand_valid_reg <= 1'b0;
       cand_reg <= {SEL_W{1'b0}};
@@ -280,8 +270,7 @@ module syw_lnode_tx (
       user_reg <= user_next;
       word_valid_reg <= word_valid_next;
       start_ok_reg <= start_ok_next;
-      requested_reg <= requested_next;
-      quiet_reg <= quiet_next;
+      granted_reg <= granted_next;
       rr_reg <= rr_next;
       cand_valid_reg <= cand_valid_next;
       cand_reg <= cand_next;

@@ -406,6 +406,7 @@ module syw_top #(
       .m_offer_data(ln_offer_data),
       .m_offer_ready(ln_offer_ready),
       .start_ok(ln_start_ok),
+      .offer_grant(ln_pkt_grant),
       .s_out_valid(out_valid[N_LOUT-1]),
       .s_out_data(out_data[CW*(N_LOUT-1)+:CW]),
       .s_out_ready(out_ready[N_LOUT-1]),

@@ -114,6 +114,7 @@ class Bench:
             getattr(dut, f"m_ln{s}_axis_tready").value = 0
         dut.rst_n.value = 0
         dut.m_offer_ready.value = 0
+        dut.offer_grant.value = 0
         dut.s_out_valid.value = 0
         dut.s_out_data.value = 0
         dut.pid_write.value = 0
@@ -174,6 +175,7 @@ class Bench:
             self.history[cycle] = dict(cur=cur, nxt=nxt, closing=closing, synced=synced,
                                        waiting=waiting, valid=valid, data=data,
                                        start_ok=start_ok, mode=self.mode, prio=self.prio)
+            dut.offer_grant.value = int(self.grant_next)
             dut.m_offer_ready.value = self.port_step(cycle, valid, data, start_ok)
             self.out_step()
             self.rx_step()
@@ -385,7 +387,7 @@ async def whole_slot(dut):
     while unsynchronized, and the offer follows the slot quickly."""
     random.seed(21)
     schedule = whole_slot_plan()
-    bench = Bench(dut, mode="whole_slot", schedule=schedule, ready_chance=0.9, take_delay=24)
+    bench = Bench(dut, mode="whole_slot", schedule=schedule, ready_chance=0.9, take_delay=80)
     await bench.start()
     saturate(bench, 300)
     await bench.cycles(schedule.end * 2)
