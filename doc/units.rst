@@ -168,9 +168,12 @@ at least one cycle, and port 25 abandons its lookup or request. Once the
 leading character is taken, the rest of the packet follows on the same
 stream, ending with the EOP or EEP character. ``start_ok`` tells whether the
 offered stream may start in this cycle, including the closing-flag
-lookahead. If the offer is withdrawn in the cycle of the grant, port 25 sends
-a lone EEP to the granted outputs, which the receiver drops as an empty
-packet.
+lookahead. ``start_ok`` is registered and lags the schedule inputs by one
+cycle. The local node withdraws an offer only after a cycle with ``start_ok``
+low, and never once port 25 has been granted (``offer_grant`` carries port
+25's grant pulse). Should the offer still disappear in the cycle of the grant,
+port 25 sends a lone EEP to the granted outputs, which the receiver drops as
+an empty packet.
 
 Schedule outputs
 ----------------

@@ -1,3 +1,4 @@
+import fcntl
 import os
 from pathlib import Path
 
@@ -36,25 +37,30 @@ def run(
     Fails (raises) when the build fails, when the simulator stops early or when
     any test in the module fails."""
     build_dir = ROOT / "build" / name
+    build_dir.mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
-    runner.build(
-        sources=[str(s) for s in sources],
-        includes=[str(RTL / "include")],
-        hdl_toplevel=toplevel,
-        parameters=parameters or {},
-        build_args=[
-            "--assert",
-            "--x-initial",
-            "unique",
-            "--x-assign",
-            "unique",
-            "-Wno-fatal",
-            "-O2",
-            *extra_args,
-        ],
-        build_dir=build_dir,
-        always=False,
-    )
+    # tests that share a build folder run in parallel workers: one builds,
+    # the others wait for it and find the model up to date
+    with open(build_dir / ".build.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=[str(s) for s in sources],
+            includes=[str(RTL / "include")],
+            hdl_toplevel=toplevel,
+            parameters=parameters or {},
+            build_args=[
+                "--assert",
+                "--x-initial",
+                "unique",
+                "--x-assign",
+                "unique",
+                "-Wno-fatal",
+                "-O2",
+                *extra_args,
+            ],
+            build_dir=build_dir,
+            always=False,
+        )
     env = {"PYTHONPATH": os.pathsep.join([str(test_dir), str(ROOT / "dv")])}
     env.update(extra_env or {})
     results = runner.test(
@@ -64,7 +70,7 @@ def run(
         build_dir=build_dir,
         testcase=testcase,
         seed=seed,
-        results_xml=str(build_dir / f"{test_module}.results.xml"),
+        results_xml=str(build_dir / f"{test_module}.{os.getpid()}.results.xml"),
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
         extra_env=env,
     )

@@ -55,7 +55,7 @@ module syw_port_in #(
   localparam CW = `SYW_CHAR_W;
   localparam VW = `SYW_VERDICT_W;
   localparam AW = `SYW_ADDR_W;
-  localparam [AW-1:0] LAST_PATH = N_PORTS;
+  localparam [AW-1:0] LAST_PATH = N_PORTS[AW-1:0];
   localparam HOL_W = `SYW_HOL_W;
   localparam PRESCALE_W = `SYW_HOL_UNIT_LOG2;
   localparam ENTRY_W = 1 + VW + CW;

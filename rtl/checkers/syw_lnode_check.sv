@@ -15,6 +15,7 @@ module syw_lnode_check (
     input logic [`SYW_CHAR_W-1:0] m_offer_data,
     input logic                   m_offer_ready,
     input logic                   start_ok,
+    input logic                   offer_grant,
 
     input logic                   s_out_valid,
     input logic [`SYW_CHAR_W-1:0] s_out_data,
@@ -56,18 +57,14 @@ module syw_lnode_check (
     end
   end
 
-  // offers that may have been requested, and how long start_ok has been low
-  localparam int QUIET_HOLD = 32;
-  logic offer_requested;
-  int unsigned low_run;
+  // an offer granted by port 25 and not yet taken
+  logic offer_granted;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !m_offer_valid || in_packet) begin
-      offer_requested <= 1'b0;
-      low_run <= 0;
+      offer_granted <= 1'b0;
     end else begin
-      offer_requested <= offer_requested || start_ok;
-      low_run <= start_ok ? 0 : low_run < QUIET_HOLD ? low_run + 1 : low_run;
+      offer_granted <= offer_granted || offer_grant;
     end
   end
 
@@ -102,9 +99,9 @@ module syw_lnode_check (
   a_offer_no_withdraw_after_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_offer_valid && !m_offer_ready && start_ok |=> m_offer_valid);
-  a_offer_quiet_before_withdraw :
+  a_offer_kept_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_offer_valid && !m_offer_ready && !in_packet && offer_requested && low_run < QUIET_HOLD
+      m_offer_valid && !m_offer_ready && !in_packet && (offer_granted || offer_grant)
       |=> m_offer_valid);
   a_offer_end_marker :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -169,6 +166,7 @@ bind syw_lnode syw_lnode_check u_lnode_check (
     .m_offer_data(m_offer_data),
     .m_offer_ready(m_offer_ready),
     .start_ok(start_ok),
+    .offer_grant(offer_grant),
     .s_out_valid(s_out_valid),
     .s_out_data(s_out_data),
     .s_out_ready(s_out_ready),

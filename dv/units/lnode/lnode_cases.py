@@ -12,7 +12,6 @@ N_LINKS = 24
 LOCAL_PORT = N_LINKS + 1
 LOOKUP_CYCLES = 5
 IDLE_TARGET = 170
-QUIET_HOLD = 32
 
 
 def address_of(stream):
@@ -441,7 +440,7 @@ async def whole_slot_withdraw(dut):
     log = [entry for entry in bench.offer_log if entry[1] < 360]
     assert log[0][0] == "offered" and log[0][2] == address_of(0), log
     withdrawn = [entry for entry in log if entry[0] == "withdrawn"]
-    assert withdrawn and 300 + QUIET_HOLD - 2 <= withdrawn[0][1] <= 306 + QUIET_HOLD, log
+    assert withdrawn and 298 <= withdrawn[0][1] <= 306, log
     offered = [entry for entry in log if entry[0] == "offered" and entry[1] > withdrawn[0][1]]
     assert offered and offered[0][2] == address_of(1), log
     bench.grant_chance = 1.0
@@ -548,7 +547,7 @@ async def priority_withdraw(dut):
     bench.send(0, *bench.random_packet(0, 5))
     await bench.cycles(40)
     bench.send(3, *bench.random_packet(3, 5))
-    await bench.cycles(40 + QUIET_HOLD)
+    await bench.cycles(40)
     log = bench.offer_log
     assert [e[0] for e in log[:3]] == ["offered", "withdrawn", "offered"], log
     assert log[0][2] == address_of(0) and log[2][2] == address_of(3), log
