@@ -538,7 +538,7 @@ first beat. Multi-byte fields are big-endian.
      - version, ``0x01``
    * - H+1
      - 1
-     - reserved, zero
+     - flags: bit 0 RESTART, bits 7:1 zero
    * - H+2
      - 2
      - sequence number
@@ -613,7 +613,8 @@ and ``tuser`` is zero.
 
 A time-code given to the tunnel (see Time-codes) is sent as a time-code record
 in the next frame. The sequence number is zero in the first frame after reset
-or after the tunnel is turned on and increases by one a frame.
+or after the tunnel is turned on and increases by one a frame. That frame has
+RESTART set, and every later frame has it clear.
 
 A packet that reaches the tunnel with no data characters is sent as one
 zero-length record with the first and last segment flags set. A frame is full
@@ -652,12 +653,18 @@ A good frame takes effect at its last beat (commit). The first good frame
 after reset or after the tunnel is turned on sets the expected sequence
 number. A later frame whose number differs from the expected one is a gap:
 every open packet is ended with EEP and counted before its records are
-applied. The expected number is then the frame's number plus one.
+applied, and the gap is counted. A frame with RESTART set ends every open
+packet in the same way, and counts a gap only when its number also differs
+from the expected one. The expected number is then the frame's number plus
+one. Bits 7:1 of byte H+1 are ignored. A restart whose first frame is lost is
+not detected: when the lost frames exactly cover the numbers up to the
+receiver's expected number, a continuation segment from the restarted
+transmitter extends the packet left open before the restart.
 
 A data record belongs to the reassembly context of its source port. A first
 segment ends an open packet of that source with EEP, then starts a new packet.
 Its first character is routed like a leading character from port 26: a path
-address is deleted, a logical address is looked up with port 26 as source,
+address is checked against port 26's allowed mask and deleted, a logical address is looked up with port 26 as source,
 and addresses that spill at an input spill here too. A packet whose
 destinations include port 26 is spilled. A unicast packet to port *p* is
 queued for output *p*. Group-adaptive and distribution packets are queued

@@ -6,11 +6,12 @@ const
   NPKT: 3;
   SEQ_MOD: 4;
   MAX_RECS: 2;
-  -- a remote restart can hide a loss, see README.rst
-  REMOTE_RESTART: false;
+  REMOTE_RESTART: true;
+  -- a lost restart frame can hide the restart, see README.rst
+  RESTART_LOSS: false;
 
 type
-  src_t: 1..NSRC;
+  src_t: scalarset(NSRC);
   seg_t: 0..NSEG-1;
   pkt_t: 0..NPKT-1;
   seq_t: 0..SEQ_MOD-1;
@@ -48,8 +49,10 @@ type
 var
   tx: array [src_t] of tx_source_t;
   tx_seq: seq_t;
+  tx_restart: boolean;
   frame_full: boolean;
   frame_seq: seq_t;
+  frame_restart: boolean;
   frame_count: 0..MAX_RECS;
   frame: array [1..MAX_RECS] of record_t;
   lost_run: 0..SEQ_MOD-1;
@@ -66,6 +69,7 @@ begin
   frame_count := 0;
   undefine frame;
   undefine frame_seq;
+  undefine frame_restart;
 end;
 
 procedure tx_next_packet(s: src_t; len: 1..NSEG);
@@ -198,6 +202,7 @@ startstate
     undefine out[s].done_pkt;
   end;
   tx_seq := 0;
+  tx_restart := true;
   lost_run := 0;
   clear_frame();
   tunnel_on := true;
@@ -231,7 +236,9 @@ rule "send frame"
 begin
   frame_full := true;
   frame_seq := tx_seq;
+  frame_restart := tx_restart;
   tx_seq := (tx_seq + 1) % SEQ_MOD;
+  tx_restart := false;
 end;
 
 -- the remote tunnel restarts: its sequence restarts and its staged packets are lost
@@ -241,6 +248,7 @@ ruleset len: 1..NSEG do
   ==>
   begin
     tx_seq := 0;
+    tx_restart := true;
     lost_run := 0;
     for s: src_t do
       if tx[s].seg != 0 then
@@ -252,7 +260,7 @@ end;
 
 -- channel and receiver
 rule "lose frame"
-  frame_full & lost_run < SEQ_MOD - 1
+  frame_full & lost_run < SEQ_MOD - 1 & (RESTART_LOSS | !frame_restart)
 ==>
 begin
   lost_run := lost_run + 1;
@@ -260,7 +268,7 @@ begin
 end;
 
 rule "bad frame rolled back"
-  frame_full & lost_run < SEQ_MOD - 1
+  frame_full & lost_run < SEQ_MOD - 1 & (RESTART_LOSS | !frame_restart)
 ==>
 begin
   lost_run := lost_run + 1;
@@ -274,7 +282,7 @@ ruleset refuse_mask: 0..3 do
   var len: 1..NSEG;
   begin
     if tunnel_on then
-      if seq_valid & frame_seq != expected then
+      if frame_restart | (seq_valid & frame_seq != expected) then
         end_all_open();
       end;
       for i: 1..MAX_RECS do

@@ -26,6 +26,7 @@ rtl/syw_tun_rx_pick.v
 rtl/syw_tun_rx_cells.v
 rtl/syw_tun_rx_parse.v
 rtl/syw_tun_rx_write.v
+rtl/syw_tun_rx_state.v
 rtl/syw_tun_rx_reader.v
 rtl/syw_tun_rx.v
 rtl/syw_csr_count.v

@@ -592,6 +592,7 @@ module syw_top #(
       .cfg_ethertype(cfg_ethertype),
       .cfg_queue_limit(cfg_queue_limit),
       .cfg_hol_timeout(cfg_hol_timeout[`SYW_HOL_W*(N_PORTS-1)+:`SYW_HOL_W]),
+      .cfg_allowed(cfg_allowed[N_PORTS*(N_PORTS-1)+:N_PORTS]),
       .lookup_valid(lk_valid[N_PORTS-1]),
       .lookup_addr(lk_addr[`SYW_ADDR_W*(N_PORTS-1)+:`SYW_ADDR_W]),
       .lookup_ready(lk_ready[N_PORTS-1]),

@@ -22,6 +22,7 @@ module syw_tun_rx #(
     input wire [                         15:0] cfg_ethertype,
     input wire [`SYW_QLIMIT_W*(N_LINKS+2)-1:0] cfg_queue_limit,
     input wire [               `SYW_HOL_W-1:0] cfg_hol_timeout,
+    input wire [                  N_LINKS+1:0] cfg_allowed,
 
     // route lookup as source N_LINKS+2
     output wire                        lookup_valid,
@@ -67,55 +68,87 @@ module syw_tun_rx #(
   localparam DESC_W = 36 + N_Q;
 
   // parser to writer
-  wire                item_valid;
-  wire [         2:0] item_kind;
-  wire [        31:0] item_data;
-  wire                item_ready;
-  wire                route_valid;
-  wire                route_spill;
-  wire [         4:0] route_queue;
-  wire                route_delete;
-  wire                route_multi;
-  wire [     N_Q-1:0] route_mask;
-  wire                route_ready;
-  wire                ev_ignored;
+  wire                         item_valid;
+  wire [                  2:0] item_kind;
+  wire [                 31:0] item_data;
+  wire                         item_ready;
+  wire                         route_valid;
+  wire                         route_spill;
+  wire [                  4:0] route_queue;
+  wire                         route_delete;
+  wire                         route_multi;
+  wire [              N_Q-1:0] route_mask;
+  wire                         route_ready;
+  wire                         ev_ignored;
 
   // cells
-  wire [      CW-1:0] take_cell0;
-  wire [      CW-1:0] take_cell1;
-  wire [         2:0] take_avail;
-  wire [         1:0] take_count;
-  wire                cells_commit;
-  wire                cells_rollback;
-  wire [        CW:0] free_total;
-  reg                 release_valid;
-  reg  [      CW-1:0] release_cell;
-  reg  [         4:0] release_queue;
+  wire [               CW-1:0] take_cell0;
+  wire [               CW-1:0] take_cell1;
+  wire [                  2:0] take_avail;
+  wire [                  1:0] take_count;
+  wire                         cells_commit;
+  wire                         cells_rollback;
+  wire [                 CW:0] free_total;
+  reg                          release_valid;
+  reg  [               CW-1:0] release_cell;
+  reg  [                  4:0] release_queue;
 
   // rams
-  wire                data_we;
-  wire [        CW:0] data_waddr;
-  wire [       255:0] data_wdata;
-  wire [       255:0] data_rdata;
-  wire                desc_we;
-  wire [      CW-1:0] desc_waddr;
-  wire [  DESC_W-1:0] desc_wdata;
-  wire [  DESC_W-1:0] desc_rdata;
+  wire                         data_we;
+  wire [                 CW:0] data_waddr;
+  wire [                255:0] data_wdata;
+  wire [                255:0] data_rdata;
+  wire                         desc_we;
+  wire [               CW-1:0] desc_waddr;
+  wire [           DESC_W-1:0] desc_wdata;
+  wire [           DESC_W-1:0] desc_rdata;
 
   // committed state
-  wire                init_done;
-  wire [   N_SRC-1:0] ctx_open;
-  wire [CW*N_SRC-1:0] ctx_res;
-  wire [  CW*N_Q-1:0] queue_res;
+  wire                         init_done;
+  wire [            N_SRC-1:0] ctx_open;
+  wire [         CW*N_SRC-1:0] ctx_res;
+  wire [           CW*N_Q-1:0] queue_res;
 
-  wire                ev_frame;
-  wire                ev_bad;
-  wire                ev_gap;
-  wire                ev_orphan;
-  wire                ev_queue_drop;
-  wire                ev_no_cell;
-  wire                ev_eep_end;
-  wire                ev_spill;
+  // writer to state
+  wire                         frame_valid;
+  wire [                 15:0] frame_sequence;
+  wire                         frame_restart;
+  wire                         frame_off;
+  wire                         frame_commit;
+  wire                         frame_rollback;
+  wire                         tc_write;
+  wire [                  7:0] tc_code;
+  wire [                  5:0] pend_inc;
+  wire                         ctx_we;
+  wire [                  4:0] ctx_widx;
+  wire [                  1:0] ctx_wstate;
+  wire [               CW-1:0] ctx_wres;
+  wire [                  4:0] ctx_wqueue;
+  wire                         q_res_we;
+  wire [                  4:0] q_widx;
+  wire [               CW-1:0] q_wres;
+  wire                         q_add_we;
+  wire [                  4:0] q_add_idx;
+  wire [                  2:0] q_add;
+  wire                         init_take;
+  wire                         running;
+  wire                         sweep_close;
+  wire [               CW-1:0] sweep_cell;
+  wire [                  4:0] sweep_source;
+  wire [          2*N_SRC-1:0] ctx_state_w;
+  wire [         CW*N_SRC-1:0] ctx_res_w;
+  wire [          5*N_SRC-1:0] ctx_queue_w;
+  wire [           CW*N_Q-1:0] q_res_w;
+  wire [`SYW_QLIMIT_W*N_Q-1:0] q_count_w;
+
+  wire                         ev_frame;
+  wire                         ev_bad;
+  wire                         ev_gap;
+  wire                         ev_orphan;
+  wire                         ev_queue_drop;
+  wire                         ev_no_cell;
+  wire                         ev_eep_end;
+  wire                         ev_spill;
 
   syw_tun_rx_parse #(
       .N_LINKS(N_LINKS)
@@ -173,21 +206,91 @@ module syw_tun_rx #(
       .s_route_mask(route_mask),
       .s_route_ready(route_ready),
       .cfg_queue_limit(cfg_queue_limit),
+      .cfg_allowed(cfg_allowed),
       .take_cell0(take_cell0),
       .take_cell1(take_cell1),
       .take_avail(take_avail),
       .take_count(take_count),
-      .cells_commit(cells_commit),
       .cells_rollback(cells_rollback),
       .free_total(free_total),
-      .release_valid(release_valid),
-      .release_queue(release_queue),
       .data_we(data_we),
       .data_waddr(data_waddr),
       .data_wdata(data_wdata),
       .desc_we(desc_we),
       .desc_waddr(desc_waddr),
       .desc_wdata(desc_wdata),
+      .frame_valid(frame_valid),
+      .frame_sequence(frame_sequence),
+      .frame_restart(frame_restart),
+      .frame_off(frame_off),
+      .frame_commit(frame_commit),
+      .frame_rollback(frame_rollback),
+      .tc_write(tc_write),
+      .tc_code(tc_code),
+      .pend_inc(pend_inc),
+      .ctx_we(ctx_we),
+      .ctx_widx(ctx_widx),
+      .ctx_wstate(ctx_wstate),
+      .ctx_wres(ctx_wres),
+      .ctx_wqueue(ctx_wqueue),
+      .q_res_we(q_res_we),
+      .q_widx(q_widx),
+      .q_wres(q_wres),
+      .q_add_we(q_add_we),
+      .q_add_idx(q_add_idx),
+      .q_add(q_add),
+      .init_take(init_take),
+      .running(running),
+      .sweep_close(sweep_close),
+      .sweep_cell(sweep_cell),
+      .sweep_source(sweep_source),
+      .ctx_state_w(ctx_state_w),
+      .ctx_res_w(ctx_res_w),
+      .ctx_queue_w(ctx_queue_w),
+      .q_res_w(q_res_w),
+      .q_count_w(q_count_w)
+  );
+
+  syw_tun_rx_state #(
+      .N_LINKS(N_LINKS)
+  ) u_state (
+      .clk(clk),
+      .rst_n(rst_n),
+      .frame_valid(frame_valid),
+      .frame_sequence(frame_sequence),
+      .frame_restart(frame_restart),
+      .frame_off(frame_off),
+      .frame_commit(frame_commit),
+      .frame_rollback(frame_rollback),
+      .tc_write(tc_write),
+      .tc_code(tc_code),
+      .pend_inc(pend_inc),
+      .ctx_we(ctx_we),
+      .ctx_widx(ctx_widx),
+      .ctx_wstate(ctx_wstate),
+      .ctx_wres(ctx_wres),
+      .ctx_wqueue(ctx_wqueue),
+      .q_res_we(q_res_we),
+      .q_widx(q_widx),
+      .q_wres(q_wres),
+      .q_add_we(q_add_we),
+      .q_add_idx(q_add_idx),
+      .q_add(q_add),
+      .take_cell0(take_cell0),
+      .take_avail(take_avail),
+      .init_take(init_take),
+      .cells_commit(cells_commit),
+      .release_valid(release_valid),
+      .release_queue(release_queue),
+      .running(running),
+      .sweep_close(sweep_close),
+      .sweep_cell(sweep_cell),
+      .sweep_source(sweep_source),
+      .ctx_state_w(ctx_state_w),
+      .ctx_res_w(ctx_res_w),
+      .ctx_queue_w(ctx_queue_w),
+      .q_res_w(q_res_w),
+      .q_count_w(q_count_w),
       .init_done(init_done),
       .ctx_open(ctx_open),
       .ctx_res(ctx_res),

@@ -405,7 +405,7 @@ module syw_tun_rx_parse #(
           end else begin
             item_push  = 1'b1;
             item_kind  = ITEM_FRAME;
-            item_data  = {16'd0, b2, b3};
+            item_data  = {15'd0, b1[0], b2, b3};
             state_next = P_THDR1;
           end
         end

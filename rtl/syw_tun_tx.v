@@ -244,7 +244,7 @@ module syw_tun_tx #(
   wire [63:0] buffer_rdata;
   wire [8:0] buffer_read_pos;
   wire desc_valid;
-  wire [36:0] desc_data;
+  wire [37:0] desc_data;
 
   syw_tun_tx_pack u_pack (
       .clk(clk),

@@ -5,7 +5,7 @@ module syw_tun_tx_mac (
     input wire rst_n,
 
     input wire        desc_valid,
-    input wire [36:0] desc_data,
+    input wire [37:0] desc_data,
 
     // frame buffer read port
     output wire        buffer_ren,
@@ -53,6 +53,8 @@ module syw_tun_tx_mac (
   reg vlan_next;
   reg [15:0] seq_reg;
   reg [15:0] seq_next;
+  reg restart_reg;
+  reg restart_next;
   reg [47:0] dst_reg;
   reg [47:0] dst_next;
   reg [47:0] src_reg;
@@ -100,13 +102,13 @@ module syw_tun_tx_mac (
   reg [63:16] prev_reg;
 
   wire desc_out_valid;
-  wire [36:0] desc_out;
+  wire [37:0] desc_out;
   reg desc_pop;
   wire desc_can_push;
   wire [2:0] desc_count;
 
   syw_fifo #(
-      .WIDTH(37),
+      .WIDTH(38),
       .DEPTH_LOG2(2)
   ) u_frames (
       .clk(clk),
@@ -155,14 +157,24 @@ module syw_tun_tx_mac (
     tci_reg,
     ethertype_reg,
     `SYW_TUN_VERSION,
-    8'h00,
+    7'd0,
+    restart_reg,
     seq_reg,
     7'd0,
     count_reg,
     16'h0000
   };
   wire [175:0] plain_header = {
-    dst_reg, src_reg, ethertype_reg, `SYW_TUN_VERSION, 8'h00, seq_reg, 7'd0, count_reg, 16'h0000
+    dst_reg,
+    src_reg,
+    ethertype_reg,
+    `SYW_TUN_VERSION,
+    7'd0,
+    restart_reg,
+    seq_reg,
+    7'd0,
+    count_reg,
+    16'h0000
   };
 
   integer b;
@@ -197,6 +209,7 @@ module syw_tun_tx_mac (
     payload_len_next = payload_len_reg;
     vlan_next = vlan_reg;
     seq_next = seq_reg;
+    restart_next = restart_reg;
     dst_next = dst_reg;
     src_next = src_reg;
     tci_next = tci_reg;
@@ -223,6 +236,7 @@ module syw_tun_tx_mac (
           payload_len_next = desc_out[27:17];
           vlan_next = desc_out[16];
           seq_next = desc_out[15:0];
+          restart_next = desc_out[37];
           dst_next = cfg_mac_remote;
           src_next = cfg_mac_local;
           tci_next = cfg_vlan_tci;
@@ -298,6 +312,7 @@ module syw_tun_tx_mac (
     payload_len_reg <= payload_len_next;
     vlan_reg <= vlan_next;
     seq_reg <= seq_next;
+    restart_reg <= restart_next;
     dst_reg <= dst_next;
     src_reg <= src_next;
     tci_reg <= tci_next;

@@ -20,7 +20,7 @@ module syw_tun_tx_pack (
     input  wire [ 8:0] buffer_read_pos,
 
     output wire        desc_valid,
-    output wire [36:0] desc_data,
+    output wire [37:0] desc_data,
 
     output wire       release_valid,
     output wire [4:0] release_source,
@@ -76,7 +76,7 @@ module syw_tun_tx_pack (
   reg [1:0] s2_kind_reg;
   reg [3:0] s2_count_reg;
   reg [63:0] s2_bytes_reg;
-  reg [36:0] s2_desc_reg;
+  reg [37:0] s2_desc_reg;
 
   // packer
   reg [63:0] acc_reg;
@@ -93,8 +93,8 @@ module syw_tun_tx_pack (
   reg [63:0] wdata_next;
   reg desc_valid_reg;
   reg desc_valid_next;
-  reg [36:0] desc_reg;
-  reg [36:0] desc_next;
+  reg [37:0] desc_reg;
+  reg [37:0] desc_next;
 
   wire [8:0] buffer_used = write_pos_reg - buffer_read_pos;
   wire buffer_ok = buffer_used <= BUFFER_LIMIT;
@@ -178,7 +178,7 @@ module syw_tun_tx_pack (
         SEG_END: begin
           s1_kind_next  = KIND_END;
           s1_count_next = 4'd0;
-          s1_carry_next = {3'd0, s_seg_data[36:0]};
+          s1_carry_next = {2'd0, s_seg_data[37:0]};
         end
         default: begin
           s1_valid_next = 1'b0;
@@ -290,7 +290,7 @@ module syw_tun_tx_pack (
     s1_carry_reg <= s1_carry_next;
     s2_count_reg <= s1_count_reg;
     s2_bytes_reg <= aligned;
-    s2_desc_reg <= s1_carry_reg[36:0];
+    s2_desc_reg <= s1_carry_reg[37:0];
     waddr_reg <= waddr_next;
     wdata_reg <= wdata_next;
     desc_reg <= desc_next;

@@ -84,6 +84,8 @@ module syw_tun_tx_plan #(
   reg frame_vlan_next;
   reg [15:0] sequence_reg;
   reg [15:0] sequence_next;
+  reg restart_reg;
+  reg restart_next;
   reg [AW-1:0] build_age_reg;
   reg [AW-1:0] build_age_next;
   reg [2:0] outstanding_reg;
@@ -207,6 +209,7 @@ module syw_tun_tx_plan #(
     count_next = count_reg;
     frame_vlan_next = frame_vlan_reg;
     sequence_next = sequence_reg;
+    restart_next = restart_reg;
     build_age_next = (build_age_reg == {AW{1'b1}}) ? build_age_reg : build_age_reg + 1'b1;
     outstanding_next = outstanding_reg;
     pick_next = pick_reg;
@@ -318,9 +321,15 @@ module syw_tun_tx_plan #(
         end else if (seg_can_push) begin
           seg_push = 1'b1;
           seg_push_data = {
-            SEG_END, 1'b0, count_reg, payload_cap_reg - space_reg, frame_vlan_reg, sequence_reg
+            SEG_END,
+            restart_reg,
+            count_reg,
+            payload_cap_reg - space_reg,
+            frame_vlan_reg,
+            sequence_reg
           };
           sequence_next = sequence_reg + 1'b1;
+          restart_next = 1'b0;
           state_next = ST_IDLE;
         end
       end
@@ -339,6 +348,7 @@ module syw_tun_tx_plan #(
 
     if (start) begin
       sequence_next = 16'd0;
+      restart_next  = 1'b1;
     end
 
     if (clear) begin
@@ -383,6 +393,7 @@ module syw_tun_tx_plan #(
       count_reg <= 9'd0;
       frame_vlan_reg <= 1'b0;
       sequence_reg <= 16'd0;
+      restart_reg <= 1'b1;
       build_age_reg <= {AW{1'b0}};
       outstanding_reg <= 3'd0;
       pick_reg <= {SRC_W{1'b0}};
@@ -412,6 +423,7 @@ module syw_tun_tx_plan #(
       count_reg <= count_next;
       frame_vlan_reg <= frame_vlan_next;
       sequence_reg <= sequence_next;
+      restart_reg <= restart_next;
       build_age_reg <= build_age_next;
       outstanding_reg <= outstanding_next;
       pick_reg <= pick_next;

@@ -15,7 +15,12 @@ module syw_tun_rx_check #(
     input wire m_in_ready,
     input wire [1023:0] free_map,
     input wire [1023:0] frame_mask,
-    input wire [10:0] free_total
+    input wire [10:0] free_total,
+    input wire running,
+    input wire item_ready,
+    input wire ctx_we,
+    input wire q_res_we,
+    input wire q_add_we
 );
 
   property ready_out_of_reset;
@@ -67,6 +72,13 @@ module syw_tun_rx_check #(
   a_free_bounded :
   assert property (free_bounded);
 
+  // the writer is idle while the state initialises or sweeps
+  property writer_idle;
+    @(posedge clk) disable iff (!rst_n) !running |-> !item_ready && !ctx_we && !q_res_we && !q_add_we;
+  endproperty
+  a_writer_idle :
+  assert property (writer_idle);
+
 endmodule
 
 bind syw_tun_rx syw_tun_rx_check #(
@@ -86,5 +98,10 @@ bind syw_tun_rx syw_tun_rx_check #(
     .m_in_ready(m_in_ready),
     .free_map(u_cells.free_map_reg),
     .frame_mask(u_cells.frame_mask_reg),
-    .free_total(free_cells)
+    .free_total(free_cells),
+    .running(u_state.running),
+    .item_ready(u_write.s_item_ready),
+    .ctx_we(u_write.ctx_we),
+    .q_res_we(u_write.q_res_we),
+    .q_add_we(u_write.q_add_we)
 );

@@ -12,6 +12,7 @@ SEGMENT_MAX = 256
 HEADER_BYTES = 8
 REC_DATA = 0b01
 REC_TCODE = 0b10
+FLAG_RESTART = 0x01
 CELL_BYTES = 64
 CELLS = 1024
 
@@ -82,6 +83,7 @@ class Frame:
     version: int = VERSION
     count: int = None
     length: int = 0
+    restart: bool = False
 
 
 class FrameError(Exception):
@@ -98,15 +100,16 @@ def encode_records(records):
 
 
 def build_frame(config, sequence, records, dst=None, src=None, ethertype=None,
-                vlan=None, version=VERSION, count=None, pad=True):
-    """Frame bytes as the tunnel sends them, FCS excluded."""
+                vlan=None, version=VERSION, count=None, pad=True, restart=False):
+    """Frame bytes as the tunnel sends them, FCS excluded. `restart` marks the
+    first frame after a reset or after the tunnel is turned on."""
     dst = config.remote if dst is None else dst
     src = config.local if src is None else src
     ethertype = config.ethertype if ethertype is None else ethertype
     if vlan is None and config.vlan_en:
         vlan = config.tci
     header = struct.pack(
-        ">BBHHH", version, 0, sequence & 0xFFFF,
+        ">BBHHH", version, FLAG_RESTART if restart else 0, sequence & 0xFFFF,
         len(records) if count is None else count, 0,
     )
     payload = header + encode_records(records)
@@ -144,11 +147,12 @@ def parse_frame(data, strict=False):
     frame, payload = parse_header(data)
     if len(payload) < HEADER_BYTES:
         raise FrameError("no tunnel header")
-    version, reserved1, sequence, count, reserved2 = struct.unpack(">BBHHH", payload[:8])
+    version, flags, sequence, count, reserved2 = struct.unpack(">BBHHH", payload[:8])
     frame.version, frame.sequence, frame.count = version, sequence, count
+    frame.restart = bool(flags & FLAG_RESTART)
     if version != VERSION:
         raise FrameError(f"version {version:#x}")
-    if strict and (reserved1 or reserved2):
+    if strict and (flags & ~FLAG_RESTART or reserved2):
         raise FrameError("reserved header field not zero")
     offset = HEADER_BYTES
     while len(frame.records) < count:
@@ -195,6 +199,7 @@ class TunnelTxChecker:
         self.config = config
         self.n_links = n_links
         self.sequence = 0
+        self.first = True
         self.open = {}
         self.packets = []
         self.time_codes = []
@@ -203,6 +208,7 @@ class TunnelTxChecker:
 
     def restart(self):
         self.sequence = 0
+        self.first = True
         self.open = {}
 
     def _error(self, text):
@@ -228,7 +234,10 @@ class TunnelTxChecker:
             self._error(f"{len(data)} bytes above the maximum {config.max_frame}")
         if frame.sequence != self.sequence:
             self._error(f"sequence {frame.sequence}, expected {self.sequence}")
+        if frame.restart != self.first:
+            self._error(f"restart flag {int(frame.restart)}, expected {int(self.first)}")
         self.sequence = (frame.sequence + 1) & 0xFFFF
+        self.first = False
         for record in frame.records:
             if isinstance(record, TimeCodeRecord):
                 self.time_codes.append((record.value, record.flags, cycle))
@@ -330,8 +339,10 @@ class TunnelReceiver:
             self._count("bad")
             return "bad"
         self._count("good")
-        if self.expected is not None and frame.sequence != self.expected:
+        gap = self.expected is not None and frame.sequence != self.expected
+        if gap:
             self._count("gap")
+        if gap or frame.restart:
             for source in list(self.contexts):
                 self._end_eep(source)
         self.expected = (frame.sequence + 1) & 0xFFFF
@@ -347,8 +358,8 @@ class TunnelReceiver:
         data = list(record.data)
         if record.first:
             self._end_eep(source)
+            # an empty first segment only ends the source's open packet
             if not data:
-                self._count("spill")
                 return
             result = self.router.route(self.router.tunnel_port, data[0])
             if not result.spilled and self.router.tunnel_port in result.ports:

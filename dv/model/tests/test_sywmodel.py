@@ -124,9 +124,46 @@ def test_frame_round_trip():
     assert frame.vlan == 0x6123 and frame.sequence == 7 and frame.count == 3
     checker = TunnelTxChecker(TunnelConfig(vlan_en=True, tci=0x6123), 4)
     checker.sequence = 7
+    checker.first = False
     checker.frame(data)
     assert not checker.errors
     assert checker.packets[0][:3] == (3, list(range(13)), EEP)
+
+
+def test_restart_flag():
+    config = TunnelConfig()
+    records = [DataRecord(2, bytes([3, 1]))]
+    data = build_frame(config, 0, records, restart=True)
+    assert data[15] == 0x01
+    assert parse_frame(data, strict=True).restart
+    assert not parse_frame(build_frame(config, 0, records), strict=True).restart
+    checker = TunnelTxChecker(config, 4)
+    checker.frame(data)
+    checker.frame(build_frame(config, 1, records))
+    assert not checker.errors
+    checker.frame(build_frame(config, 2, records, restart=True))
+    checker.restart()
+    checker.frame(build_frame(config, 0, records))
+    assert len(checker.errors) == 2
+
+
+def test_receive_restart():
+    router = Router(4)
+    config = TunnelConfig()
+    receiver = TunnelReceiver(config, router)
+    receiver.set_on(True)
+    opening = DataRecord(2, bytes([3, 1, 2]), first=True, last=False)
+    tail = DataRecord(2, bytes([7]), first=False, last=True)
+    assert receiver.frame(build_frame(config, 65535, [opening], dst=config.local)) == "good"
+    # the restarted remote's first frame carries the number the receiver expects
+    assert receiver.frame(build_frame(config, 0, [tail], dst=config.local, restart=True)) == "good"
+    assert receiver.counts.get("gap", 0) == 0
+    assert receiver.counts["eep_end"] == 1 and receiver.counts["orphan"] == 1
+    assert receiver.queues[3] == [([1, 2], EEP, receiver.queues[3][0][2])]
+    assert receiver.frame(build_frame(config, 1, [opening], dst=config.local)) == "good"
+    assert receiver.frame(build_frame(config, 0, [tail], dst=config.local, restart=True)) == "good"
+    assert receiver.counts["gap"] == 1 and receiver.counts["eep_end"] == 2
+    assert receiver.expected == 1
 
 
 def test_receive_gap_and_orphan():

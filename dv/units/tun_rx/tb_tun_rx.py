@@ -32,14 +32,15 @@ CHAR_W = 9
 
 
 class Bench:
-    def __init__(self, dut, table=None, limits=None, hold=False, hol=1024, seed=1, fast=False):
+    def __init__(self, dut, table=None, limits=None, hold=False, hol=1024, seed=1, fast=False, allowed=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.table = table if table is not None else {}
         self.limits = limits or [256] * N_Q
         self.hold = set(range(1, N_Q + 1)) if hold is True else set(hold or [])
         self.hol = hol
-        self.model = RxModel(N_LINKS, self.table, self.limits, hold=bool(self.hold))
+        self.allowed = (1 << N_Q) - 1 if allowed is None else allowed
+        self.model = RxModel(N_LINKS, self.table, self.limits, hold=bool(self.hold), allowed=self.allowed)
         self.frames = []
         self.events = [0] * 10
         self.out = {q: [] for q in range(1, N_Q + 1)}
@@ -68,6 +69,7 @@ class Bench:
             limit |= value << (11 * q)
         dut.cfg_queue_limit.value = limit
         dut.cfg_hol_timeout.value = self.hol
+        dut.cfg_allowed.value = self.allowed
         dut.lookup_ready.value = 0
         dut.resp_valid.value = 0
         dut.resp_mask.value = 0
@@ -136,7 +138,9 @@ class Bench:
                 if entry is not None and entry.valid and entry.mask != 0:
                     status, mask, delete, multi = 0, entry.mask, int(entry.delete), int(entry.multi)
                     ports = bin(entry.mask).count("1")
-                    if not entry.multi and ports > 1:
+                    if entry.mask & ~self.allowed:
+                        status, mask = 2, 0
+                    elif not entry.multi and ports > 1:
                         mask = entry.mask & (running | (1 << (N_Q - 1)))
                         if mask == 0:
                             status = 3
@@ -499,7 +503,8 @@ async def reader_timeout(dut):
 
 @cocotb.test()
 async def restart_hidden_by_loss(dut):
-    """The remote restarts and its first frame is lost: no gap is seen and the continuation joins the old packet."""
+    """The remote restarts and its first frame, the one with the restart flag, is lost: no gap is seen and
+    the continuation joins the old packet."""
     bench = Bench(dut)
     await bench.start()
     rng = bench.rng
@@ -508,3 +513,91 @@ async def restart_hidden_by_loss(dut):
     bench.send(frame(1, [data_record(1, False, True, bytes(range(7)))]))
     await bench.settle()
     bench.check()
+
+
+@cocotb.test()
+async def restart_flag(dut):
+    """A restart frame ends every open packet, counts a gap only when its number differs from the
+    expected one and sets the expected number; a rolled-back restart frame has no effect."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    # the expected number has wrapped to 0 when the remote restarts
+    bench.send(frame(0xFFFF, [data_record(1, True, False, payload(rng, 1, 40)), data_record(2, True, False, payload(rng, 2, 90))]))
+    bench.send(frame(0, [data_record(1, False, True, bytes(range(12))), data_record(3, True, True, payload(rng, 3, 7))], flags=1))
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_GAP] == 0 and bench.events[EV_EEP_END] == 2 and bench.events[EV_ORPHAN] == 1
+    assert int(dut.rx_sequence.value) == 1
+
+    # a restart whose number also differs from the expected one
+    bench.send(frame(1, [data_record(4, True, False, payload(rng, 4, 30))]))
+    bench.send(frame(0, [data_record(4, False, True, bytes(5))], flags=1))
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_GAP] == 1 and bench.events[EV_EEP_END] == 3 and bench.events[EV_ORPHAN] == 2
+    assert int(dut.rx_sequence.value) == 1
+
+    # a bad or malformed frame with the flag is rolled back whole
+    bench.send(frame(1, [data_record(5, True, False, payload(rng, 1, 70))]))
+    bench.send(frame(2, [data_record(5, False, False, bytes(9))], flags=1), bad=True)
+    bench.send(frame(2, [data_record(5, False, False, bytes(9))], flags=1, version=3))
+    bench.send(frame(2, [data_record(5, False, True, bytes(range(20)))]))
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_EEP_END] == 3 and bench.events[EV_BAD] == 2
+    assert int(dut.rx_sequence.value) == 3
+
+    # the reserved bits next to the flag are ignored
+    bench.send(frame(3, [data_record(1, True, False, payload(rng, 2, 20))], flags=0xFE))
+    bench.send(frame(4, [data_record(1, False, True, bytes(4))]))
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_EEP_END] == 3
+
+
+@cocotb.test()
+async def restart_after_tunnel_on(dut):
+    """The first frame after the tunnel is turned on may carry the flag; it then only sets the sequence."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    bench.send(frame(0, [data_record(1, True, True, payload(rng, 1, 10))], flags=1))
+    bench.send(frame(1, [data_record(2, True, False, payload(rng, 2, 200))]))
+    bench.send(frame(2, [data_record(2, False, True, bytes(range(100)))]))
+    await bench.drain(500)
+    dut.cfg_tunnel_en.value = 0
+    bench.model.tunnel_off()
+    await ClockCycles(dut.clk, 100)
+    dut.cfg_tunnel_en.value = 1
+    bench.send(frame(0, [data_record(3, True, False, payload(rng, 3, 33))], flags=1))
+    bench.send(frame(1, [data_record(3, False, True, bytes(range(33)))]))
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_EEP_END] == 0 and bench.events[EV_GAP] == 0
+    assert int(dut.rx_sequence.value) == 2
+
+
+@cocotb.test()
+async def allowed_mask(dut):
+    """Path and logical addresses outside port 26's allowed mask are spilled and counted, and the rest of
+    a spilled packet is discarded."""
+    denied_path = 2
+    allowed = ((1 << N_Q) - 1) & ~(1 << (denied_path - 1)) & ~(1 << N_LINKS)
+    table = {70: Route(1 << 0), 71: Route(1 << (denied_path - 1)), 72: Route(0b101, multi=True), 73: Route(0b011)}
+    bench = Bench(dut, table=table, allowed=allowed)
+    await bench.start()
+    rng = bench.rng
+    seq = 0
+    for address in (1, denied_path, 3, N_LINKS + 1, 70, 71, 72, 73):
+        bench.send(frame(seq, [data_record(1, True, True, payload(rng, address, 25))]))
+        seq += 1
+    # a denied packet in two segments: the second is dropped, not an orphan
+    bench.send(frame(seq, [data_record(2, True, False, payload(rng, denied_path, 64))]))
+    bench.send(frame(seq + 1, [data_record(2, False, True, bytes(range(30)))]))
+    bench.send(frame(seq + 2, [data_record(2, True, True, payload(rng, 3, 9))]))
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_SPILL] == 5 and bench.events[EV_ORPHAN] == 0
+    assert len(bench.out[1]) == 2 and len(bench.out[3]) == 2
+    assert bench.out[denied_path] == [] and bench.out[N_LINKS + 1] == []

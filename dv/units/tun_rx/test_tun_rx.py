@@ -16,6 +16,7 @@ SOURCES = [
     RTL / "syw_tun_rx_cells.v",
     RTL / "syw_tun_rx_parse.v",
     RTL / "syw_tun_rx_write.v",
+    RTL / "syw_tun_rx_state.v",
     RTL / "syw_tun_rx_reader.v",
     RTL / "syw_tun_rx.v",
     RTL / "checkers" / "syw_tun_rx_check.sv",

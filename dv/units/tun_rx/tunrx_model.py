@@ -30,11 +30,12 @@ def tc_record(value, flags):
     return struct.pack(">I", (2 << 30) | (flags << 6) | value)
 
 
-def frame(seq, records, dst=MAC_LOCAL, ethertype=ETHERTYPE, vid=None, version=1, count=None):
-    """Frame bytes without FCS, padded to 60 bytes."""
+def frame(seq, records, dst=MAC_LOCAL, ethertype=ETHERTYPE, vid=None, version=1, count=None, flags=0):
+    """Frame bytes without FCS, padded to 60 bytes. Bit 0 of `flags` is the
+    restart flag."""
     if count is None:
         count = len(records)
-    payload = bytes([version, 0]) + struct.pack(">HHH", seq, count, 0) + b"".join(records)
+    payload = bytes([version, flags]) + struct.pack(">HHH", seq, count, 0) + b"".join(records)
     if vid is None:
         pkt = Ether(dst=mac_text(dst), src=mac_text(MAC_REMOTE), type=ethertype) / Raw(payload)
     else:
@@ -66,10 +67,11 @@ class RxModel:
     outputs held (hold=True), where no reader frees a cell. Otherwise the
     readers are assumed to keep up and no limit is applied."""
 
-    def __init__(self, n_links, table, limits=None, hold=False):
+    def __init__(self, n_links, table, limits=None, hold=False, allowed=None):
         self.n_links = n_links
         self.n_q = n_links + 2
         self.table = table
+        self.allowed = (1 << self.n_q) - 1 if allowed is None else allowed
         self.limits = limits or [256] * self.n_q
         self.hold = hold
         self.ctx = {}
@@ -103,11 +105,15 @@ class RxModel:
     def route(self, address):
         """Queue, kept data offset and route, or None for a spill."""
         if 1 <= address <= self.n_links + 1:
+            if not self.allowed >> (address - 1) & 1:
+                return None
             return address, 1, 1 << (address - 1), False
         if address < 32:
             return None
         entry = self.table.get(address)
         if entry is None or not entry.valid or entry.mask == 0:
+            return None
+        if entry.mask & ~self.allowed:
             return None
         if entry.mask & (1 << (self.n_q - 1)):
             return None
@@ -141,11 +147,13 @@ class RxModel:
         if bad or records is None:
             self.events[EV_BAD] += 1
             return "bad"
-        seq, records = records
+        seq, restart, records = records
         pending = [0] * 10
         saved = self._save()
-        if self.expected is not None and seq != self.expected:
+        gap = self.expected is not None and seq != self.expected
+        if gap:
             pending[EV_GAP] += 1
+        if gap or restart:
             for src in list(self.ctx):
                 self._end(src, True, pending)
             self.ctx.clear()
@@ -170,6 +178,7 @@ class RxModel:
         if len(payload) < 8 or payload[0] != 1:
             return None
         seq = int.from_bytes(payload[2:4], "big")
+        restart = bool(payload[1] & 1)
         count = int.from_bytes(payload[4:6], "big")
         pos = 8
         records = []
@@ -192,7 +201,7 @@ class RxModel:
             data = payload[pos : pos + length]
             pos += padded
             records.append(("data", src, bool(header >> 24 & 1), bool(header >> 23 & 1), bool(header >> 22 & 1), data))
-        return seq, records
+        return seq, restart, records
 
     def _take(self, queue, needed):
         if not self.hold:

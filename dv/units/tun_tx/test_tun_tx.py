@@ -31,6 +31,7 @@ SMALL_CASES = [
     "reset_in_mid_frame",
     "saturated_one_link",
     "saturated_four_links",
+    "restart_flag",
 ]
 
 

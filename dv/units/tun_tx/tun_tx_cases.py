@@ -287,6 +287,7 @@ class Bench:
             else:
                 assert frame.tci is None, "tag without VLAN.EN"
             assert frame.sequence == expected_sequence & 0xFFFF, (frame.sequence, expected_sequence)
+            assert frame.restart == (frame is self.frames[0]), f"restart flag {frame.restart} in frame {frame.sequence}"
             expected_sequence += 1
             assert frame.records, "frame without records"
             reassembly.apply(frame)
@@ -435,6 +436,7 @@ async def maximum_frame_size(dut):
     sequence = 0
     for frame in bench.frames:
         assert frame.sequence == sequence
+        assert frame.restart == (sequence == 0)
         sequence += 1
         reassembly.apply(frame)
     bench.check_packets(reassembly)
@@ -564,7 +566,7 @@ async def tunnel_off_mid_packet(dut):
     await bench.wait_idle(500)
     await bench.wait_frames(frames_before + 2, flush + 600)
     frame = bench.frames[-1]
-    assert frame.sequence == 0
+    assert frame.sequence == 0 and frame.restart
     late = Reassembly()
     late.apply(frame)
     for port, data in fresh.items():
@@ -605,8 +607,49 @@ async def reset_in_mid_frame(dut):
     await bench.wait_frames(1, 2000)
     assert bench.abort_seen, "no aborted frame after the reset"
     frame = bench.frames[0]
-    assert frame.sequence == 0
+    assert frame.sequence == 0 and frame.restart
     assert [(r.port, r.first, r.last, r.data) for r in frame.records] == [(2, True, True, data)]
+    assert not bench.frame_errors, bench.frame_errors[:3]
+
+
+@cocotb.test()
+async def restart_flag(dut):
+    """The restart flag is set in the first frame after reset and after the tunnel is turned on, also
+    when that frame holds only a time-code or the tunnel was turned on and off with no frame between."""
+    bench = Bench(dut)
+    await bench.start(tunnel_en=1, flush=256)
+    rng = random.Random(41)
+    lane = bench.lanes[2 % bench.sources]
+    for count in (1, 2, 3):
+        lane.send(random_bytes(rng, 20))
+        await bench.wait_frames(count, 1000)
+    assert [frame.restart for frame in bench.frames] == [True, False, False]
+
+    for step in range(3):
+        bench.configure(tunnel_en=0)
+        await bench.cycles(200)
+        assert int(dut.tunnel_running.value) == 0
+        bench.configure(tunnel_en=1)
+        await bench.cycles(20)
+        if step == 0:
+            # on and off once more before any frame is sent
+            bench.configure(tunnel_en=0)
+            await bench.cycles(200)
+            bench.configure(tunnel_en=1)
+            await bench.cycles(20)
+        before = len(bench.frames)
+        if step == 1:
+            bench.timecode(12, 1)
+        else:
+            lane.send(random_bytes(rng, 9))
+        await bench.wait_frames(before + 1, 1000)
+        lane.send(random_bytes(rng, 30))
+        await bench.wait_frames(before + 2, 1000)
+        first, second = bench.frames[before : before + 2]
+        assert (first.sequence, first.restart) == (0, True), (first.sequence, first.restart)
+        assert (second.sequence, second.restart) == (1, False), (second.sequence, second.restart)
+        if step == 1:
+            assert [r.kind for r in first.records] == [REC_TCODE]
     assert not bench.frame_errors, bench.frame_errors[:3]
 
 

@@ -48,6 +48,7 @@ class Frame:
         self.tci = None
         self.ethertype = None
         self.sequence = None
+        self.restart = None
         self.records = []
 
 
@@ -80,10 +81,11 @@ def decode(raw, start=0, end=0):
     tunnel = raw[head:]
     if len(tunnel) < 8:
         raise FrameError("no tunnel header")
-    version, reserved, sequence, count, reserved2 = struct.unpack(">BBHHH", tunnel[:8])
-    if version != VERSION or reserved != 0 or reserved2 != 0:
+    version, flags, sequence, count, reserved2 = struct.unpack(">BBHHH", tunnel[:8])
+    if version != VERSION or flags & 0xFE or reserved2 != 0:
         raise FrameError(f"tunnel header {tunnel[:8].hex()}")
     frame.sequence = sequence
+    frame.restart = bool(flags & 1)
     offset = 8
     for _ in range(count):
         if offset + 4 > len(tunnel):
