@@ -105,8 +105,8 @@ module syw_csr #(
   localparam NP = N_LINKS + 2;
   localparam N_LOUT = N_LINKS + 1;
   localparam ROW_W = N_LINKS + 4;
-  localparam [4:0] PARAM_LINKS = N_LINKS;
-  localparam [4:0] PARAM_PORTS = NP;
+  localparam [4:0] PARAM_LINKS = N_LINKS[4:0];
+  localparam [4:0] PARAM_PORTS = NP[4:0];
 
   // ports with guard fields and with time-code enables, bit p-1 for port p
   localparam [NP-1:0] LINK_PORTS = {2'b00, {N_LINKS{1'b1}}};

@@ -35,3 +35,36 @@ lint_off -rule UNUSEDSIGNAL -file "*/syw_slot_timer.v" -match "*'k_limited'*"
 // counter increments of ports without that counter source are zero
 lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'port_increment'*"
 lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'single_events'*"
+
+// tunnel readers of stopped outputs wait for their head-of-line timeout, so
+// the output running status is not read
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx.v" -match "*'out_running'*"
+
+// only the reader of queue 26 presents a destination mask
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx.v" -match "*'out_mask'*"
+
+// reserved record header bits and the keep bits of whole words are not read
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx_write.v" -match "*'header'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx_parse.v" -match "*'beat_keep_reg'*"
+
+// an end queue entry keeps a spare bit, and the padded payload length is
+// only read in whole words
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_tx_lane.v" -match "*'end_head_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_tx_mac.v" -match "*'payload_round'*"
+
+// the frame list and beat FIFO hold every frame the frame buffer can hold,
+// so their ready and count outputs are not needed; the tunnel checker
+// asserts that neither overflows
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_tx_mac.v" -match "*'desc_can_push'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_tx_mac.v" -match "*'desc_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_tx_mac.v" -match "*'beat_can_push'*"
+
+// port and queue indices keep the five-bit port number width at every size;
+// at reduced sizes their upper bits are zero when they select a bit
+lint_off -rule WIDTHTRUNC -file "*" -match "*Bit extraction of * requires 3 bit index, not 5 bits*"
+
+// port indices compared with size parameters, which Verilator sizes to 32
+// bits at reduced sizes only
+lint_off -rule WIDTHEXPAND -file "*/syw_csr.v" -match "*expects 32 bits on the LHS*"
+lint_off -rule WIDTHEXPAND -file "*/syw_tun_rx_pick.v" -match "*expects 32 bits on the LHS*"
+lint_off -rule WIDTHEXPAND -file "*/syw_tun_rx_parse.v" -match "*expects 32 bits on the LHS*"

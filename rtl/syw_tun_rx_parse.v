@@ -245,13 +245,16 @@ module syw_tun_rx_parse #(
 
   wire [N_PORTS-1:0] resp_others = resp_mask & (resp_mask - 1'b1);
   reg [4:0] resp_port;
+  reg [4:0] port_number;
   integer i;
   always @(*) begin
     resp_port = 5'd0;
+    port_number = N_PORTS[4:0];
     for (i = N_PORTS - 1; i >= 0; i = i - 1) begin
       if (resp_mask[i]) begin
-        resp_port = i + 1;
+        resp_port = port_number;
       end
+      port_number = port_number - 5'd1;
     end
   end
   wire       resp_spill = (resp_status != `SYW_LK_OK) || (resp_mask == {N_PORTS{1'b0}}) || resp_mask[N_PORTS-1];
