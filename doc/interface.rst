@@ -428,6 +428,13 @@ the early flag. The flags are set when the code arrives, even if its
 correction is then rejected. The correction is applied whatever the
 tolerance.
 
+A time-code sampled at the codec interface in cycle *t* gives a published
+epoch start in cycle *t* + 4 (two cycles to the engine and the publication
+delay). Every change of ``synced`` is counted, so entering master mode while
+unsynchronized counts a synchronization gained event, and leaving it counts a
+synchronization lost event. A rejected early or late correction counts its
+watchdog event as well as setting the flag.
+
 Master mode
 ~~~~~~~~~~~
 
@@ -443,7 +450,8 @@ The schedule has 64 rows in two banks. A row holds the allowed mask of ports
 number). APB reads and writes the shadow bank. A swap request takes effect at
 the next internal epoch start, whatever its cause, and the current row is
 reloaded from the new active bank for slot 0. A request made in the epoch's
-last slot therefore swaps at the end of that slot. A request made in the cycle
+last slot therefore swaps at the end of that slot. A swap request is made in
+the cycle after its APB write completes. A request made in the cycle
 of an internal epoch start waits for the next one. SWAP_PENDING clears at the
 internal epoch start, two cycles before the published row changes. Both banks
 reset to zero.

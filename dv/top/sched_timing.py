@@ -23,13 +23,16 @@ PPM = 200e-6
 
 
 async def to_cycle(tb, cycle):
-    """Return right after the rising edge of `cycle`."""
+    """Return half a period after the rising edge of `cycle`. A stimulus
+    given there is driven by its model at the next edge whether or not the
+    model was asleep, so it is sampled in `cycle` + 2."""
     await RisingEdge(tb.dut.clk)
     now = tb.cycle
     if cycle - now > 2:
         await Timer((cycle - now - 1) * CLOCK_PS - CLOCK_PS // 2, unit="ps")
     while tb.cycle < cycle:
         await RisingEdge(tb.dut.clk)
+    await Timer(CLOCK_PS // 2, unit="ps")
 
 
 async def send_code(tb, link, cycle, model=None, flags=0):
@@ -167,6 +170,6 @@ async def test_slot_timing_1024(dut):
 
 @cocotb.test()
 async def test_slot_timing_mid(dut):
-    """A mid-range slot of 50,000 cycles, kept short for run time."""
-    tb, errors = await timing_run(dut, 50_000, 2, 3, seed=72, name="50,000-cycle slots")
+    """A mid-range slot of 30,000 cycles, kept short for run time."""
+    tb, errors = await timing_run(dut, 30_000, 2, 3, seed=72, name="30,000-cycle slots")
     finish(tb, errors)

@@ -18,7 +18,7 @@ def sources():
 def run_sched(module, n_links=4, seed=1, testcase=None):
     path = os.pathsep.join(str(p) for p in (HERE, DV, DV / "model", DV / "tb"))
     sywrun.run(
-        name=f"sched{n_links}",
+        name=f"sched{n_links}_{module}",
         toplevel="syw_top",
         sources=sources(),
         test_module=module,
@@ -26,8 +26,6 @@ def run_sched(module, n_links=4, seed=1, testcase=None):
         parameters={"N_LINKS": n_links},
         testcase=testcase,
         seed=seed,
-        # submodules missing from the file list are found by their file name
-        extra_args=("-y", str(sywrun.RTL)),
         extra_env={"PYTHONPATH": path, "SYW_N_LINKS": str(n_links)},
     )
 
