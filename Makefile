@@ -8,7 +8,7 @@ LINT_SIZES := 24 4
 
 export TMPDIR := /tmp
 
-.PHONY: lint lint-verilator lint-slang test test-units test-top elab formal model synth clean
+.PHONY: lint lint-verilator lint-slang test test-units test-top elab formal model synth mutants clean
 
 lint: lint-verilator lint-slang
 
@@ -51,6 +51,9 @@ model:
 
 synth:
 	$(MAKE) -C syn
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --ci
 
 clean:
 	rm -rf $(BUILD_DIR)
