@@ -182,7 +182,10 @@ Schedule outputs
 ``N_LINKS:0``, the protocol number above it and the protocol valid bit on
 top, so their top three bits are ``{valid, stream}`` as in the protocol map.
 ``closing``, ``synced``, ``slot_start`` and ``epoch_start`` are as in the
-interface specification.
+interface specification. ``closing`` and ``row_next`` follow ``tc_seq`` and
+``cfg_master`` in the same cycle without a register, because a code starts
+its epoch in the cycle in which it arrives. A testbench reads them only after
+the inputs of the cycle are applied.
 
 Time-code paths
 ---------------

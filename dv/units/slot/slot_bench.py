@@ -2,7 +2,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, Timer, ValueChange
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer, ValueChange
 from cocotb.utils import get_sim_time
 
 PERIOD = 10
@@ -143,6 +143,19 @@ class Bench:
 
     def sig(self, name):
         return int(getattr(self.dut, name).value)
+
+    async def watch_closing(self, first, last, seen):
+        """Append (cycle, row_next) of every cycle from first to last with
+        closing high, read once the inputs of that cycle are driven."""
+        d = self.dut
+        await self.goto(first)
+        for n in range(first, last + 1):
+            await FallingEdge(d.clk)
+            await ReadOnly()
+            assert self.cycle() == n
+            if int(d.closing.value):
+                seen.append((n, int(d.row_next.value)))
+        await self.goto(last + 1)
 
     def check_schedule(self, expected, label):
         first, last = expected[0][0], expected[-1][0]
@@ -352,6 +365,56 @@ async def irrelevant_resync_and_jump(dut):
     b.check_schedule(schedule(r, d_new, cts), "epoch after resynchronization")
     assert b.count(EV_SYNC_GAINED) == 2
     dut._log.info("resync: dt 4500 from the jump, D_TS %d/256, synced %d cycles after the code", d_new, rise - r)
+
+
+@cocotb.test()
+async def irrelevant_codes_leave_closing_low(dut):
+    b = Bench(dut)
+    dts = fix(1024)
+    await b.setup(cts=4, k=2, dts=dts)
+    for r in range(4):
+        await b.write_row(r, row_pattern(1, r))
+    await b.drive(b.cycle(), swap_req=1)
+
+    # two codes outside both windows, then the third
+    x = b.cycle() + 5
+    first = x + 1324
+    second = x + 1724
+    third = x + 2124
+    end = third + 1200
+    seen = []
+    watch = cocotb.start_soon(b.watch_closing(x - 3, end, seen))
+    for n in (x, first, second, third):
+        await b.code(n)
+    await watch
+
+    starts = schedule(x, dts, 4)[:3] + [(third + LEAD, 0, True)]
+    want = [(n - LEAD + lag, row_pattern(1, slot)) for n, slot, _ in starts for lag in (0, 1)]
+    assert seen == want, f"closing (cycle, row_next)\n expected {want}\n seen     {seen}"
+    assert b.starts_between(x, end) == starts
+    assert b.count(EV_IRRELEVANT, first, second + LEAD) == 2
+    assert b.count(EV_IRRELEVANT) == 3 and b.count(EV_SYNC_LOST) == 1
+    dut._log.info("irrelevant codes at %d and %d: closing only around the %d starts", first, second, len(starts))
+
+    # a code in the cycle after the second is the third and starts an epoch at once
+    await b.setup(cts=4, k=2, dts=dts)
+    for r in range(4):
+        await b.write_row(r, row_pattern(2, r))
+    await b.drive(b.cycle(), swap_req=1)
+    x = b.cycle() + 5
+    second = x + 1724
+    end = second + 1200
+    seen = []
+    watch = cocotb.start_soon(b.watch_closing(x - 3, end, seen))
+    for n in (x, x + 1324, second, second + 1):
+        await b.code(n)
+    await watch
+
+    starts = schedule(x, dts, 4)[:2] + [(second + 1 + LEAD, 0, True)]
+    want = [(n - LEAD + lag, row_pattern(2, slot)) for n, slot, _ in starts for lag in (0, 1)]
+    assert seen == want, f"closing (cycle, row_next)\n expected {want}\n seen     {seen}"
+    assert b.starts_between(x, end) == starts
+    assert b.count(EV_IRRELEVANT) == 3 and b.count(EV_SYNC_LOST) == 1
 
 
 @cocotb.test()
