@@ -105,7 +105,8 @@ Codec interface
 The codec model delivers received characters on ``s_link_*`` and takes
 characters to send on ``m_link_*``. A codec accepts characters only while its
 link runs, so ``m_link_ready`` is low while ``link_running`` is low. A codec
-whose link stops may withdraw a character it has offered.
+that reports an error, or whose link stops, may withdraw a character it has
+offered, in the cycle of the error pulse or while its link does not run.
 
 A time-code tick is a one-cycle pulse. The codec must take every
 ``tc_tx_tick``, and the router takes every ``tc_rx_tick``.
@@ -434,6 +435,11 @@ delay). Every change of ``synced`` is counted, so entering master mode while
 unsynchronized counts a synchronization gained event, and leaving it counts a
 synchronization lost event. A rejected early or late correction counts its
 watchdog event as well as setting the flag.
+
+The first code after reset or after entering slave mode and a
+resynchronizing code leave both watchdog flags unchanged. From reset until
+the first code, ``DTS_CUR`` follows every D_TS write. An out-of-sequence code
+while synchronized does not affect the engine.
 
 Master mode
 ~~~~~~~~~~~

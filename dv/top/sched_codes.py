@@ -5,8 +5,8 @@ from sched_common import (
     CODE_TO_ENGINE,
     CODE_TO_PUBLISHED,
     ApbWatch,
+    SlotEngine,
     SlotWatch,
-    SpecSlotEngine,
     configure_slots,
     finish,
     report,
@@ -19,7 +19,7 @@ from sywmodel.slot import FRACTION, SlotConfig
 
 
 def slave_model(dts, cts, k=2, tol=16):
-    return SpecSlotEngine(SlotConfig(dts=dts * FRACTION, cts=cts, k=k, tol=tol))
+    return SlotEngine(SlotConfig(dts=dts * FRACTION, cts=cts, k=k, tol=tol))
 
 
 @cocotb.test()

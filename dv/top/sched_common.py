@@ -5,8 +5,8 @@ from cocotb.triggers import ReadOnly, RisingEdge, ValueChange
 from cocotb.utils import get_sim_time
 
 from common import finish, setup  # noqa: F401
-from sched_engine import SpecSlotEngine  # noqa: F401
 from sywmodel import REGS
+from sywmodel.slot import SlotEngine  # noqa: F401
 from sywtb.links import CLOCK_PS
 
 # a code sampled in cycle t reaches the engine in t + 2, and the engine

@@ -14,10 +14,9 @@ from sched_common import (
     swap_tables,
     write_rows,
 )
-from sched_engine import SpecSlotEngine
 from sched_timing import send_code, to_cycle
 from sywmodel import REGS
-from sywmodel.slot import FRACTION, SlotConfig
+from sywmodel.slot import FRACTION, SlotConfig, SlotEngine
 from sywtb import EEP, EOP
 from sywtb.links import CLOCK_PS
 
@@ -244,7 +243,7 @@ async def test_leads_at_slot_end(dut):
     await write_rows(tb, [0, 0, 0, mask(1)])
     await swap_tables(tb)
     await tb.clocks(200)
-    model = SpecSlotEngine(SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16))
+    model = SlotEngine(SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16))
     await send_code(tb, 1, tb.cycle + 10, model)
     early_table = {}
     for offset in list(range(-1, 8)) * 2:

@@ -49,9 +49,8 @@ class LinkRecorder:
 
         bank._sample = sample_and_count
         bank._take = take_and_record
-        # the bank sleeps through cycles in which nothing moves, which are
-        # exactly the idle cycles to count, so it is kept awake
-        bank._quiet = lambda: False
+        # idle cycles are exactly those the bank would sleep through
+        bank.stay_awake()
 
     def leads(self):
         """(cycle, characters) of every packet, from its first character."""

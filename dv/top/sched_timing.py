@@ -6,8 +6,8 @@ from cocotb.triggers import RisingEdge, Timer
 from sched_common import (
     CODE_TO_ENGINE,
     CODE_TO_PUBLISHED,
+    SlotEngine,
     SlotWatch,
-    SpecSlotEngine,
     configure_slots,
     finish,
     report,
@@ -57,7 +57,7 @@ async def send_code(tb, link, cycle, model=None, flags=0):
 def compare_with_model(tb, watch, model, start, end, name):
     errors = []
     model.advance(end)
-    want = [(c, k) for c, k, _ in model.published_boundaries(end) if c >= start]
+    want = [(c, k) for c, k, _ in model.slot_starts(end) if c >= start]
     seen = [(c, k) for c, k, _ in watch.slot_starts if start <= c <= end]
     if want != seen:
         missing = [b for b in want if b not in seen]
@@ -76,7 +76,7 @@ async def timing_run(dut, dts_cycles, cts, epochs, seed, name):
     errors = []
     rng = random.Random(seed)
     await configure_slots(tb, dts_cycles, cts, k=2, tol=16)
-    model = SpecSlotEngine(SlotConfig(dts=dts_cycles * FRACTION, cts=cts, k=2, tol=16))
+    model = SlotEngine(SlotConfig(dts=dts_cycles * FRACTION, cts=cts, k=2, tol=16))
     nominal = dts_cycles * cts
 
     # master periods: nominal, +200 ppm, nominal, -200 ppm

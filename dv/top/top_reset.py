@@ -88,19 +88,20 @@ async def test_reset_mid_traffic(dut):
     frame = build_frame(tb.tunnel, 0, [DataRecord(1, bytes([2, 26, 0, 0]))], dst=tb.tunnel.local)
     await tb.mac_rx.send(frame)
     tb.dut.rst_n.value = 1
-    while tb.links.release_cycle is None:
-        await RisingEdge(dut.clk)
+    # the first edge with rst_n high releases the reset; the setup phase is
+    # driven right after it, without waiting for the link driver to notice
+    await RisingEdge(dut.clk)
 
     # APB setup phase in the first cycle after reset, access phase next
     dut.s_apb_paddr.value = REGS.ID
     dut.s_apb_pwrite.value = 0
     dut.s_apb_psel.value = 1
     dut.s_apb_penable.value = 0
-    release = tb.links.release_cycle
-    first = release + 1
     await RisingEdge(dut.clk)
     dut.s_apb_penable.value = 1
     await RisingEdge(dut.clk)
+    release = tb.links.release_cycle
+    first = release + 1
     dut.s_apb_psel.value = 0
     dut.s_apb_penable.value = 0
     for _ in range(2000):

@@ -10,6 +10,7 @@ module syw_port_in_check #(
     input logic [ `SYW_CHAR_W-1:0] s_data,
     input logic                    s_ready,
     input logic                    link_running,
+    input logic                    link_error,
     input logic                    lead_valid,
     input logic                    pkt_grant,
     input logic                    pkt_end,
@@ -42,10 +43,11 @@ module syw_port_in_check #(
 
   wire stream_rules = HAS_FIFO != 0 || offer_taken;
 
-  // stream stability, a codec whose link stops drops what it offered
+  // stream stability, a codec that reports an error or whose link stops
+  // drops what it offered
   a_s_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stream_rules && s_valid && !s_ready |=> !link_running || (s_valid && $stable(
+    stream_rules && s_valid && !s_ready |=> !link_running || link_error || (s_valid && $stable(
       s_data
   )));
   a_m_stable :
@@ -82,6 +84,7 @@ bind syw_port_in syw_port_in_check #(
     .s_data(s_data),
     .s_ready(s_ready),
     .link_running(link_running),
+    .link_error(link_error),
     .lead_valid(lead_valid),
     .pkt_grant(pkt_grant),
     .pkt_end(pkt_end),

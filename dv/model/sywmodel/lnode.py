@@ -8,6 +8,7 @@ STREAMS = 4
 @dataclass
 class ProtocolMap:
     entries: dict = field(default_factory=dict)
+    discards: int = 0
 
     def entry(self, identifier):
         return self.entries.get(identifier, (True, 0))
@@ -22,11 +23,13 @@ class ProtocolMap:
     def deliver(self, chars, end):
         """Stream and beats for a packet at output 25, or None when discarded.
 
-        A beat is (tdata, tkeep, tlast, tuser)."""
-        if len(chars) < 2:
+        A beat is (tdata, tkeep, tlast, tuser). An end marker alone is dropped
+        uncounted, and every other discard adds one to `discards`."""
+        if not chars:
             return None
-        valid, stream = self.entry(chars[1])
+        valid, stream = self.entry(chars[1]) if len(chars) > 1 else (False, 0)
         if not valid:
+            self.discards += 1
             return None
         return stream, pack_beats(chars, end == EEP)
 

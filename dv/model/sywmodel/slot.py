@@ -49,6 +49,7 @@ class Epoch:
     k: int
     rows: tuple
     synced: bool
+    stop: int = None
 
     def boundary(self, k):
         return self.start + k * self.dts // FRACTION
@@ -58,6 +59,8 @@ class Epoch:
         return self.boundary(self.cts)
 
     def slot_of(self, cycle):
+        if self.stop is not None:
+            cycle = min(cycle, self.stop)
         slot = (cycle - self.start) * FRACTION // self.dts
         while slot > 0 and self.boundary(slot) > cycle:
             slot -= 1
@@ -83,6 +86,7 @@ class SlotEngine:
         self.dts = self.config.dts
         self.cts = self.config.cts
         self.k = self.config.k
+        self.dts_written = False
         self.synced = False
         self.timer = False
         self.timer_epoch = False
@@ -113,6 +117,12 @@ class SlotEngine:
         self.pending.k = clamp_k(self.pending.k, self.pending.cts)
         self.pending.dts = clamp_dts(self.pending.dts)
         self.config.tol = self.pending.tol
+        if "dts" in values:
+            # a write reloads at the next epoch start even when the value
+            # equals the running one, which a correction may have moved
+            self.dts_written = True
+            if not self.epochs:
+                self.dts = self.pending.dts
 
     def write_row(self, row, value):
         self.shadow[row] = value
@@ -130,12 +140,13 @@ class SlotEngine:
         elif not on and self.master:
             self.master = False
             self._set_synced(cycle, False)
-            self.timer = False
+            self._stop(cycle)
             self.fresh = True
 
     def _enter_master(self, cycle):
         self._set_synced(cycle, True)
         self.dts = self.pending.dts
+        self.dts_written = False
         self._start_epoch(cycle, "master", timer=True)
 
     # timeline
@@ -150,13 +161,15 @@ class SlotEngine:
         if value != self.synced:
             self.synced = value
             self.sync_changes.append((cycle, value))
+            self._event(cycle, "sync_gained" if value else "sync_lost")
 
     def _start_epoch(self, cycle, cause, timer):
         self.cts = self.pending.cts
         self.k = self.pending.k
-        if self.pending.dts != self.config.dts:
-            self.config.dts = self.pending.dts
+        if self.dts_written:
             self.dts = self.pending.dts
+            self.dts_written = False
+        self.config.dts = self.pending.dts
         self.config.cts = self.cts
         self.config.k = self.k
         if self.swap_request is not None and self.swap_request < cycle:
@@ -171,11 +184,17 @@ class SlotEngine:
             Epoch(cycle, cause, self.dts, self.cts, self.k, tuple(self.active), self.synced)
         )
 
+    def _stop(self, cycle):
+        self.timer = False
+        self.measure_from = cycle
+        if self.epoch is not None and self.epoch.stop is None:
+            self.epoch.stop = cycle
+
     def advance(self, cycle):
         """Run the timer up to and including `cycle`."""
         while self.timer and self.epoch is not None:
             epoch = self.epoch
-            close = epoch.boundary(self.k // 2)
+            close = epoch.boundary(epoch.k // 2)
             if (
                 self.synced
                 and not self.master
@@ -186,6 +205,7 @@ class SlotEngine:
             ):
                 self.window_fired = True
                 self.late = True
+                self.early = False
                 self._event(close, "late")
             if epoch.end <= cycle:
                 self._start_epoch(epoch.end, "timer", timer=True)
@@ -193,58 +213,71 @@ class SlotEngine:
                 break
         self.now = max(self.now, cycle)
 
-    def _apply(self, cycle, dts):
-        if DTS_CALC_MIN <= dts <= DTS_CALC_MAX:
-            self.dts = dts
-            return True
-        self._event(cycle, "range")
-        self._irrelevant(cycle)
-        return False
-
-    def _irrelevant(self, cycle):
+    def _irrelevant(self, cycle, start=True):
+        """An irrelevant code. The third of a run ends the epoch and stops the
+        timer in slot 0 of a new one, unless the code already started one."""
         self._event(cycle, "irrelevant")
         self.irrelevant_run += 1
         if self.irrelevant_run >= 3 and self.synced:
             self.irrelevant_run = 0
             self._set_synced(cycle, False)
-            self._event(cycle, "sync_lost")
-            self.timer = False
-            self.measure_from = cycle
+            if start:
+                self._start_epoch(cycle, "lost", timer=False)
+            self._stop(cycle)
 
     def _watchdog(self, cycle, name, dt):
-        if dt > self.config.tol:
-            setattr(self, name, True)
+        over = dt > self.config.tol
+        self.early = over and name == "early"
+        self.late = over and name == "late"
+        if over:
             self._event(cycle, name)
-        else:
-            self.early = False
-            self.late = False
+
+    def _correct(self, cycle, name, dt, dts):
+        """Watchdog and range check of a correction whose epoch has started.
+        The flags and the event do not depend on the range."""
+        self._watchdog(cycle, name, dt)
+        if DTS_CALC_MIN <= dts <= DTS_CALC_MAX:
+            self.dts = dts
+            self.epoch.dts = dts
+            self.irrelevant_run = 0
+            return name
+        self._event(cycle, "range")
+        self._irrelevant(cycle, start=False)
+        return "range"
 
     def code(self, cycle):
         """An epoch time-code reaches the engine."""
         self.advance(cycle)
         if self.master:
             return "master"
+
+        # first code after reset or slave entry
         if self.fresh:
             self.fresh = False
             self.irrelevant_run = 0
             self.dts = self.pending.dts
+            self.dts_written = False
             self._set_synced(cycle, True)
-            self._event(cycle, "sync_gained")
             self._start_epoch(cycle, "first", timer=False)
             return "first"
+
+        # resynchronization
         if not self.synced:
             dt = cycle - self.measure_from
-            if dt <= 0 or not DTS_CALC_MIN <= dt * FRACTION // self.pending.cts <= DTS_CALC_MAX:
+            self._start_epoch(cycle, "resync", timer=False)
+            dts = dt * FRACTION // self.cts
+            if dt <= 0 or not DTS_CALC_MIN <= dts <= DTS_CALC_MAX:
                 self._event(cycle, "range")
                 self._event(cycle, "irrelevant")
-                self.measure_from = cycle
+                self._stop(cycle)
                 return "range"
-            self.dts = dt * FRACTION // self.pending.cts
+            self.dts = dts
+            self.epoch.dts = dts
             self.irrelevant_run = 0
             self._set_synced(cycle, True)
-            self._event(cycle, "sync_gained")
-            self._start_epoch(cycle, "resync", timer=False)
+            self.epoch.synced = True
             return "resync"
+
         epoch = self.epoch
         t = cycle - epoch.start
         if t == 0 and self.timer_epoch and epoch.cause == "timer":
@@ -253,26 +286,17 @@ class SlotEngine:
             self.early = False
             self.late = False
             return "on_time"
-        if epoch.boundary(self.cts - self.k // 2) <= cycle < epoch.end:
+
+        # the division uses the C_TS of the epoch that the code starts
+        running = self.dts
+        if epoch.boundary(epoch.cts - epoch.k // 2) <= cycle < epoch.end:
             dt = epoch.end - cycle
-            new = self.dts - dt * FRACTION // self.cts
             self._start_epoch(cycle, "early", timer=False)
-            if self._apply(cycle, new):
-                self.epoch.dts = self.dts
-                self.irrelevant_run = 0
-                self._watchdog(cycle, "early", dt)
-                return "early"
-            return "range"
-        if self.timer_epoch and 1 <= t and cycle < epoch.boundary(self.k // 2):
-            new = self.dts + t * FRACTION // self.cts
+            return self._correct(cycle, "early", dt, running - dt * FRACTION // self.cts)
+        if self.timer_epoch and 1 <= t and cycle < epoch.boundary(epoch.k // 2):
             self.window_seen = True
             self._start_epoch(cycle, "late", timer=False)
-            if self._apply(cycle, new):
-                self.epoch.dts = self.dts
-                self.irrelevant_run = 0
-                self._watchdog(cycle, "late", t)
-                return "late"
-            return "range"
+            return self._correct(cycle, "late", t, running + t * FRACTION // self.cts)
         self._irrelevant(cycle)
         return "irrelevant"
 
@@ -305,21 +329,30 @@ class SlotEngine:
             return 0
         return epoch.rows[self.slot_at(cycle, published)]
 
-    def boundaries(self, published=True):
+    def slot_starts(self, until=None, published=True):
+        """(cycle, slot, row) of every slot start up to `until`, slot 0 of
+        each epoch included. Starts end where the timer stopped."""
         lead = SLOT_LEAD if published else 0
         result = []
         for index, epoch in enumerate(self.epochs):
-            stop = self.epochs[index + 1].start if index + 1 < len(self.epochs) else None
-            for k in range(epoch.cts):
-                b = epoch.boundary(k)
-                if stop is not None and b >= stop:
+            following = self.epochs[index + 1].start if index + 1 < len(self.epochs) else None
+            for slot in range(epoch.cts):
+                cycle = epoch.boundary(slot)
+                if following is not None and cycle >= following:
                     break
-                result.append((b + lead, k))
+                if epoch.stop is not None and cycle > epoch.stop:
+                    break
+                if until is not None and cycle + lead > until:
+                    break
+                result.append((cycle + lead, slot, epoch.rows[slot]))
         return result
 
-    def epoch_starts(self, published=True):
+    def boundaries(self, published=True, until=None):
+        return [(cycle, slot) for cycle, slot, _ in self.slot_starts(until, published)]
+
+    def epoch_starts(self, published=True, until=None):
         lead = SLOT_LEAD if published else 0
-        return [e.start + lead for e in self.epochs]
+        return [e.start + lead for e in self.epochs if until is None or e.start + lead <= until]
 
     def counts(self):
         result = {}
@@ -331,7 +364,7 @@ class SlotEngine:
 def run(codes, until, config=None, master=False):
     """Drive an engine from (cycle, kind) pairs, kind 'seq' or 'jump'.
 
-    Returns the engine, whose epochs, boundaries(), events, sync_changes and
+    Returns the engine, whose epochs, slot_starts(), events, sync_changes and
     dts history give the expected values of a slot engine bench."""
     engine = SlotEngine(config or SlotConfig(), master=master)
     for cycle, kind in sorted(codes):

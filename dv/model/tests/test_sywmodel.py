@@ -6,6 +6,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from sywmodel import (  # noqa: E402
     REGS,
     DataRecord,
+    ProtocolMap,
     Router,
     SlotConfig,
     TimeCodeRecord,
@@ -186,3 +187,194 @@ def test_receive_gap_and_orphan():
     loop = build_frame(config, 3, [DataRecord(1, bytes([6, 0]))], dst=config.local)
     receiver.frame(loop)
     assert receiver.counts["spill"] == 1
+
+
+def test_slot_loss_starts_epoch():
+    config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
+    engine = run([(100, "seq"), (3100, "seq"), (4100, "seq"), (5100, "seq")], 40000, config)
+    assert [e.cause for e in engine.epochs] == ["first", "lost"]
+    lost = engine.epochs[1]
+    assert lost.start == 5100 and lost.stop == 5100 and not lost.synced
+    assert engine.counts() == {"sync_gained": 1, "irrelevant": 3, "sync_lost": 1}
+
+    # the engine stays in slot 0 of that epoch with its timer stopped
+    assert engine.boundaries(published=False)[-3:] == [(2100, 1), (4100, 2), (5100, 0)]
+    assert engine.slot_at(39000, published=False) == 0
+    assert engine.epoch_starts() == [102, 5102]
+
+
+def test_slot_rejected_resync():
+    config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
+    lost = [(100, "seq"), (3100, "seq"), (4100, "seq"), (5100, "seq")]
+    engine = run(lost + [(5110, "seq"), (5110 + 12000, "seq")], 40000, config)
+    causes = [(e.start, e.cause, e.stop) for e in engine.epochs]
+    assert causes == [(100, "first", None), (5100, "lost", 5100), (5110, "resync", 5110),
+                      (17110, "resync", None), (29110, "timer", None)]
+    assert engine.epochs[3].dts == 12000 * FRACTION // 4
+    assert engine.counts()["range"] == 1 and engine.counts()["irrelevant"] == 4
+    assert [v for _, v in engine.sync_changes] == [True, False, True]
+
+    # no slot starts while stopped
+    assert [c for c, _ in engine.boundaries(published=False) if 5100 < c < 17110] == [5110]
+
+
+def test_slot_out_of_sequence_restarts_measure():
+    config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
+    codes = [(100, "seq"), (3100, "seq"), (4100, "seq"), (5100, "seq"), (6000, "jump"),
+             (6000 + 10000, "seq")]
+    engine = run(codes, 16100, config)
+    assert engine.epochs[-1].cause == "resync" and engine.epochs[-1].start == 16000
+    assert engine.epochs[-1].dts == 10000 * FRACTION // 4
+
+
+def test_slot_watchdog_flags():
+    config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
+    engine = SlotEngine(config)
+    engine.code(100)
+    engine.code(engine.epoch.end - 30)
+    assert (engine.early, engine.late) == (True, False)
+    engine.advance(engine.epoch.end)
+    engine.code(engine.epoch.start + 40)
+    assert (engine.early, engine.late) == (False, True)
+    engine.advance(engine.epoch.end)
+    engine.code(engine.epoch.start + 10)
+    assert (engine.early, engine.late) == (False, False)
+    assert engine.counts() == {"sync_gained": 1, "early": 1, "late": 1}
+
+
+def test_slot_rejected_correction_sets_flag():
+    # early by 700 at C_TS 64: 1024 - 700 / 64 cycles is below the limit
+    config = SlotConfig(dts=1024 * FRACTION, cts=64, k=2, tol=16)
+    engine = SlotEngine(config)
+    engine.code(0)
+    end = engine.epoch.end
+    assert engine.code(end - 700) == "range"
+    assert engine.early and not engine.late
+    assert engine.events[-3:] == [(end - 700, "early"), (end - 700, "range"),
+                                  (end - 700, "irrelevant")]
+    assert engine.epoch.start == end - 700 and engine.epoch.dts == 1024 * FRACTION
+    assert engine.dts == 1024 * FRACTION
+
+
+def test_slot_third_rejected_correction():
+    # two irrelevant codes, then a rejected correction: no further epoch start
+    config = SlotConfig(dts=1024 * FRACTION, cts=64, k=2, tol=16)
+    engine = SlotEngine(config)
+    engine.code(0)
+    engine.code(3000)
+    engine.code(5000)
+    end = engine.epoch.end
+    engine.code(end - 700)
+    assert [e.cause for e in engine.epochs] == ["first", "early"]
+    assert engine.epoch.stop == end - 700 and not engine.synced
+    assert engine.measure_from == end - 700
+    engine.advance(end + 100000)
+    assert len(engine.epochs) == 2
+
+
+def test_slot_missed_window_clears_early():
+    config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
+    engine = SlotEngine(config)
+    engine.code(100)
+    engine.code(engine.epoch.end - 30)
+    assert engine.early
+    timer_start = engine.epoch.end
+    engine.advance(timer_start + engine.epoch.dts // FRACTION)
+    assert (engine.early, engine.late) == (False, True)
+    assert engine.events[-1] == (timer_start + engine.epoch.dts // FRACTION, "late")
+
+
+def test_slot_same_dts_write_reloads():
+    config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
+    engine = SlotEngine(config)
+    engine.code(100)
+    engine.code(engine.epoch.end + 40)
+    corrected = 2000 * FRACTION + 40 * FRACTION // 4
+    assert engine.dts == corrected
+    engine.write_config(engine.epoch.start + 100, dts=2000 * FRACTION)
+    assert engine.dts == corrected
+    engine.advance(engine.epoch.end)
+    assert engine.epoch.cause == "timer" and engine.epoch.dts == 2000 * FRACTION
+
+
+def test_slot_correction_replaces_write():
+    config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
+    engine = SlotEngine(config)
+    engine.code(100)
+    engine.write_config(200, dts=3000 * FRACTION)
+    engine.code(engine.epoch.end - 30)
+    assert engine.dts == 2000 * FRACTION - 30 * FRACTION // 4
+
+    # a rejected correction leaves the written value in force
+    config = SlotConfig(dts=1024 * FRACTION, cts=64, k=2, tol=16)
+    engine = SlotEngine(config)
+    engine.code(0)
+    engine.write_config(100, dts=1500 * FRACTION)
+    assert engine.code(engine.epoch.end - 700) == "range"
+    assert engine.dts == 1500 * FRACTION and engine.epoch.dts == 1500 * FRACTION
+
+
+def test_slot_dts_before_first_code():
+    engine = SlotEngine(SlotConfig(dts=2000 * FRACTION, cts=4))
+    engine.write_config(10, dts=3000 * FRACTION)
+    assert engine.dts == 3000 * FRACTION
+
+
+def test_slot_division_uses_new_cts():
+    config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
+    engine = SlotEngine(config)
+    engine.code(100)
+    engine.write_config(200, cts=8)
+    end = engine.epoch.end
+    engine.code(end - 100)
+    assert engine.epoch.cts == 8
+    assert engine.dts == 2000 * FRACTION - 100 * FRACTION // 8
+
+    engine = SlotEngine(config)
+    engine.code(100)
+    engine.advance(engine.epoch.end)
+    engine.write_config(engine.epoch.start + 10, cts=5)
+    start = engine.epoch.start
+    engine.code(start + 77)
+    assert engine.epoch.cts == 5
+    assert engine.dts == 2000 * FRACTION + 77 * FRACTION // 5
+
+
+def test_slot_master_entry_and_exit():
+    config = SlotConfig(dts=1024 * FRACTION, cts=4, k=2, tol=16)
+    engine = SlotEngine(config)
+    engine.set_master(50, True)
+    assert engine.synced and engine.epochs[-1].start == 50
+    engine.set_master(50 + 4096 + 1000, False)
+    assert not engine.synced
+    assert engine.counts() == {"sync_gained": 1, "sync_lost": 1}
+
+    # boundaries end where the timer stopped
+    engine.advance(50 + 5 * 4096)
+    starts = engine.boundaries(published=False)
+    assert starts == [(50 + 1024 * k, k % 4) for k in range(5)]
+
+    # the next code synchronizes with the configured D_TS
+    assert engine.code(60000) == "first"
+    assert engine.counts()["sync_gained"] == 2
+
+
+def test_slot_boundaries_until():
+    engine = SlotEngine(SlotConfig(dts=1024 * FRACTION, cts=2), master=True)
+    engine.advance(10000)
+    assert engine.slot_starts(until=2050) == [(2, 0, 0), (1026, 1, 0), (2050, 0, 0)]
+    assert engine.epoch_starts(until=2050) == [2, 2050]
+
+
+def test_protocol_map_discards():
+    pid_map = ProtocolMap()
+    pid_map.set(7, 2, valid=False)
+    assert pid_map.deliver([], EOP) is None
+    assert pid_map.discards == 0
+    assert pid_map.deliver([40], EOP) is None
+    assert pid_map.discards == 1
+    assert pid_map.deliver([40, 7, 1], EEP) is None
+    assert pid_map.discards == 2
+    stream, beats = pid_map.deliver([40, 9, 1, 2, 3], EEP)
+    assert stream == 0 and beats == [(0x0201_0928, 0xF, False, False), (0x03, 0x1, True, True)]
+    assert pid_map.discards == 2

@@ -84,10 +84,14 @@ class LinkBank:
     drives the packed vectors once a cycle.
 
     A transfer is counted at the rising edge where valid and ready were both
-    high. `cycle` counts rising edges since the bank started."""
+    high. `cycle` counts rising edges since the bank started.
 
-    def __init__(self, dut, n_links, rate=400.0, seed=1):
+    The bank sleeps through cycles in which nothing moves. A test that hooks
+    the per-cycle work and needs those cycles too sets `always_awake`."""
+
+    def __init__(self, dut, n_links, rate=400.0, seed=1, always_awake=False):
         self.dut = dut
+        self.always_awake = always_awake
         self.n = n_links
         self.random = random.Random(seed)
         self.sources = [LinkSource(l, rate) for l in range(1, n_links + 1)]
@@ -117,6 +121,8 @@ class LinkBank:
         return int(get_sim_time(unit="ps")) // CLOCK_PS
 
     def _quiet(self):
+        if self.always_awake:
+            return False
         if self.error_pulse or self.tc_pending or self._m_valid_prev or self._s_valid:
             return False
         if self._written.get("link_error") or self._written.get("tc_rx_tick"):
@@ -124,6 +130,10 @@ class LinkBank:
         if self._m_ready != self.running and not self.in_reset:
             return False
         return all(s.idle() for s in self.sources) and all(k.current is None for k in self.sinks)
+
+    def stay_awake(self, on=True):
+        self.always_awake = on
+        self.wake.set()
 
     # stimulus
     def send(self, link, chars, tag=None):

@@ -636,14 +636,10 @@ async def rx_run(dut, seed, rx_ready_chance):
 
     packets = rx_packets(150)
     expected = [[(0, 0x1, 1, 1)] for _ in range(STREAMS)]
-    drops = 0
     for chars, end in packets:
         bench.out_queue.extend(chars + [end])
         result = pid_map.deliver(chars, end)
-        if result is None:
-            # an end marker alone is an empty packet and is not counted
-            drops += bool(chars)
-        else:
+        if result is not None:
             stream, beats = result
             expected[stream].extend(beats)
     await bench.cycles(6000)
@@ -651,6 +647,7 @@ async def rx_run(dut, seed, rx_ready_chance):
     for s in range(STREAMS):
         got = bench.rx_beats[s]
         assert got == expected[s], f"stream {s}: {len(got)} beats, {len(expected[s])} expected"
+    drops = pid_map.discards
     assert bench.drop_events == drops, f"{bench.drop_events} drops counted, {drops} expected"
     return bench
 

@@ -2,22 +2,21 @@ import random
 import sys
 from pathlib import Path
 
-DV = Path(__file__).resolve().parents[2]
-for path in (DV / "model", DV / "top"):
-    if str(path) not in sys.path:
-        sys.path.insert(0, str(path))
+MODEL = Path(__file__).resolve().parents[2] / "model"
+if str(MODEL) not in sys.path:
+    sys.path.insert(0, str(MODEL))
 
 import cocotb  # noqa: E402
 from cocotb.clock import Clock
 from cocotb.triggers import Timer, ValueChange
 from cocotb.utils import get_sim_time
 
-from sched_engine import SpecSlotEngine  # noqa: E402
 from sywmodel.slot import (  # noqa: E402
     DIVIDE_CYCLES,
     FRACTION,
     SLOT_LEAD,
     SlotConfig,
+    SlotEngine,
     clamp_cts,
     clamp_dts,
     clamp_k,
@@ -124,10 +123,19 @@ class SlotUnit:
 
     async def _closing(self):
         d = self.dut
+        last = 0
         while True:
             await ValueChange(d.closing)
-            if int(d.closing.value):
+            # closing and row_next follow tc_seq and cfg_master without a
+            # register, so read them once the inputs of the cycle are driven
+            phase = int(get_sim_time(unit="ps")) % PERIOD_PS
+            settle = (PERIOD_PS * 3) // 4
+            if (settle - phase) % PERIOD_PS:
+                await Timer((settle - phase) % PERIOD_PS, unit="ps")
+            value = int(d.closing.value)
+            if value and not last:
                 self.closings.append((self.output_cycle(), int(d.row_next.value)))
+            last = value
 
     async def _synced(self):
         d = self.dut
@@ -249,7 +257,7 @@ class Case:
         unit = self.unit
         release = await unit.reset(self.config)
         base = release + self.lead
-        model = SpecSlotEngine(SlotConfig(**vars(self.config)))
+        model = SlotEngine(SlotConfig(**vars(self.config)))
         steps = build(base)
         # the unit loads its configured D_TS from a write, like the CSR gives it
         steps.append((release + 2, "dts", self.config.dts))
@@ -272,7 +280,7 @@ class Case:
     def compare(self, model, release, end):
         unit = self.unit
         errors = self.errors
-        want = model.published_boundaries(end)
+        want = model.slot_starts(end)
         seen = [(c, s, r) for c, s, r, _ in unit.slot_starts if c <= end]
         want_short = [(c, s) for c, s, _ in want]
         seen_short = [(c, s) for c, s, _ in seen]
@@ -287,7 +295,7 @@ class Case:
             rows = [(c, s, r, w) for (c, s, r), (_, _, w) in zip(seen, want) if r != w]
             if rows:
                 errors.append(f"{self.name}: row_cur at slot start (cycle, slot, seen, want) {rows[:4]}")
-        epochs = model.published_epoch_starts(end)
+        epochs = model.epoch_starts(until=end)
         seen_epochs = [c for c in unit.epoch_starts if c <= end]
         if epochs != seen_epochs:
             errors.append(f"{self.name}: epoch starts {seen_epochs[:8]}, expected {epochs[:8]}")
@@ -381,7 +389,7 @@ def cfg(dts_cycles=1024, cts=4, k=2, tol=16):
 def aimed_codes(config, offsets):
     """Relative code cycles, each `offset` cycles after the end of the epoch
     that the engine is running (negative: early)."""
-    engine = SpecSlotEngine(SlotConfig(**vars(config)))
+    engine = SlotEngine(SlotConfig(**vars(config)))
     cycles = [0]
     engine.code(0)
     for offset in offsets:
