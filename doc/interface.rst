@@ -693,8 +693,8 @@ be completed (a gap, the tunnel turned off, a new first segment from its
 source) is ended with EEP. Each queue has a limit in cells (``QUEUE_LIMIT`` of
 its port, input 26 using port 26's). A first segment that finds its queue at
 its limit, or no free cell, is dropped with the rest of its packet and
-counted once. A later segment that finds the same ends its packet with EEP
-and is counted.
+counted once. A later segment that finds the same ends its packet with EEP,
+and the packet is counted as ended with EEP, not as a drop.
 
 Each queue keeps one cell in reserve for its next packet, and each open
 packet keeps one for its next segment, so ``TUN_FREE`` reads 1,024 less one

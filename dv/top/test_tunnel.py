@@ -1,0 +1,101 @@
+import os
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+DV = HERE.parent
+for path in (DV, DV / "model", DV / "tb"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import sywrun  # noqa: E402
+
+
+def sources():
+    files = sywrun.rtl_files()
+    if (sywrun.RTL / "syw_check.f").exists():
+        files += sywrun.rtl_files("syw_check.f")
+    return files
+
+
+def run_tunnel(module, n_links, testcase=None, seed=1):
+    path = os.pathsep.join(str(p) for p in (HERE, DV, DV / "model", DV / "tb"))
+    sywrun.run(
+        name=f"tunnel{n_links}",
+        toplevel="syw_top",
+        sources=sources(),
+        test_module=module,
+        test_dir=HERE,
+        parameters={"N_LINKS": n_links},
+        testcase=testcase,
+        seed=seed,
+        extra_env={"PYTHONPATH": path, "SYW_N_LINKS": str(n_links)},
+    )
+
+
+# transmit target
+def test_transmit_24_links():
+    run_tunnel("tunnel_tx", 24, "test_transmit_24_links")
+
+
+def test_transmit_4_links():
+    run_tunnel("tunnel_tx", 24, "test_transmit_4_links")
+
+
+def test_transmit_1_link():
+    run_tunnel("tunnel_tx", 24, "test_transmit_1_link")
+
+
+# receive target and loads
+def test_receive_target():
+    run_tunnel("tunnel_rx", 24, "test_receive_target")
+
+
+def test_minimum_records():
+    run_tunnel("tunnel_rx", 24, "test_minimum_records")
+
+
+def test_interleaved_long_packets():
+    run_tunnel("tunnel_rx", 24, "test_interleaved_long_packets")
+
+
+# corner cases
+def test_lost_frame():
+    run_tunnel("tunnel_corner", 4, "test_lost_frame")
+
+
+def test_bad_frame():
+    run_tunnel("tunnel_corner", 4, "test_bad_frame")
+
+
+def test_queue_limit():
+    run_tunnel("tunnel_corner", 4, "test_queue_limit")
+
+
+def test_short_packets():
+    run_tunnel("tunnel_corner", 4, "test_short_packets")
+
+
+def test_empty_packets():
+    run_tunnel("tunnel_corner", 4, "test_empty_packets")
+
+
+def test_receive_off_on():
+    run_tunnel("tunnel_corner", 4, "test_receive_off_on")
+
+
+def test_remote_restart():
+    run_tunnel("tunnel_corner", 4, "test_remote_restart")
+
+
+def test_transmit_off_on():
+    run_tunnel("tunnel_corner", 4, "test_transmit_off_on")
+
+
+def test_stopped_link():
+    run_tunnel("tunnel_corner", 4, "test_stopped_link")
+
+
+# slot engine resynchronization through an out-of-sequence code
+def test_resync_after_lost_code():
+    run_tunnel("tunnel_sync", 4, "test_resync_after_lost_code")
