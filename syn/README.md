@@ -1,0 +1,63 @@
+# Synthesis and timing
+
+The block is synthesized at full size (`N_LINKS` = 24) with the Yosys flow of
+OpenROAD-flow-scripts on the ASAP7 platform, through the slang front end and
+with `SYW_ASAP7` defined, so that every RAM wrapper above 4,096 bits is built
+from the platform's `fakeram7_*` and `fakeregfile_*` macros. The macros are
+black boxes timed by their Liberty models. Every module that holds logic
+keeps its hierarchy, so cells and paths can be charged to the instances of
+`syw_top`. OpenSTA then times the netlist at the slow corner (WC, 0.63 V,
+100 C).
+
+`make synth` runs both steps and prints a summary. `make -C syn synth
+N_LINKS=4` does the same for the reduced size. The flow needs `FLOW_HOME` to
+point to OpenROAD-flow-scripts and writes only below `build/syn`. A
+full-size run takes about 20 minutes on a loaded machine, most of it in ABC,
+which maps every kept module on its own. The reduced size takes about 8
+minutes, and a run with unchanged sources and configuration only repeats the
+timing (about a minute).
+
+## Constraints
+
+The clock `clk` has a period of 2,353 ps (425 MHz). The neighbours of the
+block (codecs, local node, MAC and APB master) are synchronous to `clk`, so
+every port except `clk` gets these budgets:
+
+| Delay | Value | Reason |
+| --- | --- | --- |
+| input, maximum | 706 ps (30 %) | the neighbour's flop, logic and the wire to the block |
+| input, minimum | 20 ps | a neighbour flop that drives the port directly |
+| output, maximum | 706 ps (30 %) | the wire, the neighbour's logic and its setup time |
+| output, minimum | -15 ps | the hold time of a capturing library flop, about 15 ps |
+
+The synchronous reset `rst_n` is a false path. It reaches the reset logic
+of every control flop through one net that is not buffered until placement,
+so its delay before placement means nothing. Flops and outputs that depend
+on `rst_n` alone (for example `s_mac_axis_tready`) are therefore listed as
+unconstrained endpoints.
+
+## Reports
+
+| File in `build/syn/reports/asap7/syw_top_n24/base` | Contents |
+| --- | --- |
+| `synth_stat.txt` | Yosys cell statistics per module and the design hierarchy |
+| `sta_units.txt` | cells, flops and macros per unit, setup and hold figures per unit, macro instances |
+| `sta.log` | constraint checks, the worst path of every unit, WNS, TNS and the worst hold slack |
+| `summary.txt` | the tables printed by `make synth` |
+
+A unit is an instance of `syw_top`, with the 24 link ports (`u_port_in`) and
+the 24 guards (`u_guard`) counted together. A path belongs to the unit of
+its endpoint, and paths to output ports belong to `syw_top`. A path is near
+critical when its slack is under 10 % of the period.
+
+The target fails when a tool fails, when a report section is missing or a
+line cannot be parsed, when the cells per unit do not add up to the Yosys
+total, when a unit with flops has no timed endpoint, or when the setup or
+hold slack is negative.
+
+## Limits
+
+The netlist is timed before placement, with an ideal clock and without wire
+parasitics, and only at the slow corner. Hold is therefore checked at the slow
+corner only, and setup slack will shrink once wires are added. The near
+critical paths are the ones to watch.
