@@ -67,15 +67,36 @@ module syw_tun_rx_parse #(
   localparam [3:0] P_SKIP = 4'd6;
   localparam [3:0] P_END = 4'd7;
 
+  // input register
+  // The MAC beat is registered before the FIFO RAM, because the macro's write
+  // pins need more hold time than a port driven from outside can give.
+  reg mac_valid_reg;
+  reg [`SYW_MAC_DATA_W-1:0] mac_data_reg;
+  reg [`SYW_MAC_KEEP_W-1:0] mac_keep_reg;
+  reg mac_last_reg;
+  reg mac_user_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mac_valid_reg <= 1'b0;
+    end else begin
+      mac_valid_reg <= s_mac_tvalid;
+    end
+    mac_data_reg <= s_mac_tdata;
+    mac_keep_reg <= s_mac_tkeep;
+    mac_last_reg <= s_mac_tlast;
+    mac_user_reg <= s_mac_tuser;
+  end
+
   // input fifo
   reg [6:0] in_count_reg;
   reg [5:0] in_wr_reg;
   reg [5:0] in_rd_reg;
   reg overflow_reg;
-  wire in_take = s_mac_tvalid && rst_n;
+  wire in_take = mac_valid_reg;
   wire in_room = in_count_reg < 7'd64;
-  wire in_write = in_take && in_room && (!overflow_reg || s_mac_tlast);
-  wire [BEAT_W-1:0] in_wdata = {s_mac_tuser || overflow_reg, s_mac_tlast, s_mac_tkeep, s_mac_tdata};
+  wire in_write = in_take && in_room && (!overflow_reg || mac_last_reg);
+  wire [BEAT_W-1:0] in_wdata = {mac_user_reg || overflow_reg, mac_last_reg, mac_keep_reg, mac_data_reg};
   wire [BEAT_W-1:0] in_rdata;
   wire in_read;
 
@@ -159,7 +180,7 @@ module syw_tun_rx_parse #(
       end
       if (in_take && !in_room) begin
         overflow_reg <= 1'b1;
-      end else if (in_write && s_mac_tlast) begin
+      end else if (in_write && mac_last_reg) begin
         overflow_reg <= 1'b0;
       end
 
