@@ -6,8 +6,8 @@ cases through it: operations that meet on the same state, full queues, errors
 and resets in mid-operation, and the recomputed budgets. A second reading of
 the plan against the requirements added the cases marked R. Each row gives
 the failing case, its severity, the fix now in the specification, and the
-test or run that covers it. A row whose cover is "not yet built" names a part
-of the design that is still missing, and the case stands in the test plan.
+test or run that covers it. Row R7 was found later by the Murphi model of the
+tunnel protocol.
 
 .. list-table::
    :header-rows: 1
@@ -26,14 +26,14 @@ of the design that is still missing, and the case stands in the test plan.
      - The grant is qualified in its own cycle. The slot engine decides each
        boundary two cycles before it publishes it and raises a closing flag
        with the next row meanwhile.
-     - pending
+     - ``test_sched.py::test_guard`` (leading characters at slot ends and before an early code), guard unit, bound guard checker
    * - 2
      - Local node packets queued in a port 25 FIFO start in one slot and leave
        in later slots, including slots of other protocols.
      - high
      - Port 25 has no FIFO. The scheduler offers a stream's head without
        taking it and may withdraw it until the grant.
-     - pending
+     - ``test_sched.py::test_local_node``, local node unit
    * - 3
      - A group-adaptive request posted only on free members is always
        registered after unicast requests that stream to the same outputs, so
@@ -41,7 +41,7 @@ of the design that is still missing, and the case stands in the test plan.
      - high
      - The request is posted on every running member, one simultaneous grant
        is kept and the others re-arbitrate.
-     - pending
+     - xbar unit ``test_group_starvation``
    * - 4
      - A reader frees the committed tail cell of its queue while an
        uncommitted frame links a new packet behind it, and the cell is reused
@@ -49,28 +49,28 @@ of the design that is still missing, and the case stands in the test plan.
      - high
      - A reader frees a cell only when it moves to the cell's committed
        successor.
-     - pending
+     - tun_rx unit ``cells_reused`` and ``segmented_and_interleaved``, Murphi buffer model
    * - 5
      - The last bytes of a packet stay in a tunnel lane's gather register when
        the source goes quiet.
      - high
      - The lane writes its partial word with a byte mask at every packet end
        and before the builder reads.
-     - pending
+     - tun_tx unit ``reset_and_single_lengths``, ``test_tunnel.py::test_short_packets``
    * - 6
      - A queue-limit drop frees cells at once, and a rollback of the same
        frame restores a context that points at freed cells.
      - high
      - A drop is marked in the working context, and its cells are freed after
        the commit.
-     - pending
+     - tun_rx unit ``queue_limit`` and ``bad_and_malformed``, Murphi buffer model
    * - 7
      - A tunnel packet whose destinations are all down blocks queue 26 for
        ever, because input 26 has no head-of-line timeout.
      - high
      - Every tunnel queue reader has the head-of-line timeout, and a group
        with no running member is spilled at once.
-     - pending
+     - ``test_tunnel.py::test_stopped_link``
    * - 8
      - Turning the tunnel off and on joins the head and tail of a packet whose
        middle was ignored, because the first frame after enabling sets the
@@ -78,41 +78,41 @@ of the design that is still missing, and the case stands in the test plan.
      - high
      - Turning the tunnel off ends every open packet with EEP and discards
        staged transmit data.
-     - pending
+     - ``test_tunnel.py::test_receive_off_on`` and ``test_transmit_off_on``
    * - 9
      - A fail-open port cuts its own scheduled packet when synchronization is
        lost, while unscheduled packets behind it pass.
      - medium
      - Loss of synchronization closes the window on fail-closed ports only.
-     - pending
+     - ``test_sched.py::test_guard`` (sync loss in flight)
    * - 10
      - Two table copies give the tunnel 0.19 lookups a cycle, and a frame of
        short records overflows the 64-beat receive FIFO.
      - high
      - Four table copies, a MAC contract of 10 Gbit/s in bursts of 8 beats,
        and a receive pipeline of one record every two cycles.
-     - pending
+     - ``test_tunnel.py::test_minimum_records``, tun_rx unit ``minimum_records_burst``
    * - 11
      - The receive throughput stream offers 110% of the links' capacity when
        counted in link characters.
      - medium
      - The specification states the overload and the time until the buffer
        fills.
-     - pending
+     - ``test_tunnel.py::test_receive_target`` (reports TUN_FREE)
    * - 12
      - With five or fewer active sources the staged data can never fill a
        frame, so frames start only on the flush timeout.
      - medium
      - A frame also starts when a source has more than 128 bytes staged, and
        the timeout has a stated range.
-     - pending
+     - ``test_tunnel.py::test_transmit_1_link`` and ``test_transmit_4_links``
    * - 13
      - Minor: out-of-range computed D_TS, end queue full with empty packets,
        receive FIFO above the flop limit, ordering of queue 26.
      - low
      - Range check, end-queue backpressure, FIFO behind the RAM wrapper,
        ordering stated.
-     - pending
+     - slot unit range tests, tun_tx unit ``empty_packets_and_late_end``, RAM wrapper tests
    * - R1
      - 24 long packets arriving interleaved through the tunnel exhaust the
        64 KiB buffer, because each packet stays private until its last
@@ -120,28 +120,28 @@ of the design that is still missing, and the case stands in the test plan.
      - high
      - Cut-through: a queue may start a packet once its first segment is
        committed, and a packet that cannot complete ends with EEP.
-     - pending
+     - ``test_tunnel.py::test_interleaved_long_packets``
    * - R2
      - One lost time-code during resynchronization measures dt over three
        epochs, and the slave synchronizes to triple-length slots.
      - high
      - An out-of-sequence code restarts the measurement of dt while the
        engine is unsynchronized.
-     - pending
+     - ``test_tunnel.py::test_resync_after_lost_code``, slot unit ``irrelevant_resync_and_jump``
    * - R3
      - An end marker that arrives after its data was sent leaves no staged
        byte, so no frame starts and the far end never closes the packet.
      - high
      - A queued end counts as staged data and is sent as a zero-length last
        segment.
-     - pending
+     - tun_tx unit ``empty_packets_and_late_end``
    * - R4
      - A slave with 1,024-cycle slots rejects every correction when its
        master runs 200 ppm fast and never resynchronizes.
      - high
      - Computed D_TS is checked against limits about 1% outside the
        configured range.
-     - pending
+     - slot unit ``ppm_step_near_limit``, ``test_sched.py::test_slot_timing``
    * - R5
      - A reset with the links running makes a payload byte a path address and
        joins a half-sent output packet to the next one.
@@ -149,10 +149,22 @@ of the design that is still missing, and the case stands in the test plan.
      - After reset, running inputs discard up to an end marker, and running
        outputs, local streams and the MAC stream first close any open packet
        or frame.
-     - pending
+     - ``test_top.py::test_reset``, port_route unit ``reset_discard``, tun_tx unit ``reset_in_mid_frame``
    * - R6
      - A dropped chain is forgotten when its source starts a new packet in
        the same frame, and its cells leak.
      - high
-     - Dropped chains are linked to a discard queue whose reader frees them.
-     - pending
+     - A refused first segment takes no cells, and a refused later segment
+       ends its packet with EEP in the cell each open packet keeps in
+       reserve, so no dropped chain is left to free.
+     - tun_rx unit ``queue_limit`` and ``cells_reused``, Murphi buffer model
+   * - R7
+     - A transmitter that restarts at sequence 0 loses frames that exactly
+       cover the receiver's gap, so a continuation joins a packet left open
+       before the restart (found by the Murphi message model).
+     - high
+     - The first frame after a restart carries a RESTART flag that closes
+       every open packet. The case where that frame is itself lost remains
+       open and is listed as a known issue.
+     - tun_rx unit ``restart_flag`` and ``restart_hidden_by_loss``,
+       ``test_tunnel.py::test_remote_restart``, Murphi message model

@@ -1,0 +1,195 @@
+Verification plan
+=================
+
+The router is verified by simulation against one transaction-level reference
+model, by bound SystemVerilog checkers that run in every simulation, by a
+SymbiYosys proof of the crossbar's ownership rules and by Murphi models of the
+tunnel's segment, sequence and commit rules. The reference model
+(``dv/model/sywmodel``) and the top-level tests were written from the
+interface specification without reading the RTL. Unit testbenches compute
+their expected values from the specification in the test or take them from
+the reference model.
+
+Every simulation runs on Verilator with ``--assert``, random initial state
+(``--x-initial unique --x-assign unique`` and ``+verilator+rand+reset+2``)
+and fixed seeds. ``make test`` runs all of them in parallel through pytest.
+
+Environment
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Contents
+   * - ``dv/model/sywmodel``
+     - routing, time-codes, slot engine, guards, local node, tunnel frames,
+       records and reassembly; register map parsed from ``sw/syw_regs.h``
+   * - ``dv/tb/sywtb``
+     - codec models pacing characters at the link rate (400 Mbit/s by
+       default: 10.6 cycles a data character, 4.25 an end marker), link stop,
+       error and time-code injection, APB through cocotbext-apb, local
+       streams through cocotbext-axi, a MAC model throttled to 10 Gbit/s with
+       scapy for the Ethernet and 802.1Q headers, and the scoreboard
+   * - ``rtl/checkers``
+     - valid/ready rules on every handshake, FIFO overflow and underflow, one
+       owner per output, distribution start only with every member granted,
+       the guard invariant, slot publication and closing rules, tunnel frame
+       rules and cell ownership
+   * - ``formal/xbar``
+     - crossbar ownership proof at four ports
+   * - ``model``
+     - Murphi models of the tunnel protocol and the receive buffer
+
+The scoreboard checks the three invariants at the block's ports. Every
+accepted packet leaves each destination once, ended by EOP or EEP, or is
+counted as spilled in the counters. Packets never interleave at an output,
+which is what one owner per output looks like from outside. No guarded
+port's leading character is delivered unless an allowed start window lies
+between its acceptance and its first output character. The exact grant cycle
+is not visible at the ports, and the bound guard checker covers it.
+
+Tests
+-----
+
+``make test`` runs the unit tests (``dv/units``), the model self-tests
+(``dv/model/tests``) and the top-level tests (``dv/top``). Each pytest entry
+builds one Verilator model and runs one or more cocotb tests in it.
+
+.. list-table:: Unit tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entry
+     - Checks
+   * - ``dv/units/xbar/test_xbar.py``
+     - random unicast, group-adaptive, distribution, lane and direct-lane
+       traffic with backpressure, link and tunnel stops against an
+       independent crossbar model (4 and 24 links); grant and data latency;
+       group-adaptive starvation case with its bound
+   * - ``dv/units/port_route/test_port_route.py``
+     - address decode, deletion, every spill reason and its event, pipeline
+       latency, head-of-line timeout and its race with the grant, window
+       spill, EEP on link error and stop, reset discard, guard hooks, local
+       node offer withdrawal, random traffic; routing table window, random
+       lookups, arbitration, write meeting a lookup; RAM wrappers with
+       macro models; FIFO
+   * - ``dv/units/slot/test_slot.py``
+     - every time-code case with hand-computed boundaries, range limits,
+       200 ppm steps at 1,024-cycle slots, master mode, C_TS and K limits,
+       swap rules, divider results, closing at irrelevant codes
+   * - ``dv/units/slot/test_slot_model.py``
+     - the slot engine against the reference model: slot starts, rows,
+       closing, synced, events, D_TS and watchdog flags
+   * - ``dv/units/guard/test_guard.py``
+     - verdict table, start window, leaky bucket, maximum length, overrun,
+       sync loss mid-packet on fail-open and fail-closed ports, leading
+       characters in the last cycles of a slot
+   * - ``dv/units/tcode/test_tcode.py``
+     - forwarding rule, loops, port order, enables, master mode, tunnel,
+       timing, random against a cycle model
+   * - ``dv/units/lnode/test_lnode.py``
+     - round-robin, whole-slot and priority scheduling with withdrawal and
+       closing lookahead, offer held after the grant, mode changes, receive
+       map, short packets, backpressure
+   * - ``dv/units/csr/test_csr.py``
+     - reset values and access types from the register header, unmapped
+       addresses, clamping, pulses, counters with simultaneous events and
+       read or clear collisions, interrupts, table windows
+   * - ``dv/units/tun_tx/test_tun_tx.py``
+     - single packets of 1 to 17 characters, empty packets and late end
+       markers, interleaved sources with MAC backpressure, maximum frame
+       sizes, time-code records, VLAN, tunnel off mid-packet, reset
+       mid-frame, RESTART flag, 1, 4 and 24 saturated lanes
+   * - ``dv/units/tun_rx/test_tun_rx.py``
+     - good, bad, malformed and ignored frames, VLAN, gaps and wrap, tunnel
+       off and on, queue limit, buffer full, cell reuse over a long random
+       run, minimum records at the worst burst, reader timeout, RESTART flag,
+       allowed mask, the Murphi counterexample
+   * - ``dv/model/tests``
+     - self-tests of the reference model
+
+.. list-table:: Top-level tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Entry
+     - Checks
+   * - ``dv/top/test_top.py``
+     - spill reasons, header deletion, group-adaptive, distribution and a
+       disconnect on one member; random traffic against the model with link
+       errors, stops and backpressure (two seeds); all 24 ports; reset in
+       mid-traffic with an access on every interface in the first cycle;
+       latency; time-code forwarding and master mode; local node one stream
+       each way; tunnel one packet per frame each way
+   * - ``dv/top/test_sched.py``
+     - slot timing target; time-code at the last slot's expiry, loops, swap
+       timing, range rule; guard invariant under random guarded traffic,
+       leading characters at slot ends, third irrelevant code mid-packet on
+       fail-open and fail-closed ports; in-slot idle target and protocol
+       slots of the local node; mode changes in mid-traffic
+   * - ``dv/top/test_tunnel.py``
+     - transmit target with 24, 4 and 1 links; receive target; minimum
+       records at the worst burst; 24 interleaved 4,096-character packets;
+       lost and bad frames mid-packet; queue limit; single packets of 1 to
+       17 characters; empty packets; tunnel off and on on both sides;
+       stopped links; remote restart; resynchronization after a lost
+       time-code
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Test
+   * - every spill reason, counted
+     - ``test_top.py::test_routing``, port_route unit
+   * - link error and link stop mid-packet
+     - ``test_top.py::test_random_traffic``, port_route unit
+   * - output link stop mid-packet (drain)
+     - ``test_top.py::test_random_traffic_seed2``, xbar unit
+   * - disconnect on one destination of a distribution packet
+     - ``test_top.py::test_routing``
+   * - reset in mid-traffic, access in the first cycle
+     - ``test_top.py::test_reset``
+   * - time-code in the cycle the last slot expires
+     - ``test_sched.py::test_time_code_corners``, slot unit
+   * - third irrelevant code while a guarded packet is mid-flight
+     - ``test_sched.py::test_guard``
+   * - swap requested in the last slot and in an epoch-start cycle
+     - ``test_sched.py::test_time_code_corners``, slot unit
+   * - early, late, irrelevant, resynchronization, range rejection
+     - slot unit and ``test_slot_model.py``
+   * - lost frame in the middle of a segmented packet
+     - ``test_tunnel.py::test_lost_frame``
+   * - bad frame in the middle of a segmented packet
+     - ``test_tunnel.py::test_bad_frame``
+   * - full queue drops a whole packet
+     - ``test_tunnel.py::test_queue_limit``
+   * - every receive cell reused
+     - tun_rx unit ``cells_reused``
+
+Formal and model checking
+-------------------------
+
+``make formal`` proves at ``N_LINKS`` = 2 (four ports) by k-induction that an
+output never has two owners, that the owner is kept until its end marker,
+that a distribution grant takes exactly the running members in its grant
+cycle, and that no input sends before its grant. The same properties run as
+concurrent assertions in the bound crossbar checker in every simulation.
+
+``make model`` runs the Murphi models of the tunnel (``model/README.rst``):
+the message model of records, frames, loss, bad frames and tunnel off and
+on, and the receive buffer model with contexts, queues, cells, commit and
+rollback. The two-queue buffer model is bounded at depth 16. Neither target
+runs in CI.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` lists 30 deliberate test bugs, one-line faults
+drawn across the units by ``dv/mutants/draw.py`` and planted in copies by
+``dv/mutants/run.py``. ``make mutants`` runs the rows marked for CI.
