@@ -6,7 +6,7 @@ tunnel port toward a 10 Gbit/s MAC, joined by a wormhole crossbar. A slot
 engine divides time into epochs of 2 to 64 slots synchronized by time-codes,
 and a guard on every link port keeps a babbling or unsynchronized node off
 the network. The RTL is Verilog-2005 with bound SystemVerilog checkers, and
-the testbench is cocotb on Verilator.
+the testbench is cocotb on Verilator against a Python reference model.
 
 ```
  codecs 1..24 ──► syw_port_in ─┐                 ┌──► codecs 1..24
@@ -20,13 +20,34 @@ the testbench is cocotb on Verilator.
                                      syw_csr (APB, counters, interrupts)
 ```
 
-## Status
+## Features
 
-See `doc/verification.rst` for the test plan and the known issues.
+- 26 ports: `N_LINKS` SpaceWire links (24 by default, 2 to 24), the local
+  node and the tunnel, with path addresses 1 to 26 and logical addresses 32
+  to 255 through a 224-entry table held in four RAM copies.
+- Unicast, group-adaptive and distribution routing, header deletion,
+  per-source allowed masks, spill counting by reason, head-of-line timeout,
+  EEP on link error or stop, link-down drain at the outputs.
+- Time-code counter with the forwarding rule, master and slave modes and
+  per-port enables, including the tunnel.
+- Slot engine with epochs of 2 to 64 slots, slots of 1,024 cycles to 100 ms
+  in 34-bit fixed point, the relevancy window, early and late corrections,
+  resynchronization after three irrelevant codes, watchdogs and
+  double-buffered schedule tables swapped at epoch starts.
+- Guards on every link port: slot check, leaky bucket, start window,
+  maximum length and slot-overrun cuts, fail open or closed.
+- Local node with four 32-bit AXI4-Stream streams each way, scheduling off,
+  whole-slot or priority sharing, and a 256-entry protocol-identifier map.
+- Ethernet tunnel: per-source staging, records packed into frames with an
+  optional 802.1Q tag and a 16-bit sequence number; reassembly into a 64 KiB
+  cell buffer with 26 queues, cut-through, sequence-gap handling and
+  bad-frame rollback.
+- APB register map with counters and interrupts; register header in
+  `sw/syw_regs.h`.
 
 ## Build and test
 
-The test command, run by CI, is:
+The test command, run by CI through `.ci/run`, is:
 
 ```
 make lint test elab
@@ -34,12 +55,46 @@ make lint test elab
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the full size (`N_LINKS` = 24) and the reduced size (`N_LINKS` = 4) |
-| `make test` | unit and top-level cocotb tests on Verilator with assertions on and random initial state |
-| `make elab` | Yosys reads the whole design and checks for latches, loops and undriven or multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on the full size (`N_LINKS` = 24) and the reduced size (`N_LINKS` = 4), and the checkers under `--assert`; waivers in `rtl/syw_lint.vlt`, each with its reason |
+| `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in parallel |
+| `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI |
+| `make formal` | SymbiYosys proof of crossbar ownership at four ports (not in CI) |
+| `make model` | Murphi models of the tunnel protocol, installs `rumur` (not in CI) |
+| `make synth` | ASAP7 synthesis and OpenSTA at the slow corner, about 25 minutes (not in CI) |
 
 Python packages are listed in `requirements.txt`. `.ci/run` installs them in
 a virtual environment under `build/` and runs the test command.
+
+## Measured results
+
+| target | requirement | measured | source |
+| --- | --- | --- | --- |
+| latency, kept logical address | at most 10 cycles | 8 cycles | `make test`, `dv/top/test_top.py::test_latency` |
+| latency, deleted path address | at most 10 cycles | 6 cycles | `make test`, `dv/top/test_top.py::test_latency` |
+| slot timing after a 200 ppm step, 1,024-cycle slots | within 8 cycles | worst 6.9 cycles | `make test`, `dv/top/test_sched.py::test_slot_timing` |
+| in-slot idle, whole-slot and priority sharing | at most 170 cycles | worst 9 and 4 cycles | `make test`, `dv/top/test_sched.py::test_local_node` |
+| tunnel transmit, 24 links, 100 us | nothing lost, each link within 1% of line rate | every packet once, lowest link at 1.0000 of line rate, MAC 89% busy | `make test`, `dv/top/test_tunnel.py::test_transmit_24_links` |
+| tunnel receive, 95% of link capacity | transmitters 98% busy from 10 to 100 us, no drop | lowest transmitter 100% busy, no drop, 803 cells free at 100 us | `make test`, `dv/top/test_tunnel.py::test_receive_target` |
+| crossbar ownership at four ports | proved | unbounded k-induction proof passes | `make formal` |
+| synthesis at 425 MHz, slow corner, before placement | no negative slack | setup met with 4.6 ps worst slack (crossbar), see `syn/README.md` | `make synth` |
+| cell count, `N_LINKS` = 24 | | 358,192 cells and 32 RAM macros | `make synth` |
+
+At 358,192 cells the full design is far above what a layout on this flow can
+take in one piece (about 30,000 cells route in an hour, and 60,000 cells need
+18 GB). The reduced size is still 133,027 cells, so a layout must run unit by
+unit. No layout has been run.
+
+## Status
+
+The first three releases' proofs pass: routing end to end with model
+comparison, the latency target and the ownership proof; the slot engine,
+guards and both sharing modes with the timing, in-slot idle and guard
+invariant tests; and the tunnel with both throughput targets. Counters,
+interrupts and fail-open and fail-closed guards are built and tested. The
+place-and-route flow (`make pnr`), the gate-level test and the coverage
+target are not built yet. `doc/verification.rst` lists the test plan and
+the known issues.
 
 ## Documents
 
@@ -49,4 +104,6 @@ a virtual environment under `build/` and runs the test command.
 | `doc/units.rst` | units and their internal interfaces |
 | `doc/design_review.rst` | findings of the design review and what covers them |
 | `doc/verification.rst` | test plan, cover points and known issues |
+| `model/README.rst` | the Murphi models and what they leave out |
+| `syn/README.md` | synthesis flow, constraints and reports |
 | `sw/syw_regs.h` | register header |
