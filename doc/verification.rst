@@ -193,3 +193,57 @@ Mutants
 ``dv/mutants/mutants.tsv`` lists 30 deliberate test bugs, one-line faults
 drawn across the units by ``dv/mutants/draw.py`` and planted in copies by
 ``dv/mutants/run.py``. ``make mutants`` runs the rows marked for CI.
+
+Known issues
+------------
+
+Each line is a failing test, a missed target, a feature not yet built or a
+weakness found by probing or reasoning, with its reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Issue
+     - Reason
+   * - A remote restart whose first frame is lost, followed by losses that
+       exactly cover the receiver's expected sequence number, lets a
+       continuation join a packet left open before the restart.
+     - The RESTART flag travels only in the first frame, and the
+       transmitter keeps no state across a restart that could mark later
+       frames. Found by the Murphi message model, reproduced by the tun_rx
+       unit case ``restart_hidden_by_loss``.
+   * - On a fail-open port, a grant decided while unsynchronized can take
+       effect in the first synchronized cycle, in a slot that does not allow
+       the port. Turning scheduling or the guard on has the same one-cycle
+       race.
+     - The start window of the decision cycle was open. The specification
+       states the exception, and the guard checker asserts only grants
+       decided and taking effect under the slot rules.
+   * - The crossbar's worst setup slack before placement is 4.6 ps
+       (``make synth``), on the path from the slot engine's closing flag
+       through the guard's start window and the port request into the
+       output arbiters.
+     - Wire delays after placement will take this margin. The proposed fix
+       publishes the schedule one cycle later and drives the closing flag
+       from registers; it moves the fixed time-code delay by one cycle and
+       was not made.
+   * - No layout, gate-level test or coverage target.
+     - ``make pnr`` and ``make coverage`` are not built. At 358,192 cells
+       the layout must run unit by unit.
+   * - Only the last time-code record of a received frame is delivered.
+     - The receiver holds one time-code per frame until the commit.
+   * - A frame from a MAC that breaks the beat contract loses beats in the
+       receive FIFO and is rolled back as bad.
+     - The FIFO absorbs only the contracted bursts.
+   * - The two-queue Murphi buffer model is checked to depth 16 only.
+     - The unbounded run did not finish within five minutes.
+   * - The upper computed D_TS limit (42,925,000 cycles) is checked only in
+       the slot unit bench, which advances the engine's epoch counter by a
+       deposit instead of simulating about 86 million cycles.
+     - Simulation time.
+   * - Segments that follow a refused later segment of the same packet are
+       not tested.
+     - Not yet written.
+   * - Random traffic runs on two fixed seeds at the top level.
+     - CI time.
