@@ -192,7 +192,11 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` lists 30 deliberate test bugs, one-line faults
 drawn across the units by ``dv/mutants/draw.py`` and planted in copies by
-``dv/mutants/run.py``. ``make mutants`` runs the rows marked for CI.
+``dv/mutants/run.py``. ``make mutants`` runs the rows marked for CI. Of the
+30, 23 are killed by their unit's test, one (M017) is proved equivalent by
+eqy at ``N_LINKS`` = 4, two (M009, M010) are waived with the reasons in the
+table, and four rows of the tunnel receiver (M005, M016, M029, M030) survive
+and stay out of CI until a test kills them.
 
 Known issues
 ------------
@@ -247,3 +251,10 @@ weakness found by probing or reasoning, with its reason.
      - Not yet written.
    * - Random traffic runs on two fixed seeds at the top level.
      - CI time.
+   * - Mutants M005, M016, M029 and M030 of the tunnel receiver survive
+       their test.
+     - No test or equivalence proof has been written for them yet. M029
+       changes a RAM write address while the write enable is low, and the
+       others change state that looks unused in the cases they reach.
+   * - The equivalence proof of mutant M017 covers ``N_LINKS`` = 4 only.
+     - At 24 links eqy did not finish.

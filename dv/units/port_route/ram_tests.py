@@ -65,10 +65,20 @@ async def one_port_random(dut):
     assert reads > 1000
 
 
+def row_enables(dut):
+    """Read enables of the macro rows, or nothing for the behavioral model."""
+    if not hasattr(dut, "g_macro"):
+        return None, []
+    macro = dut.g_macro
+    return int(macro.M_WORDS.value), [macro.g_row[row].row_ren for row in range(int(macro.ROWS.value))]
+
+
 @cocotb.test()
 async def two_port_random(dut):
-    """Random masked writes and reads in the same cycles against a dictionary."""
+    """Random masked writes and reads in the same cycles against a dictionary.
+    A tiled RAM reads only the row of the requested word, and no row without a read."""
     check_structure(dut)
+    row_words, enables = row_enables(dut)
     words, width = parameters(dut)
     rng = random.Random(2)
     memory = {}
@@ -100,6 +110,11 @@ async def two_port_random(dut):
         if rng.random() < 0.5:
             dut.wen.value = 1
             memory[waddr] = (memory.get(waddr, 0) & ~mask) | (wdata & mask)
+        if enables:
+            await Timer(1, unit="ns")
+            for row, enable in enumerate(enables):
+                wanted = int(expect is not None and raddr // row_words == row)
+                assert int(enable.value) == wanted, f"cycle {cycle}: row {row} read enable {int(enable.value)}"
     dut._log.info("%d reads checked", reads)
     assert reads > 1000
 

@@ -17,6 +17,9 @@ MAC_FRAME_OVERHEAD = 4 + 20
 EV_FRAME = 1
 EV_SPILL = 2
 
+# four times the longest case, so a hang fails in about a minute
+WATCHDOG_US = 400
+
 MAC_LOCAL = 0x020000000001
 MAC_REMOTE = 0x020000000002
 ETHERTYPE = 0x88B5
@@ -309,7 +312,7 @@ def random_bytes(rng, length):
     return bytes(rng.getrandbits(8) for _ in range(length))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_and_single_lengths(dut):
     """One packet of each length 1 to 17 into an idle tunnel arrives whole in one
     frame once the flush timeout has run."""
@@ -343,7 +346,7 @@ async def reset_and_single_lengths(dut):
     bench.check_packets(reassembly)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def empty_packets_and_late_end(dut):
     """End markers with no data, more than the end queue holds, and end markers
     that arrive after their data was sent."""
@@ -392,7 +395,7 @@ async def random_traffic(bench, rng, packets, lanes, max_len, settle):
     await bench.cycles(settle)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def interleaved_sources_backpressure(dut):
     """Many sources at once with random gaps, MAC holding tready low at random."""
     bench = Bench(dut)
@@ -409,7 +412,7 @@ async def interleaved_sources_backpressure(dut):
     dut._log.info(f"{len(bench.frames)} frames, {records} records")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def maximum_frame_size(dut):
     """Frames never exceed the maximum size, and fill to it under load."""
     rng = random.Random(31)
@@ -442,7 +445,7 @@ async def maximum_frame_size(dut):
     bench.check_packets(reassembly)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def timecode_records(dut):
     """A waiting time-code goes first in the next frame, a newer one replaces it."""
     bench = Bench(dut)
@@ -476,7 +479,7 @@ async def timecode_records(dut):
     bench.check_packets(reassembly)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def vlan_on_and_off(dut):
     """Tag present with the configured TCI only while VLAN.EN is set."""
     bench = Bench(dut)
@@ -505,7 +508,57 @@ async def vlan_on_and_off(dut):
     bench.check_packets(reassembly)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def fill_trigger_header_length(dut):
+    """A frame starts once the staged data bytes reach MAX_FRAME less 22 header
+    bytes, or 26 with the tag, and not one step of four earlier."""
+    bench = Bench(dut)
+    flush = 2600
+    max_frame = 998
+    await bench.start(tunnel_en=1, flush=flush, max_frame=max_frame)
+    await bench.cycles(10)
+    rng = random.Random(53)
+    lanes = bench.lanes[:10]
+    for vlan in (0, 1):
+        bench.configure(vlan_en=vlan, vlan_tci=0x0123)
+        await bench.cycles(5)
+        room = max_frame - (14 + 4 * vlan + 8)
+        before = len(bench.frames)
+
+        # four bytes short of a full frame, at most 108 a source to stay below the half trigger
+        short = room - 4
+        for index, lane in enumerate(lanes[:9]):
+            count = short // 9 + (1 if index < short % 9 else 0)
+            lane.send_chars(list(random_bytes(rng, count)))
+        await bench.wait_idle(400)
+        await bench.cycles(1000)
+        started = len(bench.frames) > before or bench.beats or int(dut.m_mac_tvalid.value)
+        assert not started, f"vlan {vlan}: frame started with {short} of {room} data bytes"
+
+        # the last four bytes fill it, long before the flush timeout
+        lanes[9].send_chars(list(random_bytes(rng, 4)))
+        await bench.wait_idle(50)
+        filled = bench.cycle
+        await bench.wait_frames(before + 1, flush)
+        frame = bench.frames[before]
+        assert frame.start - filled < 600, f"vlan {vlan}: full frame started {frame.start - filled} cycles late"
+        assert (frame.tci is not None) == bool(vlan)
+
+        # end the packets and let the rest flush
+        for lane in lanes:
+            lane.send_chars([EOP])
+        await bench.wait_idle(100, flush + 400)
+
+    assert not bench.frame_errors, bench.frame_errors[:5]
+    reassembly = Reassembly()
+    for sequence, frame in enumerate(bench.frames):
+        assert len(frame.raw) <= max_frame
+        assert frame.sequence == sequence and frame.restart == (sequence == 0)
+        reassembly.apply(frame)
+    bench.check_packets(reassembly)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def tunnel_off_mid_packet(dut):
     """Turning the tunnel off finishes the frame on the wire, drops staged data,
     counts each packet that lost data and drains the rest of open packets."""
@@ -584,7 +637,7 @@ def stop_after_packet(lane):
     lane.queue = kept
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def reset_in_mid_frame(dut):
     """A reset while a frame is on the wire: the MAC first sees the aborted frame,
     then frames numbered from zero."""
@@ -612,7 +665,7 @@ async def reset_in_mid_frame(dut):
     assert not bench.frame_errors, bench.frame_errors[:3]
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def restart_flag(dut):
     """The restart flag is set in the first frame after reset and after the tunnel is turned on, also
     when that frame holds only a time-code or the tunnel was turned on and off with no frame between."""
@@ -691,16 +744,16 @@ async def saturate(dut, links):
     assert worst >= 0.99, f"a link ran at {100 * worst:.2f}% of line rate"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def saturated_one_link(dut):
     await saturate(dut, 1)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def saturated_four_links(dut):
     await saturate(dut, 4)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def saturated_all_links(dut):
     await saturate(dut, 24)
