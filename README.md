@@ -50,7 +50,7 @@ the testbench is cocotb on Verilator against a Python reference model.
 The test command, run by CI through `.ci/run`, is:
 
 ```
-make lint test elab
+make lint test elab mutants
 ```
 
 | target | what it runs |
@@ -58,7 +58,7 @@ make lint test elab
 | `make lint` | Verilator `-Wall` and slang on the full size (`N_LINKS` = 24) and the reduced size (`N_LINKS` = 4), and the checkers under `--assert`; waivers in `rtl/syw_lint.vlt`, each with its reason |
 | `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in parallel |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy and run against its test |
 | `make formal` | SymbiYosys proof of crossbar ownership at four ports (not in CI) |
 | `make model` | Murphi models of the tunnel protocol, installs `rumur` (not in CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA at the slow corner, about 25 minutes (not in CI) |
