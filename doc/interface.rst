@@ -229,7 +229,10 @@ Errors at the input
 When a link reports an error or stops running while its input is inside a
 packet (at least one character accepted and no end marker yet), the input
 appends an EEP to that packet and counts it. Characters that arrive after the
-error belong to a new packet.
+error belong to a new packet. A character accepted in the cycle of the error
+pulse, or in a cycle in which the link does not run, arrives after the error:
+the EEP is placed before it, and it starts the new packet. An end marker
+accepted there is an empty packet.
 
 Latency
 ~~~~~~~

@@ -251,6 +251,12 @@ weakness found by probing or reasoning, with its reason.
      - Not yet written.
    * - Random traffic runs on two fixed seeds at the top level.
      - CI time.
+   * - Top-level random traffic with seeds 5, 10, 11 and 12 stops at time 0
+       in the guard and tunnel lane checkers (``a_bucket_depth``,
+       ``a_region_bound``, ``a_committed_order``).
+     - At the first clock edge the reset input and the state are random,
+       and ``disable iff (!rst_n)`` does not cover that edge. The input port
+       checker waits for a first reset; the other checkers do not yet.
    * - Mutants M005, M016, M029 and M030 of the tunnel receiver survive
        their test.
      - No test or equivalence proof has been written for them yet. M029

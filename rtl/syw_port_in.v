@@ -81,16 +81,23 @@ module syw_port_in #(
 
   generate
     if (HAS_FIFO) begin : g_fifo
+      localparam [ENTRY_W-1:0] EEP_ENTRY = {1'b0, `SYW_VERDICT_PASS, `SYW_CHAR_EEP};
+
       reg in_packet_reg;
       reg in_packet_next;
       reg eep_pending_reg;
       reg eep_pending_next;
+      reg held_valid_reg;
+      reg held_valid_next;
+      reg [ENTRY_W-1:0] held_entry_reg;
+      reg [ENTRY_W-1:0] held_entry_next;
       reg first_cycle_reg;
       reg discard_reg;
       reg discard_next;
+      reg eep_write;
 
-      wire fifo_s_valid;
-      wire [ENTRY_W-1:0] fifo_s_data;
+      reg fifo_s_valid;
+      reg [ENTRY_W-1:0] fifo_s_data;
       wire fifo_s_ready;
       wire fifo_m_valid;
       wire [ENTRY_W-1:0] fifo_m_data;
@@ -99,24 +106,43 @@ module syw_port_in #(
       wire accept = s_valid && s_ready;
       wire is_marker = s_data[MARKER];
       wire discard_active = first_cycle_reg ? link_running : discard_reg;
-      wire keep_char = accept && !discard_active && (in_packet_reg || !is_marker);
-      wire eep_write = eep_pending_reg && fifo_s_ready;
 
-      assign s_ready = rst_n && fifo_s_ready && !eep_pending_reg;
-      assign lead_valid = keep_char && !in_packet_reg;
+      // an error pulse or a stopped link closes the open packet ahead of a
+      // character accepted in the same cycle, which starts the next packet.
+      // that character waits in the held register while the EEP is written.
+      wire close_now = in_packet_reg && (link_error || !link_running);
+      wire open_before = in_packet_reg && !close_now;
+      wire keep_char = accept && !discard_active && (open_before || !is_marker);
+      wire [ENTRY_W-1:0] char_entry = {!open_before, lead_verdict, s_data};
+
+      assign s_ready = rst_n && fifo_s_ready && !eep_pending_reg && !held_valid_reg;
+      assign lead_valid = keep_char && !open_before;
       assign eep_event = eep_write;
 
-      // packet tracking and link faults
+      // packet tracking and fifo writes
       always @* begin
-        in_packet_next = in_packet_reg;
-        if (keep_char) begin
-          in_packet_next = !is_marker;
-        end
+        in_packet_next = keep_char ? !is_marker : open_before;
+        eep_pending_next = eep_pending_reg;
+        held_valid_next = held_valid_reg;
+        held_entry_next = held_entry_reg;
+        eep_write = 1'b0;
+        fifo_s_valid = keep_char;
+        fifo_s_data = char_entry;
 
-        eep_pending_next = eep_pending_reg && !eep_write;
-        if (in_packet_next && (link_error || !link_running)) begin
-          eep_pending_next = 1'b1;
-          in_packet_next   = 1'b0;
+        if (held_valid_reg) begin
+          fifo_s_valid = 1'b1;
+          fifo_s_data = held_entry_reg;
+          held_valid_next = !fifo_s_ready;
+          eep_pending_next = eep_pending_reg || close_now;
+        end else if (eep_pending_reg || close_now) begin
+          fifo_s_valid = 1'b1;
+          fifo_s_data = EEP_ENTRY;
+          eep_write = fifo_s_ready;
+          eep_pending_next = !fifo_s_ready;
+          if (keep_char) begin
+            held_valid_next = 1'b1;
+            held_entry_next = char_entry;
+          end
         end
 
         discard_next = discard_active && link_running && !(accept && is_marker);
@@ -126,19 +152,19 @@ module syw_port_in #(
         if (!rst_n) begin
           in_packet_reg <= 1'b0;
           eep_pending_reg <= 1'b0;
+          held_valid_reg <= 1'b0;
+          held_entry_reg <= {ENTRY_W{1'b0}};
           first_cycle_reg <= 1'b1;
           discard_reg <= 1'b0;
         end else begin
           in_packet_reg <= in_packet_next;
           eep_pending_reg <= eep_pending_next;
+          held_valid_reg <= held_valid_next;
+          held_entry_reg <= held_entry_next;
           first_cycle_reg <= 1'b0;
           discard_reg <= discard_next;
         end
       end
-
-      assign fifo_s_valid = eep_pending_reg || keep_char;
-      assign fifo_s_data = eep_pending_reg ? {1'b0, `SYW_VERDICT_PASS, `SYW_CHAR_EEP}
-                                           : {!in_packet_reg, lead_verdict, s_data};
 
       syw_fifo #(
           .WIDTH(ENTRY_W),

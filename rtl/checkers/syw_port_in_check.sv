@@ -26,6 +26,15 @@ module syw_port_in_check #(
 
   localparam int MARKER = `SYW_CHAR_W - 1;
 
+  // state before the first reset is random, so nothing is checked until a
+  // reset has been seen. the initial value is fine in a simulation checker.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  wire  checking = rst_n && reset_seen;
+
   // the local node offer may be withdrawn until its leading character is
   // taken, so its stream rules start after that
   logic offer_taken;
@@ -41,36 +50,63 @@ module syw_port_in_check #(
     else if (pkt_grant) owned <= 1'b1;
   end
 
-  wire stream_rules = HAS_FIFO != 0 || offer_taken;
+  wire  stream_rules = HAS_FIFO != 0 || offer_taken;
+
+  // packet framing at the codec, where an error pulse or a stopped link
+  // closes the open packet before the character accepted in that cycle
+  logic first_cycle;
+  logic discarding;
+  logic open_packet;
+  wire  accepted = s_valid && s_ready;
+  wire  marker = s_data[MARKER];
+  wire  discard_now = first_cycle ? link_running : discarding;
+  wire  open_now = open_packet && !link_error && link_running;
+  wire  starts_packet = accepted && !discard_now && !open_now && !marker;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      first_cycle <= 1'b1;
+      discarding  <= 1'b0;
+      open_packet <= 1'b0;
+    end else begin
+      first_cycle <= 1'b0;
+      discarding  <= discard_now && link_running && !(accepted && marker);
+      open_packet <= accepted && !discard_now ? open_now && !marker || starts_packet : open_now;
+    end
+  end
 
   // stream stability, a codec that reports an error or whose link stops
   // drops what it offered
   a_s_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     stream_rules && s_valid && !s_ready |=> !link_running || link_error || (s_valid && $stable(
       s_data
   )));
   a_m_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid && !m_ready |=> m_valid && $stable(
+  assert property (@(posedge clk) disable iff (!checking) m_valid && !m_ready |=> m_valid && $stable(
       m_data
   ));
   a_lookup_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!checking)
     lookup_valid && !lookup_ready |=> lookup_valid && $stable(
       lookup_addr
   ));
 
   // characters only while the packet is owned, requests only before
   a_m_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) m_valid |-> owned || pkt_grant);
+  assert property (@(posedge clk) disable iff (!checking) m_valid |-> owned || pkt_grant);
   a_req_unowned :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> !owned);
+  assert property (@(posedge clk) disable iff (!checking) req_valid |-> !owned);
   a_lead_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) lead_valid |-> s_valid && s_ready);
+  assert property (@(posedge clk) disable iff (!checking) lead_valid |-> s_valid && s_ready);
+  if (HAS_FIFO != 0) begin : g_framing
+    a_lead_framing :
+    assert property (@(posedge clk) disable iff (!checking) lead_valid == starts_packet);
+  end
 
   // one spill reason at a time
   a_one_spill :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(evt[`SYW_EV_IN_SPILL_WINDOW:0]));
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(evt[`SYW_EV_IN_SPILL_WINDOW:0]));
 
 endmodule
 

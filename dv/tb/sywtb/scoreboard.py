@@ -45,6 +45,7 @@ class Scoreboard:
         self.observed = []
         self.unknown = []
         self.reset_eeps = {}
+        self.unnamed_partial = {}
         self.tunnel_checker = TunnelTxChecker(tb.tunnel, tb.n)
 
     def payload(self, source, address, length, rng, delete_path=True):
@@ -80,6 +81,13 @@ class Scoreboard:
             return
         key = self._identify(chars)
         entry = self.expected.get(key)
+        if entry is None and end == EEP and not stopped:
+            entry = self._cut_short(port, chars)
+        if entry is None and stopped and key is None:
+            # an output that stopped after fewer characters than the packet's
+            # name carries: drained, and counted against DRAIN as partial
+            self.unnamed_partial[port] = self.unnamed_partial.get(port, 0) + 1
+            return
         if entry is None:
             self.unknown.append((port, chars, end, stopped))
             self.errors.append(
@@ -90,6 +98,21 @@ class Scoreboard:
             self.errors.append(f"output {port}: packet {key} delivered twice")
             return
         entry.deliveries[port] = Observed(port, list(chars), end, stopped, cycle)
+
+    def _cut_short(self, port, chars):
+        """A link error can end a packet before its sequence number has
+        arrived, so the packet cannot name itself. It is matched by content
+        against the packets cut at their source that may leave at this port."""
+        for entry in self.expected.values():
+            packet = entry.link_packet
+            if packet is None or packet.cut is None or port in entry.deliveries:
+                continue
+            data, _, exists = self.sent_form(entry)
+            if not exists or entry.result.spilled or port not in entry.result.ports:
+                continue
+            if self.tb.router.output_chars(data, entry.result) == chars:
+                return entry
+        return None
 
     def collect(self):
         tb = self.tb
@@ -158,6 +181,9 @@ class Scoreboard:
             "delivered": 0,
             "reasons": {},
         }
+        for port, count in self.unnamed_partial.items():
+            summary["partial"][port] = summary["partial"].get(port, 0) + count
+        self.unnamed_partial = {}
         order = {}
         for entry in sorted(self.expected.values(), key=lambda e: e.key):
             chars, end, exists = self.sent_form(entry)
@@ -180,6 +206,16 @@ class Scoreboard:
                 continue
             want = router.output_chars(chars, result)
             allowed = set(result.ports)
+            silent = set()
+            if not want and not entry.deliveries:
+                # cut right after a deleted address, so it leaves as a lone
+                # EEP, which observe() books with the EEPs owed after reset.
+                # The local node drops it as an empty packet.
+                silent = allowed & {self.tb.local_port}
+                lone = [port for port in sorted(allowed - silent) if self.reset_eeps.get(port, 0) > 0]
+                for port in lone[:1] if result.kind == "group" else lone:
+                    self.reset_eeps[port] -= 1
+                    entry.deliveries[port] = Observed(port, [], EEP)
             for port, seen in entry.deliveries.items():
                 if port not in allowed:
                     self.errors.append(f"packet {entry.key}: left at {port}, route {result}")
@@ -204,10 +240,10 @@ class Scoreboard:
             if result.kind == "group":
                 if len(entry.deliveries) > 1:
                     self.errors.append(f"group packet {entry.key} left at {sorted(entry.deliveries)}")
-            if not entry.deliveries:
+            if not entry.deliveries and not silent:
                 summary["whole_missing"][entry.source] = summary["whole_missing"].get(entry.source, 0) + 1
             elif result.kind == "distribution":
-                for port in allowed - set(entry.deliveries):
+                for port in allowed - set(entry.deliveries) - silent:
                     summary["member_missing"][port] = summary["member_missing"].get(port, 0) + 1
         return summary
 

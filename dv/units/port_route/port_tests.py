@@ -241,6 +241,86 @@ async def link_error_and_stop(dut):
     assert env.event_counts(0)[EV_EEP] == 2
 
 
+async def pulse_error_with(env, slot, chars):
+    """Error pulse in the cycle in which `chars` are first offered. Returns
+    the cycle of the pulse."""
+    env.link_error[slot] = 1
+    env.send(slot, chars)
+    cycle = env.cycle
+    await env.step()
+    env.link_error[slot] = 0
+    return cycle
+
+
+@cocotb.test()
+async def link_error_next_packet(dut):
+    """A character accepted in the cycle of an error pulse starts the next packet."""
+    env = Env(dut, seed=18)
+    await env.start()
+
+    # next leading character taken in the error cycle
+    env.send(0, [3, 1, 2])
+    await env.run(5)
+    cycle = await pulse_error_with(env, 0, [3, 9, EOP])
+    assert env.accepted[0][-1] == (cycle, 3), "leading character not taken in the error cycle"
+    assert env.lead_pulses[0][-1] == cycle
+    await env.run_until_idle()
+    assert [p["chars"] for p in env.packets[0]] == [[1, 2, EEP], [9, EOP]], env.packets[0]
+    assert env.event_counts(0)[EV_EEP] == 1
+
+    # an end marker in the error cycle is an empty packet
+    env.send(0, [4, 1, 2])
+    await env.run(5)
+    cycle = await pulse_error_with(env, 0, [EOP])
+    assert env.accepted[0][-1] == (cycle, EOP)
+    env.send(0, [4, 5, EOP])
+    await env.run_until_idle()
+    assert [p["chars"] for p in env.packets[0]][2:] == [[1, 2, EEP], [5, EOP]], env.packets[0]
+    assert env.event_counts(0)[EV_EEP] == 2
+
+    # a second pulse closes the packet that the first one started
+    env.send(0, [3, 1, 2])
+    await env.run(5)
+    cycle = await pulse_error_with(env, 0, [2])
+    assert env.accepted[0][-1] == (cycle, 2)
+    await pulse_error_with(env, 0, [])
+    env.send(0, [3, 7, EOP])
+    await env.run_until_idle()
+    assert [p["chars"] for p in env.packets[0]][4:] == [[1, 2, EEP], [EEP], [7, EOP]], env.packets[0]
+    assert [p["mask"] for p in env.packets[0]][4:] == [0b100, 0b010, 0b100]
+    assert env.event_counts(0)[EV_EEP] == 4
+
+    # fifo full after the EEP, so the new leading character waits for room
+    env.grant_enable[0] = False
+    env.send(0, [3] + list(range(10, 16)))
+    await env.run(20)
+    assert not env.queue[0]
+    cycle = await pulse_error_with(env, 0, [4, 9, EOP])
+    assert env.accepted[0][-1] == (cycle, 4)
+    await env.run(10)
+    env.grant_enable[0] = True
+    await env.run_until_idle()
+    assert [p["chars"] for p in env.packets[0]][7:] == [list(range(10, 16)) + [EEP], [9, EOP]], env.packets[0]
+    assert [p["mask"] for p in env.packets[0]][7:] == [0b100, 0b1000]
+    assert env.event_counts(0)[EV_EEP] == 5
+
+    # the same with the fifo full at the pulse: the EEP waits, then the packet
+    env.grant_enable[0] = False
+    env.send(0, [3] + list(range(20, 30)))
+    await env.run(20)
+    assert env.stalled[0]
+    env.queue[0].clear()
+    await pulse_error_with(env, 0, [])
+    taken = [ch for _, ch in env.accepted[0] if 20 <= ch < 30]
+    env.send(0, [4, 8, EOP])
+    await env.run(5)
+    env.grant_enable[0] = True
+    await env.run_until_idle()
+    assert [p["chars"] for p in env.packets[0]][9:] == [taken + [EEP], [8, EOP]], env.packets[0]
+    assert env.event_counts(0)[EV_EEP] == 6
+    assert sum(env.event_counts(0)[:6]) == 0
+
+
 @cocotb.test()
 async def reset_discard(dut):
     """A link running in the first cycle after reset drops up to its first end marker."""
