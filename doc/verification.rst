@@ -184,8 +184,8 @@ concurrent assertions in the bound crossbar checker in every simulation.
 ``make model`` runs the Murphi models of the tunnel (``model/README.rst``):
 the message model of records, frames, loss, bad frames and tunnel off and
 on, and the receive buffer model with contexts, queues, cells, commit and
-rollback. The two-queue buffer model is bounded at depth 16. Neither target
-runs in CI.
+rollback. The two-queue buffer model is bounded at depth 16. ``make formal``
+runs in CI, ``make model`` does not.
 
 Mutants
 -------

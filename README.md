@@ -50,7 +50,7 @@ the testbench is cocotb on Verilator against a Python reference model.
 The test command, run by CI through `.ci/run`, is:
 
 ```
-make lint test elab mutants
+make lint test elab formal mutants
 ```
 
 | target | what it runs |
@@ -59,7 +59,7 @@ make lint test elab mutants
 | `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in parallel |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy and run against its test |
-| `make formal` | SymbiYosys proof of crossbar ownership at four ports (not in CI) |
+| `make formal` | SymbiYosys proof of crossbar ownership at four ports, about 10 seconds |
 | `make model` | Murphi models of the tunnel protocol, installs `rumur` (not in CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA at the slow corner, about 25 minutes (not in CI) |
 
