@@ -77,3 +77,21 @@ def run(
     total, failed = get_results(results)
     assert total > 0, f"{test_module}: no test ran"
     assert failed == 0, f"{test_module}: {failed} of {total} tests failed"
+
+
+def run_top(name, test_module, test_dir, n_links, seed=1, testcase=None):
+    """Run a cocotb module against syw_top with every bound checker, with the
+    model and testbench packages on the path."""
+    dv = ROOT / "dv"
+    path = os.pathsep.join(str(p) for p in (test_dir, dv, dv / "model", dv / "tb"))
+    run(
+        name=name,
+        toplevel="syw_top",
+        sources=rtl_files() + rtl_files("syw_check.f"),
+        test_module=test_module,
+        test_dir=test_dir,
+        parameters={"N_LINKS": n_links},
+        testcase=testcase,
+        seed=seed,
+        extra_env={"PYTHONPATH": path, "SYW_N_LINKS": str(n_links)},
+    )

@@ -1,4 +1,3 @@
-import os
 import sys
 from pathlib import Path
 
@@ -11,23 +10,8 @@ for path in (DV, DV / "model", DV / "tb"):
 import sywrun  # noqa: E402
 
 
-def sources():
-    return sywrun.rtl_files() + sywrun.rtl_files("syw_check.f")
-
-
 def run_sched(module, n_links=4, seed=1, testcase=None):
-    path = os.pathsep.join(str(p) for p in (HERE, DV, DV / "model", DV / "tb"))
-    sywrun.run(
-        name=f"sched{n_links}_{module}",
-        toplevel="syw_top",
-        sources=sources(),
-        test_module=module,
-        test_dir=HERE,
-        parameters={"N_LINKS": n_links},
-        testcase=testcase,
-        seed=seed,
-        extra_env={"PYTHONPATH": path, "SYW_N_LINKS": str(n_links)},
-    )
+    sywrun.run_top(f"sched{n_links}_{module}", module, HERE, n_links, seed=seed, testcase=testcase)
 
 
 def test_slot_timing():

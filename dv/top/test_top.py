@@ -1,4 +1,3 @@
-import os
 import sys
 from pathlib import Path
 
@@ -13,26 +12,8 @@ for path in (DV, DV / "model", DV / "tb"):
 import sywrun  # noqa: E402
 
 
-def sources():
-    files = sywrun.rtl_files()
-    if (sywrun.RTL / "syw_check.f").exists():
-        files += sywrun.rtl_files("syw_check.f")
-    return files
-
-
 def run_top(module, n_links, seed=1, testcase=None):
-    path = os.pathsep.join(str(p) for p in (HERE, DV, DV / "model", DV / "tb"))
-    sywrun.run(
-        name=f"top{n_links}",
-        toplevel="syw_top",
-        sources=sources(),
-        test_module=module,
-        test_dir=HERE,
-        parameters={"N_LINKS": n_links},
-        testcase=testcase,
-        seed=seed,
-        extra_env={"PYTHONPATH": path, "SYW_N_LINKS": str(n_links)},
-    )
+    sywrun.run_top(f"top{n_links}", module, HERE, n_links, seed=seed, testcase=testcase)
 
 
 def test_routing():
