@@ -1,5 +1,6 @@
 import fcntl
 import os
+import uuid
 from pathlib import Path
 
 from cocotb_tools.runner import get_runner
@@ -8,6 +9,11 @@ from cocotb_tools.check_results import get_results
 
 ROOT = Path(__file__).resolve().parents[1]
 RTL = ROOT / "rtl"
+
+# SYW_COVERAGE=1 builds into build/cov with line, branch and cover property
+# counters and writes one coverage file per run
+COVERAGE = os.environ.get("SYW_COVERAGE", "0") == "1"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 
 def rtl_files(list_name="syw.f"):
@@ -36,8 +42,18 @@ def run(
 
     Fails (raises) when the build fails, when the simulator stops early or when
     any test in the module fails."""
-    build_dir = ROOT / "build" / name
+    build_dir = ROOT / "build" / ("cov" if COVERAGE else "") / name
     build_dir.mkdir(parents=True, exist_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        # Verilator 5.052 records branch points under --coverage-line
+        extra_args = [*COVERAGE_ARGS, *extra_args]
+        coverage_dir = build_dir / "coverage"
+        coverage_dir.mkdir(exist_ok=True)
+        stem = f"{test_module}.{testcase or 'all'}.seed{seed}.{uuid.uuid4().hex[:8]}"
+        coverage_file = coverage_dir / f"{stem}.dat"
+        (coverage_dir / f"{stem}.expected").write_text(f"{toplevel} {test_module} {testcase or 'all'}\n")
+        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     runner = get_runner("verilator")
     # tests that share a build folder run in parallel workers: one builds,
     # the others wait for it and find the model up to date
@@ -71,9 +87,11 @@ def run(
         testcase=testcase,
         seed=seed,
         results_xml=str(build_dir / f"{test_module}.{os.getpid()}.results.xml"),
-        plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+        plusargs=plusargs,
         extra_env=env,
     )
+    if COVERAGE:
+        assert coverage_file.is_file(), f"{test_module}: no coverage file {coverage_file}"
     total, failed = get_results(results)
     assert total > 0, f"{test_module}: no test ran"
     assert failed == 0, f"{test_module}: {failed} of {total} tests failed"

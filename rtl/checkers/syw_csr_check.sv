@@ -2,7 +2,7 @@ module syw_csr_check #(
     parameter N_LINKS = 24
 ) (
     input wire        clk,
-    input wire        rst_n,
+    input wire        design_rst_n,
     input wire        psel,
     input wire        penable,
     input wire        pwrite,
@@ -20,6 +20,8 @@ module syw_csr_check #(
     input wire [15:0] irq_status,
     input wire [15:0] irq_enable
 );
+
+  `include "syw_check_reset.svh"
 
   wire setup = psel && !penable;
   wire access = psel && penable;
@@ -42,7 +44,7 @@ module syw_csr_check #(
 
   // slave
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready);
+  assert property (@(posedge clk) disable iff (!reset_seen) !design_rst_n |-> !pready);
 
   a_registers_no_wait :
   assert property (@(posedge clk) disable iff (!rst_n) access && $past(setup) && !window |-> pready);
@@ -89,7 +91,7 @@ bind syw_csr syw_csr_check #(
     .N_LINKS(N_LINKS)
 ) u_csr_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .psel(s_apb_psel),
     .penable(s_apb_penable),
     .pwrite(s_apb_pwrite),

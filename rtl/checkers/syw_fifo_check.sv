@@ -3,13 +3,15 @@ module syw_fifo_check #(
     parameter int DEPTH_LOG2 = 3
 ) (
     input logic                clk,
-    input logic                rst_n,
+    input logic                design_rst_n,
     input logic                s_valid,
     input logic                s_ready,
     input logic                m_valid,
     input logic                m_ready,
     input logic [DEPTH_LOG2:0] count
 );
+
+  `include "syw_check_reset.svh"
 
   localparam logic [DEPTH_LOG2:0] DEPTH = 1 << DEPTH_LOG2;
 
@@ -42,7 +44,7 @@ bind syw_fifo syw_fifo_check #(
     .DEPTH_LOG2(DEPTH_LOG2)
 ) u_fifo_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .s_valid(s_valid),
     .s_ready(s_ready),
     .m_valid(m_valid),

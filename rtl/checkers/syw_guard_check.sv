@@ -4,7 +4,7 @@ module syw_guard_check #(
     parameter int DEPTH_W = 8
 ) (
     input logic               clk,
-    input logic               rst_n,
+    input logic               design_rst_n,
     input logic               cfg_sched_en,
     input logic               cfg_guard_en,
     input logic [DEPTH_W-1:0] cfg_bucket_depth,
@@ -17,6 +17,8 @@ module syw_guard_check #(
     input logic               in_pkt,
     input logic [DEPTH_W-1:0] tokens
 );
+
+  `include "syw_check_reset.svh"
 
   logic past_valid;
   always_ff @(posedge clk) past_valid <= rst_n;
@@ -47,7 +49,7 @@ bind syw_guard syw_guard_check #(
     .DEPTH_W(`SYW_BUCKET_DEPTH_W)
 ) u_guard_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .cfg_sched_en(cfg_sched_en),
     .cfg_guard_en(cfg_guard_en),
     .cfg_bucket_depth(cfg_bucket_depth),

@@ -2,7 +2,7 @@
 
 module syw_lnode_check (
     input logic clk,
-    input logic rst_n,
+    input logic design_rst_n,
 
     input logic [`SYW_LN_DATA_W*`SYW_LN_STREAMS-1:0] s_tx_tdata,
     input logic [`SYW_LN_KEEP_W*`SYW_LN_STREAMS-1:0] s_tx_tkeep,
@@ -28,6 +28,8 @@ module syw_lnode_check (
     input logic [               `SYW_LN_STREAMS-1:0] m_rx_tlast,
     input logic [               `SYW_LN_STREAMS-1:0] m_rx_tuser
 );
+
+  `include "syw_check_reset.svh"
 
   localparam int STREAMS = `SYW_LN_STREAMS;
   localparam int DW = `SYW_LN_DATA_W;
@@ -155,7 +157,7 @@ endmodule
 
 bind syw_lnode syw_lnode_check u_lnode_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .s_tx_tdata(s_tx_tdata),
     .s_tx_tkeep(s_tx_tkeep),
     .s_tx_tvalid(s_tx_tvalid),

@@ -5,7 +5,7 @@ module syw_port_in_check #(
     parameter int HAS_FIFO = 1
 ) (
     input logic                    clk,
-    input logic                    rst_n,
+    input logic                    design_rst_n,
     input logic                    s_valid,
     input logic [ `SYW_CHAR_W-1:0] s_data,
     input logic                    s_ready,
@@ -24,16 +24,11 @@ module syw_port_in_check #(
     input logic [`SYW_EV_IN_W-1:0] evt
 );
 
+  `include "syw_check_reset.svh"
+
   localparam int MARKER = `SYW_CHAR_W - 1;
 
-  // state before the first reset is random, so nothing is checked until a
-  // reset has been seen. the initial value is fine in a simulation checker.
-  logic reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk) begin
-    if (!rst_n) reset_seen <= 1'b1;
-  end
-  wire  checking = rst_n && reset_seen;
+  wire  checking = rst_n;
 
   // the local node offer may be withdrawn until its leading character is
   // taken, so its stream rules start after that
@@ -115,7 +110,7 @@ bind syw_port_in syw_port_in_check #(
     .HAS_FIFO(HAS_FIFO)
 ) u_port_in_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .s_valid(s_valid),
     .s_data(s_data),
     .s_ready(s_ready),

@@ -4,7 +4,7 @@ module syw_route_check #(
     parameter int N_LINKS = 24
 ) (
     input logic                               clk,
-    input logic                               rst_n,
+    input logic                               design_rst_n,
     input logic [                N_LINKS+1:0] lookup_valid,
     input logic [`SYW_ADDR_W*(N_LINKS+2)-1:0] lookup_addr,
     input logic [                N_LINKS+1:0] lookup_ready,
@@ -12,6 +12,8 @@ module syw_route_check #(
     input logic                               tbl_req,
     input logic                               tbl_ack
 );
+
+  `include "syw_check_reset.svh"
 
   localparam int N_PORTS = N_LINKS + 2;
   localparam int AW = `SYW_ADDR_W;
@@ -67,7 +69,7 @@ bind syw_route syw_route_check #(
     .N_LINKS(N_LINKS)
 ) u_route_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .lookup_valid(lookup_valid),
     .lookup_addr(lookup_addr),
     .lookup_ready(lookup_ready),

@@ -2,7 +2,7 @@ module syw_slot_check #(
     parameter int ROW_W = 28
 ) (
     input logic             clk,
-    input logic             rst_n,
+    input logic             design_rst_n,
     input logic             int_synced,
     input logic             int_slot_start,
     input logic             int_epoch_start,
@@ -17,6 +17,8 @@ module syw_slot_check #(
     input logic             slot_start,
     input logic             epoch_start
 );
+
+  `include "syw_check_reset.svh"
 
   // two cycles of history after reset
   logic [1:0] past_count;
@@ -69,7 +71,7 @@ bind syw_slot syw_slot_check #(
     .ROW_W(N_LINKS + 4)
 ) u_slot_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .int_synced(int_synced),
     .int_slot_start(int_slot_start),
     .int_epoch_start(int_epoch_start),

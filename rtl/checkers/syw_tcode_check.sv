@@ -2,7 +2,7 @@ module syw_tcode_check #(
     parameter N_LINKS = 24
 ) (
     input wire                   clk,
-    input wire                   rst_n,
+    input wire                   design_rst_n,
     input wire                   cfg_master,
     input wire [N_LINKS+1:0]     cfg_tx_en,
     input wire [N_LINKS-1:0]     tc_tx_tick,
@@ -17,6 +17,8 @@ module syw_tcode_check #(
     input wire [1:0]             time_flags,
     input wire [1:0]             evt
 );
+
+  `include "syw_check_reset.svh"
 
   wire master_send = cfg_master && epoch_start;
   wire [5:0] time_plus_one = time_value + 6'd1;
@@ -35,7 +37,8 @@ module syw_tcode_check #(
   end
 
   a_ticks_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> tc_tx_tick == '0 && !tun_tx_valid);
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      !design_rst_n |-> tc_tx_tick == '0 && !tun_tx_valid);
 
   a_seq_or_jump :
   assert property (@(posedge clk) disable iff (!rst_n) !(slot_tc_seq && slot_tc_jump));
@@ -79,7 +82,7 @@ bind syw_tcode syw_tcode_check #(
     .N_LINKS(N_LINKS)
 ) u_tcode_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .cfg_master(cfg_master),
     .cfg_tx_en(cfg_tx_en),
     .tc_tx_tick(tc_tx_tick),

@@ -2,7 +2,7 @@ module syw_tun_rx_check #(
     parameter N_LINKS = 24
 ) (
     input wire clk,
-    input wire rst_n,
+    input wire design_rst_n,
     input wire s_mac_tready,
     input wire lookup_valid,
     input wire [7:0] lookup_addr,
@@ -22,6 +22,8 @@ module syw_tun_rx_check #(
     input wire q_res_we,
     input wire q_add_we
 );
+
+  `include "syw_check_reset.svh"
 
   property ready_out_of_reset;
     @(posedge clk) rst_n |-> s_mac_tready;
@@ -85,7 +87,7 @@ bind syw_tun_rx syw_tun_rx_check #(
     .N_LINKS(N_LINKS)
 ) u_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .s_mac_tready(s_mac_tready),
     .lookup_valid(lookup_valid),
     .lookup_addr(lookup_addr),

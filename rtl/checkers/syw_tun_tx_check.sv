@@ -4,7 +4,7 @@ module syw_tun_tx_check #(
     parameter int N_LINKS = 24
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic design_rst_n,
 
     input logic [                  N_LINKS:0] s_lane_valid,
     input logic [`SYW_CHAR_W*(N_LINKS+1)-1:0] s_lane_data,
@@ -22,6 +22,8 @@ module syw_tun_tx_check #(
     input logic [8:0] buffer_write_pos,
     input logic [8:0] buffer_read_pos
 );
+
+  `include "syw_check_reset.svh"
 
   localparam int SOURCES = N_LINKS + 1;
   localparam int CW = `SYW_CHAR_W;
@@ -85,7 +87,7 @@ bind syw_tun_tx syw_tun_tx_check #(
     .N_LINKS(N_LINKS)
 ) u_tun_tx_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .s_lane_valid(s_lane_valid),
     .s_lane_data(s_lane_data),
     .s_lane_ready(s_lane_ready),

@@ -1,6 +1,6 @@
 module syw_tun_tx_lane_check (
     input logic clk,
-    input logic rst_n,
+    input logic design_rst_n,
 
     input logic [8:0] write_pos,
     input logic [8:0] committed,
@@ -10,6 +10,8 @@ module syw_tun_tx_lane_check (
     input logic       end_full,
     input logic       end_valid
 );
+
+  `include "syw_check_reset.svh"
 
   // staging region of 256 bytes
   a_region_bound :
@@ -29,7 +31,7 @@ endmodule
 
 bind syw_tun_tx_lane syw_tun_tx_lane_check u_lane_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .write_pos(write_pos_reg),
     .committed(committed_reg),
     .released(released_reg),

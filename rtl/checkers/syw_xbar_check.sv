@@ -2,7 +2,7 @@ module syw_xbar_check #(
     parameter int N_LINKS = 24
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic design_rst_n,
 
     input logic [      N_LINKS+1:0] in_req_valid,
     input logic [      N_LINKS+1:0] in_grant,
@@ -31,6 +31,8 @@ module syw_xbar_check #(
     input logic [                N_LINKS+1:0] resv_input_reg,
     input logic [                N_LINKS+1:0] dist_take
 );
+
+  `include "syw_check_reset.svh"
 
   localparam int NI = N_LINKS + 2;
   localparam int NO = N_LINKS + 1;
@@ -216,7 +218,7 @@ bind syw_xbar syw_xbar_check #(
     .N_LINKS(N_LINKS)
 ) u_xbar_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .in_req_valid(in_req_valid),
     .in_grant(in_grant),
     .s_in_valid(s_in_valid),
