@@ -5,10 +5,11 @@ PYTEST    ?= $(PYTHON) -m pytest
 RTL_FILES := $(shell grep -v '^[+#]' $(RTL_DIR)/syw.f)
 CHECK_FILES := $(shell grep -v '^[+#]' $(RTL_DIR)/syw_check.f)
 LINT_SIZES := 24 4
+COVERAGE_JOBS ?= 8
 
 export TMPDIR := /tmp
 
-.PHONY: lint lint-verilator lint-slang test test-units test-top elab formal model synth mutants clean
+.PHONY: lint lint-verilator lint-slang test test-units test-top coverage elab formal model synth mutants clean
 
 lint: lint-verilator lint-slang
 
@@ -18,10 +19,11 @@ lint-verilator:
 	  verilator --lint-only -Wall -I$(RTL_DIR)/include $(RTL_DIR)/syw_lint.vlt \
 	    $(RTL_FILES) --top-module syw_top -GN_LINKS=$$n || exit 1; \
 	done
-	@echo "verilator --assert on checkers, N_LINKS=4"
-	@verilator --lint-only -Wall -Wno-fatal --assert -I$(RTL_DIR)/include $(RTL_DIR)/syw_lint.vlt \
-	  $(RTL_FILES) $(CHECK_FILES) --top-module syw_top -GN_LINKS=4 2>&1 | \
-	  tee $(BUILD_DIR)/lint_checkers.log | grep -E '^%Error' && exit 1 || true
+	@for n in $(LINT_SIZES); do \
+	  echo "verilator -Wall --assert with checkers, N_LINKS=$$n"; \
+	  verilator --lint-only -Wall --assert -I$(RTL_DIR)/include $(RTL_DIR)/syw_lint.vlt \
+	    $(RTL_FILES) $(CHECK_FILES) --top-module syw_top -GN_LINKS=$$n || exit 1; \
+	done
 
 lint-slang:
 	@mkdir -p $(BUILD_DIR)
@@ -38,6 +40,14 @@ test-units:
 
 test-top:
 	$(PYTEST) -q -n 8 --dist loadgroup dv/top
+
+# a failing test still leaves its coverage, so the report runs either way
+coverage:
+	rm -rf $(BUILD_DIR)/cov/*/coverage $(BUILD_DIR)/cov/merged.dat
+	SYW_COVERAGE=1 $(PYTEST) -q -n $(COVERAGE_JOBS) --dist loadgroup dv/units dv/model/tests dv/top; \
+	tests=$$?; \
+	$(PYTHON) dv/coverage/report.py --build $(BUILD_DIR)/cov || exit 1; \
+	exit $$tests
 
 elab:
 	@mkdir -p $(BUILD_DIR)

@@ -68,3 +68,14 @@ lint_off -rule WIDTHTRUNC -file "*" -match "*Bit extraction of * requires 3 bit 
 lint_off -rule WIDTHEXPAND -file "*/syw_csr.v" -match "*expects 32 bits on the LHS*"
 lint_off -rule WIDTHEXPAND -file "*/syw_tun_rx_pick.v" -match "*expects 32 bits on the LHS*"
 lint_off -rule WIDTHEXPAND -file "*/syw_tun_rx_parse.v" -match "*expects 32 bits on the LHS*"
+
+// checkers take their unit's parameter set, and the fifo checker reads only
+// the count
+lint_off -rule UNUSEDPARAM -file "*/checkers/syw_port_in_check.sv" -match "*'N_LINKS'*"
+lint_off -rule UNUSEDPARAM -file "*/checkers/syw_csr_check.sv" -match "*'N_LINKS'*"
+lint_off -rule UNUSEDPARAM -file "*/checkers/syw_fifo_check.sv" -match "*'WIDTH'*"
+
+// the tick rule covers the link transmitters only, so the local node and
+// tunnel enable bits are not read, and the master-ignored event has no rule
+lint_off -rule UNUSEDSIGNAL -file "*/checkers/syw_tcode_check.sv" -match "*'cfg_tx_en'*"
+lint_off -rule UNUSEDSIGNAL -file "*/checkers/syw_tcode_check.sv" -match "*'evt'*"

@@ -85,6 +85,14 @@ module syw_csr_check #(
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
 
+
+  // cover points
+  logic rst_n_q;
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
+  c_access_first_cycle :
+  cover property (@(posedge clk) rst_n && !rst_n_q && psel);
+
 endmodule
 
 bind syw_csr syw_csr_check #(

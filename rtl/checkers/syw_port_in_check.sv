@@ -103,6 +103,27 @@ module syw_port_in_check #(
   a_one_spill :
   assert property (@(posedge clk) disable iff (!checking) $onehot0(evt[`SYW_EV_IN_SPILL_WINDOW:0]));
 
+
+  // cover points
+  c_spill_address :
+  cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_SPILL_ADDR]);
+  c_spill_unmapped :
+  cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_SPILL_UNMAPPED]);
+  c_spill_denied :
+  cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_SPILL_DENIED]);
+  c_spill_no_member :
+  cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_SPILL_NO_MEMBER]);
+  c_spill_timeout :
+  cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_SPILL_TIMEOUT]);
+  c_spill_window :
+  cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_SPILL_WINDOW]);
+  c_link_error_mid_packet :
+  cover property (@(posedge clk) disable iff (!checking)
+    HAS_FIFO != 0 && open_packet && link_error && evt[`SYW_EV_IN_EEP_LINK]);
+  c_link_stop_mid_packet :
+  cover property (@(posedge clk) disable iff (!checking)
+    HAS_FIFO != 0 && open_packet && !link_running && evt[`SYW_EV_IN_EEP_LINK]);
+
 endmodule
 
 bind syw_port_in syw_port_in_check #(

@@ -65,6 +65,30 @@ module syw_slot_check #(
       int_epoch_start
   ));
 
+
+  // cover points
+  // The time-code cases are read from the timer's own decode, so their names
+  // follow syw_slot_timer.
+  c_code_at_expiry :
+  cover property (@(posedge clk) disable iff (!rst_n) u_timer.code_ontime);
+  c_code_early :
+  cover property (@(posedge clk) disable iff (!rst_n) u_timer.code_early);
+  c_code_late :
+  cover property (@(posedge clk) disable iff (!rst_n) u_timer.code_late);
+  c_code_irrelevant :
+  cover property (@(posedge clk) disable iff (!rst_n) u_timer.code_irrelevant);
+  c_code_third_irrelevant :
+  cover property (@(posedge clk) disable iff (!rst_n) u_timer.code_third);
+  c_code_resync :
+  cover property (@(posedge clk) disable iff (!rst_n) u_timer.code_resync);
+  c_range_reject :
+  cover property (@(posedge clk) disable iff (!rst_n) u_timer.reject);
+  c_swap_last_slot :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_bank.swap_req && int_synced && int_slot == u_timer.cts_last_reg);
+  c_swap_epoch_start :
+  cover property (@(posedge clk) disable iff (!rst_n) u_bank.swap_req && int_epoch_start);
+
 endmodule
 
 bind syw_slot syw_slot_check #(

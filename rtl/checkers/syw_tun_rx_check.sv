@@ -81,6 +81,40 @@ module syw_tun_rx_check #(
   a_writer_idle :
   assert property (writer_idle);
 
+
+  // cover points
+  // A cell counts as reused when the free map gives it out a second time.
+  // The map is sampled a cycle late, so the first cycle after reset is skipped.
+  logic [1023:0] free_map_q;
+  logic [1023:0] cell_taken;
+  logic [1023:0] cell_reused;
+  logic          rst_n_q;
+  wire  [1023:0] cell_take = free_map_q & ~free_map;
+
+  always_ff @(posedge clk) begin
+    free_map_q <= free_map;
+    rst_n_q    <= rst_n;
+    if (!rst_n || !rst_n_q) begin
+      cell_taken  <= '0;
+      cell_reused <= '0;
+    end else begin
+      cell_taken  <= cell_taken | cell_take;
+      cell_reused <= cell_reused | (cell_taken & cell_take);
+    end
+  end
+
+  wire segment_open = |u_state.ctx_open;
+
+  c_lost_frame_mid_packet :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_state.frame_valid && u_state.gap && segment_open);
+  c_bad_frame_mid_packet :
+  cover property (@(posedge clk) disable iff (!rst_n) u_state.frame_rollback && segment_open);
+  c_queue_full_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) u_state.ev_queue_drop);
+  c_every_cell_reused :
+  cover property (@(posedge clk) disable iff (!rst_n) &cell_reused);
+
 endmodule
 
 bind syw_tun_rx syw_tun_rx_check #(

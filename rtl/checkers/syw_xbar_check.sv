@@ -212,6 +212,26 @@ module syw_xbar_check #(
       !dir_grant_q[o] || (dir_req_valid_qq[o] && !owner_before[NR-1]));
   end
 
+
+  // cover points
+  logic [NO-1:0] stopped_owned_q;
+  logic [NI-1:0] multicast_stopped_q;
+  always_comb begin
+    for (int o = 0; o < NO; o++) begin
+      stopped_owned_q[o] = |owner_q[NR*o+:NR] && !out_running_q[o];
+    end
+    for (int i = 0; i < NI; i++) begin
+      multicast_stopped_q[i] = $countones(owned_by_q[i]) > 1 && |(owned_by_q[i] & ~out_running_q);
+    end
+  end
+
+  c_output_stop_mid_packet :
+  cover property (@(posedge clk) disable iff (!checking) |stopped_owned_q);
+  c_multicast_disconnect :
+  cover property (@(posedge clk) disable iff (!checking) |multicast_stopped_q);
+  c_reset_mid_traffic :
+  cover property (@(posedge clk) reset_seen && rst_n_q && !rst_n && |busy_q);
+
 endmodule
 
 bind syw_xbar syw_xbar_check #(
