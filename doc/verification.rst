@@ -13,6 +13,9 @@ the reference model.
 Every simulation runs on Verilator with ``--assert``, random initial state
 (``--x-initial unique --x-assign unique`` and ``+verilator+rand+reset+2``)
 and fixed seeds. ``make test`` runs all of them in parallel through pytest.
+The state is random until the design's first reset edge, so every checker
+includes ``rtl/include/syw_check_reset.svh``, which holds the checker's own
+state in reset and disables its assertions until that edge has been seen.
 
 Environment
 -----------
@@ -118,7 +121,7 @@ builds one Verilator model and runs one or more cocotb tests in it.
    * - ``dv/top/test_top.py``
      - spill reasons, header deletion, group-adaptive, distribution and a
        disconnect on one member; random traffic against the model with link
-       errors, stops and backpressure (two seeds); all 24 ports; reset in
+       errors, stops and backpressure (six seeds); all 24 ports; reset in
        mid-traffic with an access on every interface in the first cycle;
        latency; time-code forwarding and master mode; local node one stream
        each way; tunnel one packet per frame each way
@@ -139,37 +142,72 @@ builds one Verilator model and runs one or more cocotb tests in it.
 Cover points
 ------------
 
+Each cover point is a ``cover property`` in a block at the end of a bound
+checker. Points that join two units sit in ``syw_top_check``, which is bound
+to ``syw_top`` only. Verilator counts their hits in the coverage data, and
+``make coverage`` lists every point as hit or missed.
+
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 30 40 30
 
    * - Cover point
+     - Properties and condition
      - Test
    * - every spill reason, counted
+     - ``c_spill_address``, ``c_spill_unmapped``, ``c_spill_denied``,
+       ``c_spill_no_member``, ``c_spill_timeout``, ``c_spill_window``: the
+       input port's spill event
      - ``test_top.py::test_routing``, port_route unit
    * - link error and link stop mid-packet
+     - ``c_link_error_mid_packet``, ``c_link_stop_mid_packet``: an EEP event
+       of a link port while the checker's packet framing has a packet open
      - ``test_top.py::test_random_traffic``, port_route unit
    * - output link stop mid-packet (drain)
+     - ``c_output_stop_mid_packet``: an owned crossbar output whose port is
+       not running
      - ``test_top.py::test_random_traffic_seed2``, xbar unit
-   * - disconnect on one destination of a distribution packet
+   * - disconnect on one destination of a multicast packet
+     - ``c_multicast_disconnect``: an input owns two or more outputs and one
+       of them is not running
      - ``test_top.py::test_routing``
    * - reset in mid-traffic, access in the first cycle
+     - ``c_reset_mid_traffic``: reset asserted while an input owns an output;
+       ``c_access_first_cycle``: ``psel`` in the first cycle after reset
      - ``test_top.py::test_reset``
    * - time-code in the cycle the last slot expires
+     - ``c_code_at_expiry``: a time-code reaches the slot engine in the cycle
+       of the timer's epoch start (the on-time case)
      - ``test_sched.py::test_time_code_corners``, slot unit
    * - third irrelevant code while a guarded packet is mid-flight
+     - ``c_third_code_guarded_packet``: the slot engine takes a third
+       irrelevant code while a link port with scheduling and guard on and
+       synchronized has a granted packet open
      - ``test_sched.py::test_guard``
    * - swap requested in the last slot and in an epoch-start cycle
+     - ``c_swap_last_slot``: a swap request while synchronized in slot
+       C_TS - 1; ``c_swap_epoch_start``: a swap request in an internal epoch
+       start cycle
      - ``test_sched.py::test_time_code_corners``, slot unit
    * - early, late, irrelevant, resynchronization, range rejection
+     - ``c_code_early``, ``c_code_late``, ``c_code_irrelevant``,
+       ``c_code_third_irrelevant``, ``c_code_resync``, ``c_range_reject``:
+       the slot timer's time-code cases and a rejected correction
      - slot unit and ``test_slot_model.py``
    * - lost frame in the middle of a segmented packet
+     - ``c_lost_frame_mid_packet``: a frame with a sequence gap while a
+       source context holds a committed open packet
      - ``test_tunnel.py::test_lost_frame``
    * - bad frame in the middle of a segmented packet
+     - ``c_bad_frame_mid_packet``: a rollback while a source context holds a
+       committed open packet
      - ``test_tunnel.py::test_bad_frame``
    * - full queue drops a whole packet
+     - ``c_queue_full_drop``: the receiver's queue drop event
      - ``test_tunnel.py::test_queue_limit``
    * - every receive cell reused
+     - ``c_every_cell_reused``: each of the 1,024 cells has been taken from
+       the free map twice
      - tun_rx unit ``cells_reused``
 
 Formal and model checking
@@ -232,9 +270,9 @@ weakness found by probing or reasoning, with its reason.
        publishes the schedule one cycle later and drives the closing flag
        from registers; it moves the fixed time-code delay by one cycle and
        was not made.
-   * - No layout, gate-level test or coverage target.
-     - ``make pnr`` and ``make coverage`` are not built. At 358,192 cells
-       the layout must run unit by unit.
+   * - No layout or gate-level test.
+     - ``make pnr`` is not built. At 358,192 cells the layout must run unit
+       by unit.
    * - Only the last time-code record of a received frame is delivered.
      - The receiver holds one time-code per frame until the commit.
    * - A frame from a MAC that breaks the beat contract loses beats in the
@@ -249,14 +287,9 @@ weakness found by probing or reasoning, with its reason.
    * - Segments that follow a refused later segment of the same packet are
        not tested.
      - Not yet written.
-   * - Random traffic runs on two fixed seeds at the top level.
+   * - Random traffic runs on six fixed seeds at the top level (1, 2, 5, 10,
+       11 and 12).
      - CI time.
-   * - Top-level random traffic with seeds 5, 10, 11 and 12 stops at time 0
-       in the guard and tunnel lane checkers (``a_bucket_depth``,
-       ``a_region_bound``, ``a_committed_order``).
-     - At the first clock edge the reset input and the state are random,
-       and ``disable iff (!rst_n)`` does not cover that edge. The input port
-       checker waits for a first reset; the other checkers do not yet.
    * - Mutants M005, M016, M029 and M030 of the tunnel receiver survive
        their test.
      - No test or equivalence proof has been written for them yet. M029

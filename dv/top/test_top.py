@@ -28,6 +28,23 @@ def test_random_traffic_seed2():
     run_top("top_random", 4, seed=2)
 
 
+# seeds whose random state at the first clock edge once tripped the checkers
+def test_random_traffic_seed5():
+    run_top("top_random", 4, seed=5)
+
+
+def test_random_traffic_seed10():
+    run_top("top_random", 4, seed=10)
+
+
+def test_random_traffic_seed11():
+    run_top("top_random", 4, seed=11)
+
+
+def test_random_traffic_seed12():
+    run_top("top_random", 4, seed=12)
+
+
 def test_all_ports():
     run_top("top_ports", 24)
 

@@ -117,7 +117,7 @@ module syw_xbar_check #(
     rst_n_qq         <= rst_n_q;
   end
 
-  wire checking = rst_n_q && rst_n_qq;
+  wire checking = rst_n && rst_n_q && rst_n_qq;
   wire [NI-1:0] in_xfer_q = s_in_valid_q & s_in_ready_q;
   wire [NO-1:0] dir_xfer_q = s_dir_valid_q & s_dir_ready_q;
   wire [NO-1:0] dir_xfer_qq = s_dir_valid_qq & s_dir_ready_qq;

@@ -50,13 +50,14 @@ the testbench is cocotb on Verilator against a Python reference model.
 The test command, run by CI through `.ci/run`, is:
 
 ```
-make lint test elab formal mutants
+make lint test elab formal mutants coverage
 ```
 
 | target | what it runs |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the full size (`N_LINKS` = 24) and the reduced size (`N_LINKS` = 4), and the checkers under `--assert`; waivers in `rtl/syw_lint.vlt`, each with its reason |
+| `make lint` | Verilator `-Wall` and slang on the full size (`N_LINKS` = 24) and the reduced size (`N_LINKS` = 4), and the checkers under `--assert` at both sizes, failing on any warning; waivers in `rtl/syw_lint.vlt`, each with its reason |
 | `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in parallel |
+| `make coverage` | the tests of `make test` again with Verilator line, branch and cover property counters, merged by `verilator_coverage`; fails below 90% of lines or branches of a unit of `rtl/*.v` or on a missed cover point that is not a known issue; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy and run against its test |
 | `make formal` | SymbiYosys proof of crossbar ownership at four ports, about 10 seconds |
@@ -92,8 +93,8 @@ comparison, the latency target and the ownership proof; the slot engine,
 guards and both sharing modes with the timing, in-slot idle and guard
 invariant tests; and the tunnel with both throughput targets. Counters,
 interrupts and fail-open and fail-closed guards are built and tested. The
-place-and-route flow (`make pnr`), the gate-level test and the coverage
-target are not built yet. `doc/verification.rst` lists the test plan and
+place-and-route flow (`make pnr`) and the gate-level test are not built
+yet. `doc/verification.rst` lists the test plan and
 the known issues.
 
 ## Documents
