@@ -160,8 +160,9 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
        input port's spill event
      - ``test_top.py::test_routing``, port_route unit
    * - link error and link stop mid-packet
-     - ``c_link_error_mid_packet``, ``c_link_stop_mid_packet``: an EEP event
-       of a link port while the checker's packet framing has a packet open
+     - ``c_link_error_mid_packet``, ``c_link_stop_mid_packet``: an error
+       pulse or a stopped link while the checker's packet framing has a
+       packet open; ``c_eep_link``: the EEP event that counts it
      - ``test_top.py::test_random_traffic``, port_route unit
    * - output link stop mid-packet (drain)
      - ``c_output_stop_mid_packet``: an owned crossbar output whose port is
@@ -173,7 +174,8 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
      - ``test_top.py::test_routing``
    * - reset in mid-traffic, access in the first cycle
      - ``c_reset_mid_traffic``: reset asserted while an input owns an output;
-       ``c_access_first_cycle``: ``psel`` in the first cycle after reset
+       ``c_access_first_cycle``: a setup phase sampled at the reset release
+       edge or the edge after it
      - ``test_top.py::test_reset``
    * - time-code in the cycle the last slot expires
      - ``c_code_at_expiry``: a time-code reaches the slot engine in the cycle

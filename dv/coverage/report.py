@@ -212,14 +212,18 @@ def main():
                 return True
         return False
 
+    # a file without points must hold nothing but instances and continuous
+    # assignments, which Verilator does not count
     seen = {key[0] for key in code}
-    for name in shipped:
-        whole_file = any(
-            fnmatch.fnmatch(f"rtl/{name}", entry["file"]) and entry["text"] == "*" and entry["kind"] == "all"
-            for entry in exclusions
-        )
-        if name not in seen and not whole_file:
+    structural = []
+    for name, path in shipped.items():
+        if name in seen:
+            continue
+        text = re.sub(r"//[^\n]*|/\*.*?\*/", "", path.read_text(), flags=re.S)
+        if re.search(r"\b(always|always_ff|always_comb|initial|function|task|if|case)\b|\?", text):
             failures.append(f"no coverage data for rtl/{name}")
+        else:
+            structural.append(name)
 
     # lines: a line is hit when any point that lists it was hit
     line_hits = defaultdict(lambda: defaultdict(bool))
@@ -263,6 +267,8 @@ def main():
     print(f"{'all':10} {totals[0]:5}/{totals[1]:5} {line_pct:5.1f}% {totals[2]:5}/{totals[3]:5} {arm_pct:5.1f}%")
     if not totals[1] or not totals[3]:
         failures.append("no line or branch points of the shipped RTL")
+    if structural:
+        print(f"without points (instances and continuous assignments only): {', '.join(structural)}")
     print(f"missed lines and branches listed in {missed_path}")
 
     for entry in exclusions:

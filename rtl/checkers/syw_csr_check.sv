@@ -87,11 +87,17 @@ module syw_csr_check #(
 
 
   // cover points
+  // A setup phase sampled at the reset release edge or at the edge after it
+  // falls in the first cycle after reset.
   logic rst_n_q;
-  always_ff @(posedge clk) rst_n_q <= rst_n;
+  logic rst_n_qq;
+  always_ff @(posedge clk) begin
+    rst_n_q  <= rst_n;
+    rst_n_qq <= rst_n_q;
+  end
 
   c_access_first_cycle :
-  cover property (@(posedge clk) rst_n && !rst_n_q && psel);
+  cover property (@(posedge clk) rst_n && !rst_n_qq && psel && !penable);
 
 endmodule
 

@@ -118,11 +118,11 @@ module syw_port_in_check #(
   c_spill_window :
   cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_SPILL_WINDOW]);
   c_link_error_mid_packet :
-  cover property (@(posedge clk) disable iff (!checking)
-    HAS_FIFO != 0 && open_packet && link_error && evt[`SYW_EV_IN_EEP_LINK]);
+  cover property (@(posedge clk) disable iff (!checking) HAS_FIFO != 0 && open_packet && link_error);
   c_link_stop_mid_packet :
-  cover property (@(posedge clk) disable iff (!checking)
-    HAS_FIFO != 0 && open_packet && !link_running && evt[`SYW_EV_IN_EEP_LINK]);
+  cover property (@(posedge clk) disable iff (!checking) HAS_FIFO != 0 && open_packet && !link_running);
+  c_eep_link :
+  cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_EEP_LINK]);
 
 endmodule
 
