@@ -1,8 +1,4 @@
 #!/usr/bin/env python3
-"""Merge the coverage files of a SYW_COVERAGE=1 test run and report line,
-branch and cover point figures. Exits non-zero below the limits, on a missed
-cover point that is not a known issue, or on anything it cannot read."""
-
 import argparse
 import fnmatch
 import re
@@ -128,6 +124,11 @@ def main():
             failures.append(f"missing coverage file {data.relative_to(args.build)}")
         else:
             files.append(data)
+
+    if not files:
+        for failure in failures:
+            print(f"FAIL: {failure}")
+        return 1
 
     # merge
     tool = shutil.which("verilator_coverage")
