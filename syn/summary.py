@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import os
 import re
 import sys
 
@@ -11,10 +12,21 @@ TIMING_LINE = re.compile(
 HOLD_LINE = re.compile(r"hold (\S+) failing (\d+) wns " + NUMBER + r" start (\S+) end (\S+)$")
 SECTIONS = ["checks", "worst paths per unit", "setup slack", "hold slack", "end"]
 
+# every path before placement keeps 15% of the clock period for the wires
+MARGIN_SHARE = 0.15
+SDC_FILE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "constraint.sdc")
+
 
 def fail(message):
     print(f"summary: {message}", file=sys.stderr)
     sys.exit(1)
+
+
+def clock_period(path):
+    match = re.search(r"^set clk_period ([0-9.]+)$", open(path).read(), re.M)
+    if not match:
+        fail(f"{path}: no clock period")
+    return float(match.group(1))
 
 
 def yosys_total(path):
@@ -104,6 +116,7 @@ def parse_worst_paths(lines):
 def main():
     if len(sys.argv) != 4:
         fail("usage: summary.py synth_stat.txt sta_units.txt sta.log")
+    margin = MARGIN_SHARE * clock_period(SDC_FILE)
     total, area = yosys_total(sys.argv[1])
     units, macros, timing, hold_units = read_units(sys.argv[2])
     sections = read_sta_log(sys.argv[3])
@@ -136,11 +149,16 @@ def main():
         print(f"{unit:<14}{cell:<22}{instance}")
     print()
 
-    print("Setup timing per unit, slow corner (ps, near is slack under 10% of the period)")
-    print(f"{'unit':<14}{'endpoints':>10}{'near':>7}{'failing':>8}{'wns':>9}{'tns':>10}  worst path")
+    print("Setup timing per unit, slow corner (ps, near is slack under 10% of the period,")
+    print(f"spare is the worst slack less the required {margin:.0f} ps)")
+    print(f"{'unit':<14}{'endpoints':>10}{'near':>7}{'failing':>8}{'wns':>9}{'spare':>9}{'tns':>10}  worst path")
+    short = []
     for name, (ends, near, failing, worst, negative, start, end) in sorted(
             timing.items(), key=lambda item: item[1][3]):
-        print(f"{name:<14}{ends:>10}{near:>7}{failing:>8}{worst:>9.1f}{negative:>10.1f}  {start} -> {end}")
+        print(f"{name:<14}{ends:>10}{near:>7}{failing:>8}{worst:>9.1f}{worst - margin:>9.1f}"
+              f"{negative:>10.1f}  {start} -> {end}")
+        if worst < margin:
+            short.append(name)
     print()
 
     if hold_units:
@@ -159,6 +177,8 @@ def main():
         fail("hold violations per unit disagree with the worst hold slack")
     if wns < 0 or hold < 0:
         fail("timing is not met")
+    if short:
+        fail(f"setup slack below {margin:.0f} ps in {', '.join(short)}")
 
 
 if __name__ == "__main__":
