@@ -16,11 +16,11 @@ module syw_guard #(
     input wire [        `SYW_MAX_LEN_W-1:0] cfg_max_len,
     input wire [        `SYW_OVERRUN_W-1:0] cfg_overrun,
 
-    // published schedule, this port's bits
+    // published schedule, this port's bits, now and two cycles ahead
     input wire synced,
     input wire row_allow,
+    input wire synced_ahead,
     input wire next_allow,
-    input wire closing,
 
     // port_in hooks
     input  wire                      lead_valid,
@@ -40,7 +40,14 @@ module syw_guard #(
   localparam LEN_W = `SYW_MAX_LEN_W;
   localparam OVR_W = `SYW_OVERRUN_W;
 
+  reg sched_en_d1_reg;
+  reg sched_en_d2_reg;
+  reg guard_en_d1_reg;
+  reg guard_en_d2_reg;
+  reg fail_open_d1_reg;
+  reg fail_open_d2_reg;
   reg guard_en_reg;
+  reg start_ok_reg;
   reg [DEPTH_W-1:0] tokens_reg;
   reg [DEPTH_W-1:0] tokens_next;
   reg [INTERVAL_W-1:0] interval_reg;
@@ -57,15 +64,19 @@ module syw_guard #(
   reg [`SYW_EV_GUARD_W-1:0] evt_reg;
   reg [`SYW_EV_GUARD_W-1:0] evt_next;
 
-  wire slot_rules = cfg_guard_en & cfg_sched_en;
-  wire turned_on = cfg_guard_en & ~guard_en_reg;
+  // mode in force, two cycles after the csr, so that a start window formed
+  // from the csr value judges its grant by the mode in force at the grant
+  wire guard_on = guard_en_d2_reg;
+  wire fail_open = fail_open_d2_reg;
+  wire slot_rules = guard_en_d2_reg & sched_en_d2_reg;
+  wire turned_on = guard_on & ~guard_en_reg;
 
   // slot check
   wire slot_fail = slot_rules & synced & ~row_allow;
-  wire unsync_fail = slot_rules & ~synced & ~cfg_fail_open;
+  wire unsync_fail = slot_rules & ~synced & ~fail_open;
 
   // leaky bucket, full after reset and whenever the guard is turned on
-  wire bucket_on = cfg_guard_en & (cfg_bucket_interval != {INTERVAL_W{1'b0}});
+  wire bucket_on = guard_on & (cfg_bucket_interval != {INTERVAL_W{1'b0}});
   wire [DEPTH_W-1:0] tokens =
       (turned_on | (tokens_reg > cfg_bucket_depth)) ? cfg_bucket_depth : tokens_reg;
   wire token_fail = bucket_on & (tokens == {DEPTH_W{1'b0}});
@@ -94,12 +105,13 @@ module syw_guard #(
     end
   end
 
-  // start window, also the window of the overrun rule
-  wire window_open = ~slot_rules | (synced ? (row_allow & (~closing | next_allow)) : cfg_fail_open);
+  // start window of a grant two cycles ahead, registered for the decision
+  // cycle, and the window of the overrun rule
+  wire window_ahead = ~(cfg_guard_en & cfg_sched_en) | (synced_ahead ? next_allow : cfg_fail_open);
 
   // packet in flight, length and closed-window count
   wire in_pkt_next = pkt_grant | (in_pkt_reg & ~pkt_end);
-  wire len_cut = cfg_guard_en & (cfg_max_len != {LEN_W{1'b0}}) & in_pkt_reg & (len_reg >= cfg_max_len);
+  wire len_cut = guard_on & (cfg_max_len != {LEN_W{1'b0}}) & in_pkt_reg & (len_reg >= cfg_max_len);
   wire overrun_cut = slot_rules & (cfg_overrun != {OVR_W{1'b0}}) & in_pkt_reg & (closed_reg >= cfg_overrun);
 
   always @* begin
@@ -107,7 +119,7 @@ module syw_guard #(
     else if (in_pkt_reg & pkt_char & (len_reg != {LEN_W{1'b1}})) len_next = len_reg + 1'b1;
     else len_next = len_reg;
 
-    if (in_pkt_next & ~window_open)
+    if (in_pkt_next & ~start_ok_reg)
       closed_next = (closed_reg != {OVR_W{1'b1}}) ? closed_reg + 1'b1 : closed_reg;
     else closed_next = {OVR_W{1'b0}};
 
@@ -135,7 +147,14 @@ module syw_guard #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      sched_en_d1_reg <= 1'b0;
+      sched_en_d2_reg <= 1'b0;
+      guard_en_d1_reg <= 1'b0;
+      guard_en_d2_reg <= 1'b0;
+      fail_open_d1_reg <= 1'b0;
+      fail_open_d2_reg <= 1'b0;
       guard_en_reg <= 1'b0;
+      start_ok_reg <= 1'b1;
       tokens_reg <= {DEPTH_W{1'b0}};
       interval_reg <= {INTERVAL_W{1'b0}};
       in_pkt_reg <= 1'b0;
@@ -145,7 +164,14 @@ module syw_guard #(
       cut_len_reg <= 1'b0;
       evt_reg <= {`SYW_EV_GUARD_W{1'b0}};
     end else begin
-      guard_en_reg <= cfg_guard_en;
+      sched_en_d1_reg <= cfg_sched_en;
+      sched_en_d2_reg <= sched_en_d1_reg;
+      guard_en_d1_reg <= cfg_guard_en;
+      guard_en_d2_reg <= guard_en_d1_reg;
+      fail_open_d1_reg <= cfg_fail_open;
+      fail_open_d2_reg <= fail_open_d1_reg;
+      guard_en_reg <= guard_on;
+      start_ok_reg <= window_ahead;
       tokens_reg <= tokens_next;
       interval_reg <= interval_next;
       in_pkt_reg <= in_pkt_next;
@@ -158,7 +184,7 @@ module syw_guard #(
   end
 
   assign lead_verdict = verdict;
-  assign start_ok = window_open;
+  assign start_ok = start_ok_reg;
   assign cut = cut_reg | len_cut | overrun_cut;
   assign evt = evt_reg;
 

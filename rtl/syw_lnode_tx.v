@@ -23,7 +23,7 @@ module syw_lnode_tx (
     input wire                         cfg_sched_en,
     input wire                         cfg_share_prio,
     input wire [2*`SYW_LN_STREAMS-1:0] cfg_prio,
-    input wire                         synced,
+    input wire                         synced_ahead,
     input wire                         row_allow,
     input wire                         next_allow,
     input wire                         closing,
@@ -125,9 +125,9 @@ module syw_lnode_tx (
         higher[g] = |(s_tx_tvalid & outranked[STREAMS*g+:STREAMS]);
         if (!cfg_sched_en) eligible[g] = 1'b1;
         else if (!cfg_share_prio)
-          eligible[g] = synced && cur_valid && cur_stream == g &&
+          eligible[g] = synced_ahead && cur_valid && cur_stream == g &&
               (!closing || (next_valid && next_stream == g));
-        else eligible[g] = synced && row_open && !higher[g];
+        else eligible[g] = synced_ahead && row_open && !higher[g];
         top[g] = waiting[g] && !(|(waiting & outranked[STREAMS*g+:STREAMS]));
       end
     end
@@ -239,12 +239,12 @@ module syw_lnode_tx (
       user_next  = s_tx_tuser[sel_reg];
     end
 
-    // start_ok lags the schedule by one cycle. This is safe because closing
-    // covers the two cycles before a published boundary and a grant takes
-    // effect in the cycle after the request.
+    // start_ok is formed two cycles before the grant it allows. The rows are
+    // covered by the closing lookahead and sync by synced_ahead, and the mode
+    // bits count for port 25 grants two cycles after they reach this rule.
     start_ok_next = eligible[sel_next];
 
-    granted_next = state_next == ST_OFFER && (granted_reg || offer_grant);
+    granted_next  = state_next == ST_OFFER && (granted_reg || offer_grant);
   end
 
   always @(posedge clk) begin

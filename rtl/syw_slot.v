@@ -28,6 +28,7 @@ module syw_slot #(
 
     // published schedule
     output wire                   synced,
+    output wire                   synced_ahead,
     output wire [`SYW_SLOT_W-1:0] slot_index,
     output wire [    N_LINKS+3:0] row_cur,
     output wire [    N_LINKS+3:0] row_next,
@@ -126,54 +127,71 @@ module syw_slot #(
 
   assign int_row = int_epoch_start ? row_zero : int_slot_start ? row_prefetch : row_hold_reg;
 
-  // published two cycles later
+  // published three cycles later
   reg              synced_d1_reg;
   reg              synced_d2_reg;
+  reg              synced_d3_reg;
   reg [SLOT_W-1:0] slot_d1_reg;
   reg [SLOT_W-1:0] slot_d2_reg;
+  reg [SLOT_W-1:0] slot_d3_reg;
   reg [ ROW_W-1:0] row_d1_reg;
   reg [ ROW_W-1:0] row_d2_reg;
+  reg [ ROW_W-1:0] row_d3_reg;
   reg              slot_start_d1_reg;
   reg              slot_start_d2_reg;
+  reg              slot_start_d3_reg;
   reg              epoch_start_d1_reg;
   reg              epoch_start_d2_reg;
+  reg              epoch_start_d3_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       row_hold_reg <= {ROW_W{1'b0}};
       synced_d1_reg <= 1'b0;
       synced_d2_reg <= 1'b0;
+      synced_d3_reg <= 1'b0;
       slot_d1_reg <= {SLOT_W{1'b0}};
       slot_d2_reg <= {SLOT_W{1'b0}};
+      slot_d3_reg <= {SLOT_W{1'b0}};
       row_d1_reg <= {ROW_W{1'b0}};
       row_d2_reg <= {ROW_W{1'b0}};
+      row_d3_reg <= {ROW_W{1'b0}};
       slot_start_d1_reg <= 1'b0;
       slot_start_d2_reg <= 1'b0;
+      slot_start_d3_reg <= 1'b0;
       epoch_start_d1_reg <= 1'b0;
       epoch_start_d2_reg <= 1'b0;
+      epoch_start_d3_reg <= 1'b0;
     end else begin
       row_hold_reg <= int_row;
       synced_d1_reg <= int_synced;
       synced_d2_reg <= synced_d1_reg;
+      synced_d3_reg <= synced_d2_reg;
       slot_d1_reg <= int_slot;
       slot_d2_reg <= slot_d1_reg;
+      slot_d3_reg <= slot_d2_reg;
       row_d1_reg <= int_row;
       row_d2_reg <= row_d1_reg;
+      row_d3_reg <= row_d2_reg;
       slot_start_d1_reg <= int_slot_start;
       slot_start_d2_reg <= slot_start_d1_reg;
+      slot_start_d3_reg <= slot_start_d2_reg;
       epoch_start_d1_reg <= int_epoch_start;
       epoch_start_d2_reg <= epoch_start_d1_reg;
+      epoch_start_d3_reg <= epoch_start_d2_reg;
     end
   end
 
-  assign synced = synced_d2_reg;
-  assign slot_index = slot_d2_reg;
-  assign row_cur = row_d2_reg;
-  assign slot_start = slot_start_d2_reg;
-  assign epoch_start = epoch_start_d2_reg;
+  assign synced = synced_d3_reg;
+  assign slot_index = slot_d3_reg;
+  assign row_cur = row_d3_reg;
+  assign slot_start = slot_start_d3_reg;
+  assign epoch_start = epoch_start_d3_reg;
 
-  // lookahead while a published start is two cycles or less away
-  assign closing = int_slot_start | slot_start_d1_reg;
-  assign row_next = int_row;
+  // lookahead, all from flops: a published start one or two cycles away, and
+  // the row and sync state published two cycles later
+  assign closing = slot_start_d1_reg | slot_start_d2_reg;
+  assign row_next = row_d1_reg;
+  assign synced_ahead = synced_d1_reg;
 
 endmodule

@@ -178,6 +178,7 @@ module syw_top #(
 
   // published schedule
   wire                   synced;
+  wire                   synced_ahead;
   wire [`SYW_SLOT_W-1:0]  slot_index;
   wire [ROW_W-1:0]       row_cur;
   wire [ROW_W-1:0]       row_next;
@@ -325,8 +326,8 @@ module syw_top #(
           .cfg_overrun(cfg_overrun[`SYW_OVERRUN_W*(p-1)+:`SYW_OVERRUN_W]),
           .synced(synced),
           .row_allow(row_cur[p-1]),
+          .synced_ahead(synced_ahead),
           .next_allow(row_next[p-1]),
-          .closing(closing),
           .lead_valid(lead_valid),
           .lead_verdict(lead_verdict),
           .start_ok(start_ok),
@@ -419,7 +420,7 @@ module syw_top #(
       .cfg_sched_en(cfg_sched_en),
       .cfg_share_prio(cfg_share_prio),
       .cfg_prio(cfg_ln_prio),
-      .synced(synced),
+      .synced_ahead(synced_ahead),
       .row_allow(row_cur[N_LOUT-1]),
       .next_allow(row_next[N_LOUT-1]),
       .closing(closing),
@@ -532,6 +533,7 @@ module syw_top #(
       .swap_req(swap_req),
       .swap_pending(swap_pending),
       .synced(synced),
+      .synced_ahead(synced_ahead),
       .slot_index(slot_index),
       .row_cur(row_cur),
       .row_next(row_next),

@@ -50,37 +50,54 @@ module syw_xbar #(
 
   genvar g;
   genvar h;
-  integer             i;
+  integer i;
+
+  // bit k of the result is the or of x[k-1:0]
+  function [NR-1:0] any_below;
+    input [NR-1:0] x;
+    reg [NR-1:0] acc;
+    integer step;
+    begin
+      acc = x << 1;
+      for (step = 1; step < NR; step = step * 2) acc = acc | (acc << step);
+      any_below = acc;
+    end
+  endfunction
 
   // registered state
-  reg     [   NI-1:0] busy_reg;
-  reg     [   NI-1:0] busy_next;
-  reg     [   NI-1:0] grant_reg;
-  reg     [   NI-1:0] grant_next;
-  reg     [   NO-1:0] dir_grant_reg;
-  reg     [   NO-1:0] dir_grant_next;
-  reg     [   NO-1:0] lane_own_reg;
-  reg     [   NO-1:0] lane_own_next;
-  reg                 resv_valid_reg;
-  reg                 resv_valid_next;
-  reg     [   NI-1:0] resv_input_reg;
-  reg     [   NI-1:0] resv_input_next;
-  reg     [   NM-1:0] resv_mask_reg;
-  reg     [   NM-1:0] resv_mask_next;
-  reg     [   NM-1:0] removed_reg;
-  reg     [   NM-1:0] removed_next;
-  reg                 first_reg;
+  reg  [   NI-1:0] busy_reg;
+  reg  [   NI-1:0] busy_next;
+  reg  [   NI-1:0] grant_reg;
+  reg  [   NI-1:0] grant_next;
+  reg  [   NO-1:0] dir_grant_reg;
+  reg  [   NO-1:0] dir_grant_next;
+  reg  [   NO-1:0] lane_own_reg;
+  reg  [   NO-1:0] lane_own_next;
+  reg              resv_valid_reg;
+  reg              resv_valid_next;
+  reg  [   NI-1:0] resv_input_reg;
+  reg  [   NI-1:0] resv_input_next;
+  reg  [   NM-1:0] resv_mask_reg;
+  reg  [   NM-1:0] resv_mask_next;
+  reg  [   NM-1:0] removed_reg;
+  reg  [   NM-1:0] removed_next;
+  reg              first_reg;
+  reg  [NO*NR-1:0] offer_reg;
+  reg  [NO*NR-1:0] prio_reg;
 
   // output unit views
-  wire    [NO*NR-1:0] owner;
-  wire    [   NO-1:0] out_idle;
-  wire    [   NO-1:0] out_can_take;
-  wire    [   NO-1:0] lane_can_take;
-  wire    [   NO-1:0] evt_drain;
-  wire    [   NO-1:0] out_accept;
+  wire [NO*NR-1:0] owner;
+  wire [   NO-1:0] out_idle;
+  wire [   NO-1:0] out_can_take;
+  wire [   NO-1:0] lane_can_take;
+  wire [   NO-1:0] evt_drain;
+  wire [   NO-1:0] out_accept;
+  wire [   NO-1:0] offer_pending;
+  wire [   NI-1:0] in_offered;
+  wire [NO*NR-1:0] prio_next;
 
   // masks with the lane bit of the tunnel queue cleared, which has no lane
-  wire    [NI*NM-1:0] req_mask;
+  wire [NI*NM-1:0] req_mask;
   generate
     for (g = 0; g < NI; g = g + 1) begin : g_mask
       if (g == NI - 1) begin : g_queue
@@ -158,48 +175,67 @@ module syw_xbar #(
   wire resv_live = resv_valid_reg && (|(resv_input_reg & req_dist)) && (live_mask == resv_mask_reg);
 
   // held members are idle, and a member whose port stopped is removed
-  wire [NM-1:0] member_ready = ~resv_mask_reg | ~port_running | {1'b1, out_idle};
+  wire [NM-1:0] member_ready = ~resv_mask_reg | ~port_running | {1'b1, out_idle & ~offer_pending};
   wire resv_fire = resv_live && (&member_ready);
   wire [NM-1:0] dist_take = {NM{resv_fire}} & resv_mask_reg & port_running;
 
-  // output arbitration
+  // Arbitration takes two cycles. Each open output offers itself to one
+  // requester (offer stage), and in the next cycle every input keeps one of
+  // its offers if its request still stands (keep stage). The grant pulse
+  // follows the keep stage, so the request that decides a grant carries the
+  // start window of the grant cycle.
   wire [NO-1:0] reserved = {NO{resv_valid_reg}} & resv_mask_reg[NO-1:0];
-  wire [NO-1:0] out_open = out_idle & out_running & ~reserved;
-  wire [NO*NR-1:0] arb_grant;
+  wire [NO-1:0] out_open = out_idle & out_running & ~reserved & ~offer_pending;
+  wire [NO*NR-1:0] offer_next;
   wire [NO*NR-1:0] final_grant;
   wire [NI*NM-1:0] offer;
   wire [NI*NM-1:0] keep;
 
   generate
-    for (g = 0; g < NO; g = g + 1) begin : g_arb
-      wire [NR-1:0] arb_req;
-      for (h = 0; h < NI; h = h + 1) begin : g_req
-        assign arb_req[h] = out_open[g] && req_post[h] && req_mask[NM*h+g];
+    for (g = 0; g < NO; g = g + 1) begin : g_pending
+      assign offer_pending[g] = |offer_reg[NR*g+:NR];
+    end
+    for (h = 0; h < NI; h = h + 1) begin : g_offered
+      wire [NO-1:0] column;
+      for (g = 0; g < NO; g = g + 1) begin : g_column
+        assign column[g] = offer_reg[NR*g+h];
       end
-      assign arb_req[NR-1] = out_open[g] && dir_req_valid[g];
-
-      syw_rr_arb #(
-          .N(NR)
-      ) u_arb (
-          .clk(clk),
-          .rst_n(rst_n),
-          .req(arb_req),
-          .advance(|final_grant[NR*g+:NR]),
-          .grant(arb_grant[NR*g+:NR])
-      );
-
-      for (h = 0; h < NI; h = h + 1) begin : g_final
-        assign final_grant[NR*g+h] = arb_grant[NR*g+h] && keep[NM*h+g];
-      end
-      assign final_grant[NR*g+NR-1] = arb_grant[NR*g+NR-1];
+      assign in_offered[h] = |column;
     end
   endgenerate
 
-  // several outputs granting one input: its rotating priority keeps one
+  // offer stage, round-robin per output with the priority set above the last
+  // kept requester
+  generate
+    for (g = 0; g < NO; g = g + 1) begin : g_arb
+      wire [NR-1:0] arb_req;
+      for (h = 0; h < NI; h = h + 1) begin : g_req
+        assign arb_req[h] = out_open[g] && req_post[h] && !in_offered[h] && req_mask[NM*h+g];
+      end
+      assign arb_req[NR-1] = out_open[g] && dir_req_valid[g];
+
+      wire [NR-1:0] prio = prio_reg[NR*g+:NR];
+      wire [NR-1:0] req_high = arb_req & prio;
+      wire [NR-1:0] pick_high = req_high & ~any_below(req_high);
+      wire [NR-1:0] pick_low = arb_req & ~any_below(arb_req);
+      assign offer_next[NR*g+:NR] = (|req_high) ? pick_high : pick_low;
+
+      // keep stage: an offer counts while its request stands in this cycle
+      wire [NR-1:0] offered = offer_reg[NR*g+:NR];
+      for (h = 0; h < NI; h = h + 1) begin : g_final
+        assign final_grant[NR*g+h] = offered[h] && keep[NM*h+g];
+      end
+      assign final_grant[NR*g+NR-1] = offered[NR-1] && dir_req_valid[g] && out_running[g];
+
+      assign prio_next[NR*g+:NR] = (|final_grant[NR*g+:NR]) ? any_below(offered) : prio;
+    end
+  endgenerate
+
+  // several offers to one input: its rotating priority keeps one
   generate
     for (h = 0; h < NI; h = h + 1) begin : g_keep
       for (g = 0; g < NO; g = g + 1) begin : g_offer
-        assign offer[NM*h+g] = arb_grant[NR*g+h];
+        assign offer[NM*h+g] = offer_reg[NR*g+h] && req_post[h] && req_mask[NM*h+g] && out_running[g];
       end
       if (h < NO) begin : g_has_lane
         assign offer[NM*h+LANE] = req_post[h] && req_mask[NM*h+LANE] && tunnel_running;
@@ -256,6 +292,8 @@ module syw_xbar #(
       resv_mask_reg  <= {NM{1'b0}};
       removed_reg    <= {NM{1'b0}};
       first_reg      <= 1'b1;
+      offer_reg      <= {NO * NR{1'b0}};
+      prio_reg       <= {NO * NR{1'b1}};
     end else begin
       busy_reg       <= busy_next;
       grant_reg      <= grant_next;
@@ -266,6 +304,8 @@ module syw_xbar #(
       resv_mask_reg  <= resv_mask_next;
       removed_reg    <= removed_next;
       first_reg      <= 1'b0;
+      offer_reg      <= offer_next;
+      prio_reg       <= prio_next;
     end
   end
 

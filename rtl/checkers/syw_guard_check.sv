@@ -7,9 +7,16 @@ module syw_guard_check #(
     input logic               rst_n,
     input logic               cfg_sched_en,
     input logic               cfg_guard_en,
+    input logic               cfg_fail_open,
     input logic [DEPTH_W-1:0] cfg_bucket_depth,
     input logic               synced,
     input logic               row_allow,
+    input logic               synced_ahead,
+    input logic               next_allow,
+    input logic               sched_en,
+    input logic               guard_en,
+    input logic               fail_open,
+    input logic               start_ok,
     input logic               lead_valid,
     input logic [        1:0] lead_verdict,
     input logic               pkt_grant,
@@ -18,28 +25,48 @@ module syw_guard_check #(
     input logic [DEPTH_W-1:0] tokens
 );
 
+  // state before the first reset is random, so nothing is checked until a
+  // reset has been seen. the initial value is fine in a simulation checker.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+  wire  checking = rst_n && reset_seen;
+
   logic past_valid;
   always_ff @(posedge clk) past_valid <= rst_n;
 
-  wire guarded = cfg_sched_en && cfg_guard_en && synced;
-
-  // guard invariant, for a grant decided and taking effect under the slot rules
+  // guard invariant in every cycle, judged by the mode in force at the grant
   a_grant_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid && pkt_grant && guarded && $past(
-      guarded
-  ) |-> row_allow);
+  assert property (@(posedge clk) disable iff (!checking)
+    pkt_grant && sched_en && guard_en |-> (synced ? row_allow : fail_open));
+
+  // the registered window is the one of the cycle after it
+  a_window_ahead :
+  assert property (@(posedge clk) disable iff (!checking) past_valid |-> start_ok == $past(
+      !(cfg_guard_en && cfg_sched_en) || (synced_ahead ? next_allow : cfg_fail_open)
+  ));
+
+  // mode in force two cycles after the csr
+  a_mode_delay :
+  assert property (@(posedge clk) disable iff (!checking) past_valid && $past(
+      past_valid
+  ) |-> {sched_en, guard_en, fail_open} == $past(
+      {cfg_sched_en, cfg_guard_en, cfg_fail_open}, 2
+  ));
 
   // bucket never holds more than its depth
   a_bucket_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> tokens <= $past(
+  assert property (@(posedge clk) disable iff (!checking) past_valid |-> tokens <= $past(
       cfg_bucket_depth
   ));
 
   a_cut_in_packet :
-  assert property (@(posedge clk) disable iff (!rst_n) cut |-> in_pkt);
+  assert property (@(posedge clk) disable iff (!checking) cut |-> in_pkt);
   a_off_passes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    lead_valid && !cfg_guard_en |-> lead_verdict == 2'd0);
+  assert property (@(posedge clk) disable iff (!checking)
+    lead_valid && !guard_en |-> lead_verdict == 2'd0);
 
 endmodule
 
@@ -50,9 +77,16 @@ bind syw_guard syw_guard_check #(
     .rst_n(rst_n),
     .cfg_sched_en(cfg_sched_en),
     .cfg_guard_en(cfg_guard_en),
+    .cfg_fail_open(cfg_fail_open),
     .cfg_bucket_depth(cfg_bucket_depth),
     .synced(synced),
     .row_allow(row_allow),
+    .synced_ahead(synced_ahead),
+    .next_allow(next_allow),
+    .sched_en(sched_en_d2_reg),
+    .guard_en(guard_en_d2_reg),
+    .fail_open(fail_open_d2_reg),
+    .start_ok(start_ok),
     .lead_valid(lead_valid),
     .lead_verdict(lead_verdict),
     .pkt_grant(pkt_grant),

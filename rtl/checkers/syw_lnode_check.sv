@@ -17,6 +17,13 @@ module syw_lnode_check (
     input logic                   start_ok,
     input logic                   offer_grant,
 
+    input logic                  cfg_sched_en,
+    input logic                  cfg_share_prio,
+    input logic                  synced_ahead,
+    input logic                  row_allow,
+    input logic [`SYW_PID_W-1:0] proto_cur,
+    input logic [           1:0] offer_stream,
+
     input logic                   s_out_valid,
     input logic [`SYW_CHAR_W-1:0] s_out_data,
     input logic                   s_out_ready,
@@ -108,6 +115,33 @@ module syw_lnode_check (
       m_offer_valid && m_offer_data[`SYW_CHAR_W-1] |->
       m_offer_data == `SYW_CHAR_EOP || m_offer_data == `SYW_CHAR_EEP);
 
+  // port 25 grants in an allowed slot, judged by the mode of two cycles
+  // before the grant and the published row and sync state of the grant cycle
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  logic [1:0] history;
+  logic [1:0] sched_pipe;
+  logic [1:0] share_pipe;
+  logic [1:0] synced_pipe;
+  always_ff @(posedge clk) begin
+    if (!rst_n) history <= 2'd0;
+    else if (history != 2'd2) history <= history + 2'd1;
+    sched_pipe  <= {sched_pipe[0], cfg_sched_en};
+    share_pipe  <= {share_pipe[0], cfg_share_prio};
+    synced_pipe <= {synced_pipe[0], synced_ahead};
+  end
+
+  wire whole_slot_ok = proto_cur[`SYW_PID_W-1] && proto_cur[1:0] == offer_stream;
+
+  a_grant_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      history == 2'd2 && offer_grant && sched_pipe[1] |->
+      synced_pipe[1] && (share_pipe[1] ? row_allow : whole_slot_ok));
+
   // crossbar output 25
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -167,6 +201,12 @@ bind syw_lnode syw_lnode_check u_lnode_check (
     .m_offer_ready(m_offer_ready),
     .start_ok(start_ok),
     .offer_grant(offer_grant),
+    .cfg_sched_en(cfg_sched_en),
+    .cfg_share_prio(cfg_share_prio),
+    .synced_ahead(synced_ahead),
+    .row_allow(row_allow),
+    .proto_cur(proto_cur),
+    .offer_stream(u_tx.sel_reg),
     .s_out_valid(s_out_valid),
     .s_out_data(s_out_data),
     .s_out_ready(s_out_ready),

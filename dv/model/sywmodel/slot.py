@@ -1,7 +1,7 @@
 from dataclasses import dataclass, field
 
 FRACTION = 256
-SLOT_LEAD = 2
+SLOT_LEAD = 3
 DTS_CFG_MIN = 1024 * FRACTION
 DTS_CFG_MAX = 42_500_000 * FRACTION
 DTS_CALC_MIN = 1014 * FRACTION

@@ -30,19 +30,24 @@ CONFIG = [
     "cfg_overrun",
     "synced",
     "row_allow",
+    "synced_ahead",
     "next_allow",
-    "closing",
 ]
 PULSES = ["lead_valid", "pkt_grant", "pkt_char", "pkt_cut", "pkt_end"]
 
 
-def window(sched, guard, fail_open, synced, allow, nxt, closing):
-    """Start window as the guard rules define it."""
+# the csr mode bits are in force at the guard two cycles after they change
+MODE_DELAY = 2
+
+
+def window(sched, guard, fail_open, synced, allow):
+    """Start window of a grant cycle from the mode in force, the published
+    sync state and the published row of that cycle."""
     if not (sched and guard):
         return 1
     if not synced:
         return fail_open
-    return int(allow and (not closing or nxt))
+    return int(allow)
 
 
 class Bench:
@@ -53,6 +58,7 @@ class Bench:
         self.verdicts = [0] * 4
         self.rst = 0
         self.n = 0
+        self.drive = None
 
     async def start(self, **cfg):
         d = self.dut
@@ -67,6 +73,9 @@ class Bench:
         self.rst = 1
         self.events = [0] * 5
         self.verdicts = [0] * 4
+        # let the mode reach the guard
+        await self.idle(MODE_DELAY)
+        self.events = [0] * 5
 
     async def cycle(self, **pulses):
         """Advance to the next cycle, drive it and return its settled outputs."""
@@ -78,6 +87,8 @@ class Bench:
         for bit in range(5):
             self.events[bit] += evt >> bit & 1
         d.rst_n.value = self.rst
+        if self.drive is not None:
+            self.cfg.update(self.drive(self.n))
         for name in CONFIG:
             getattr(d, name).value = self.cfg[name]
         for name in PULSES:
@@ -113,7 +124,8 @@ async def slot_check_and_discards(dut):
     expected_events = [0] * 5
     for sched, guard, fail_open, synced, allow in cases:
         b.cfg.update(cfg_sched_en=sched, cfg_guard_en=guard, cfg_fail_open=fail_open, synced=synced,
-                     row_allow=allow, next_allow=allow)
+                     row_allow=allow, synced_ahead=synced, next_allow=allow)
+        await b.idle(MODE_DELAY)
         out = await b.cycle(lead_valid=1)
         if sched and guard and synced and not allow:
             want = SLOT
@@ -137,13 +149,18 @@ async def start_window_table(dut):
     b = Bench(dut)
     await b.start()
     rng = random.Random(3)
+    before = None
     for _ in range(400):
         v = [rng.randint(0, 1) for _ in range(7)]
         b.cfg.update(cfg_sched_en=v[0], cfg_guard_en=v[1], cfg_fail_open=v[2], synced=v[3], row_allow=v[4],
-                     next_allow=v[5], closing=v[6])
+                     synced_ahead=v[5], next_allow=v[6])
         out = await b.cycle()
-        assert out["start_ok"] == window(*v), f"inputs {v}"
-    dut._log.info("start window: 400 random input sets match the rule")
+        # registered: the window of the next cycle, from the csr mode and the
+        # published state two cycles ahead as seen in the cycle before
+        if before is not None:
+            assert out["start_ok"] == window(*before[:3], before[5], before[6]), f"inputs {before}"
+        before = v
+    dut._log.info("start window: 400 random input sets match the rule one cycle later")
 
 
 @cocotb.test()
@@ -186,6 +203,7 @@ async def leaky_bucket(dut):
     b.cfg["cfg_guard_en"] = 0
     await b.idle(3)
     b.cfg["cfg_guard_en"] = 1
+    await b.idle(MODE_DELAY)
     verdicts = [(await b.cycle(lead_valid=1))["verdict"] for _ in range(4)]
     assert verdicts == [PASS, PASS, PASS, TOKEN], verdicts
 
@@ -238,6 +256,7 @@ async def maximum_length(dut):
     assert (sent, cut) == (300, False), "MAX_LEN 0 disables the rule"
     b.cfg["cfg_max_len"] = 2
     b.cfg["cfg_guard_en"] = 0
+    await b.idle(MODE_DELAY)
     sent, cut = await send_packet(b, 10)
     assert (sent, cut) == (10, False), "guard off"
     await b.settle()
@@ -245,42 +264,63 @@ async def maximum_length(dut):
     dut._log.info("maximum length 5: 8-character packet cut after 5, length cuts counted %d", b.events[EV_LENGTH])
 
 
-async def overrun_run(b, closed_cycles, reopen_after=None, total=300):
-    """Grant a packet in an allowed slot, close the window, and return the number
-    of closed cycles after which cut rose (None if it never did)."""
+def published(allowed, synced=lambda n: 1):
+    """Inputs of cycle n from the published row and sync state by cycle."""
+    def drive(n):
+        return dict(row_allow=allowed(n), next_allow=allowed(n + 2), synced=synced(n),
+                    synced_ahead=synced(n + 2))
+    return drive
+
+
+async def overrun_run(b, reopen_after=None, total=300):
+    """Grant a packet in an allowed slot, end the slot, and return the number of
+    cycles from the last allowed cycle to the one in which cut rose (None if it
+    never did)."""
     await b.cycle(pkt_grant=1)
-    b.cfg.update(row_allow=0, next_allow=0)
+    closed = b.n + 4
+
+    def allowed(n):
+        if reopen_after is not None and closed + reopen_after <= n < closed + reopen_after + 3:
+            return 1
+        return int(n < closed)
+
+    b.drive = published(allowed)
     rose = None
-    for i in range(total):
-        if reopen_after is not None and i == reopen_after:
-            b.cfg.update(row_allow=1, next_allow=1)
-        if reopen_after is not None and i == reopen_after + 3:
-            b.cfg.update(row_allow=0, next_allow=0)
+    while b.n < closed + total:
         out = await b.cycle()
         if out["cut"]:
-            rose = i
+            rose = b.n - (closed - 1)
             break
     if rose is not None:
         await b.cycle(pkt_cut=1, pkt_end=1)
     else:
         await b.cycle(pkt_end=1)
-    b.cfg.update(row_allow=1, next_allow=1, synced=1)
+    b.drive = None
+    b.cfg.update(row_allow=1, next_allow=1, synced=1, synced_ahead=1)
+    await b.idle(3)
     return rose
 
 
 @cocotb.test()
 async def slot_overrun(dut):
+    """The count starts in the last cycle whose published row allows the port,
+    and the cut rises OVERRUN cycles later."""
     b = Bench(dut)
-    await b.start(cfg_sched_en=1, cfg_guard_en=1, cfg_overrun=20, synced=1, row_allow=1, next_allow=1)
-    rose = await overrun_run(b, 20)
-    assert rose == 20, f"cut after {rose} closed cycles"
-    rose2 = await overrun_run(b, 20, reopen_after=10)
-    assert rose2 == 10 + 3 + 20, f"restart: cut after {rose2}"
+    await b.start(cfg_sched_en=1, cfg_guard_en=1, cfg_overrun=20, synced=1, row_allow=1, synced_ahead=1,
+                  next_allow=1)
+    rose = await overrun_run(b)
+    assert rose == 20, f"cut {rose} cycles after the last allowed cycle"
+    # the row allows again for 3 cycles from 10 cycles after the end: the count
+    # restarts in the last of them
+    rose2 = await overrun_run(b, reopen_after=10)
+    assert rose2 == 10 + 3 + 20, f"restart: cut {rose2} cycles after the first end"
     b.cfg["cfg_overrun"] = 0
-    assert await overrun_run(b, 0, total=200) is None, "OVERRUN 0 disables the rule"
+    await b.idle(MODE_DELAY)
+    assert await overrun_run(b, total=200) is None, "OVERRUN 0 disables the rule"
     await b.settle()
     assert b.events == [0, 0, 0, 0, 2], b.events
-    dut._log.info("overrun 20: cut %d cycles after the window closed, %d after a 3-cycle reopening", rose, rose2)
+    dut._log.info("overrun 20: cut %d cycles after the last allowed cycle, %d after a 3-cycle reopening",
+                  rose, rose2)
 
 
 @cocotb.test()
@@ -289,69 +329,146 @@ async def sync_loss_mid_packet(dut):
     results = {}
     for fail_open in (0, 1):
         await b.start(cfg_sched_en=1, cfg_guard_en=1, cfg_fail_open=fail_open, cfg_overrun=20, synced=1,
-                      row_allow=1, next_allow=1)
+                      row_allow=1, synced_ahead=1, next_allow=1)
         await b.cycle(pkt_grant=1)
         for _ in range(5):
             await b.cycle(pkt_char=1)
-        b.cfg["synced"] = 0
+        lost = b.n + 4
+        b.drive = published(lambda n: 1, lambda n: int(n < lost))
         rose = None
         for i in range(200):
             out = await b.cycle(pkt_char=i % 2)
             if out["cut"]:
-                rose = i
+                rose = b.n - (lost - 1)
                 break
+        b.drive = None
         results[fail_open] = rose
         await b.cycle(pkt_cut=int(rose is not None), pkt_end=1)
         await b.settle()
         assert b.events[EV_OVERRUN] == int(rose is not None)
-    assert results[0] == 20, f"fail-closed: cut after {results[0]}"
+    assert results[0] == 20, f"fail-closed: cut {results[0]} cycles after the last synchronized cycle"
     assert results[1] is None, "fail-open: packet in flight must continue"
     dut._log.info("sync loss mid-packet: fail-closed cut after %s cycles, fail-open not cut in 200", results[0])
+
+
+async def request_once(b, ready, horizon, lead=None):
+    """Port model: a packet becomes ready to request in cycle `ready`. The port
+    requests while start_ok is high, the crossbar decides in that cycle and the
+    grant takes effect in the next one. A ready request with start_ok low is
+    spilled. Returns (verdict, grant cycle or None)."""
+    verdict = None
+    grant_at = None
+    spilled = False
+    while b.n < horizon:
+        n = b.n + 1
+        pulses = {}
+        if lead is not None and n == lead:
+            pulses["lead_valid"] = 1
+        if grant_at is not None and n == grant_at:
+            pulses["pkt_grant"] = 1
+        out = await b.cycle(**pulses)
+        if lead is not None and n == lead:
+            verdict = out["verdict"]
+            if verdict != PASS:
+                spilled = True
+        if n == ready and not spilled and grant_at is None:
+            if out["start_ok"]:
+                grant_at = n + 1
+            else:
+                spilled = True
+        if grant_at is not None and n == grant_at:
+            await b.cycle(pkt_end=1)
+    return verdict, grant_at
 
 
 @cocotb.test()
 async def lead_in_last_cycles(dut):
     """Slot boundary at published cycle B: the port is allowed before it and not
-    after. A leading character is accepted in each of the last 5 cycles, becomes
-    ready to request in the next cycle and is granted one cycle after a request."""
+    after. A leading character is accepted in each of the last 5 cycles and is
+    ready to request 1 to 4 cycles later. A grant may take effect up to the last
+    allowed cycle B-1 and never later."""
     b = Bench(dut)
-    await b.start(cfg_sched_en=1, cfg_guard_en=1, synced=1)
+    await b.start(cfg_sched_en=1, cfg_guard_en=1, synced=1, synced_ahead=1)
+    table = {}
     for k in range(1, 6):
-        await b.idle(5)
-        base = b.n + 20
-        boundary = base + 10
+        for wait in range(1, 5):
+            await b.idle(5)
+            boundary = b.n + 30
+            b.drive = published(lambda n, boundary=boundary: int(n < boundary))
+            lead = boundary - k
+            ready = lead + wait
+            verdict, grant_at = await request_once(b, ready, boundary + 10, lead=lead)
+            b.drive = None
+            assert verdict == PASS
+            if grant_at is not None:
+                assert grant_at < boundary, f"grant at {grant_at - boundary} from the boundary"
+            # exact: a grant that would land inside the slot is not refused
+            assert (grant_at is not None) == (ready + 1 < boundary), (k, wait, grant_at)
+            table[(k, wait)] = None if grant_at is None else grant_at - boundary
+    dut._log.info("grant cycle relative to the boundary by (lead before it, wait): %s", table)
 
-        def allow(n):
-            return 1 if n < boundary else 0
 
-        lead = boundary - k
-        verdict = None
-        grant_at = None
-        spilled = False
-        ready = lead + 1
-        while b.n < boundary + 10:
-            n = b.n + 1
-            b.cfg.update(row_allow=allow(n), next_allow=allow(n + 2),
-                         closing=int(n + 1 == boundary or n + 2 == boundary))
-            pulses = {}
-            if n == lead:
-                pulses["lead_valid"] = 1
-            if grant_at is not None and n == grant_at:
-                pulses["pkt_grant"] = 1
-            out = await b.cycle(**pulses)
-            if n == lead:
-                verdict = out["verdict"]
-            if n == ready and verdict == PASS:
-                if out["start_ok"]:
-                    grant_at = n + 1
-                else:
-                    spilled = True
-            if grant_at is not None and n == grant_at:
-                assert allow(n) == 1, f"grant at {n} outside the allowed slot"
-                await b.cycle(pkt_end=1)
-        assert verdict == PASS
-        assert (grant_at is not None) != spilled
-        if grant_at is not None:
-            assert grant_at < boundary
-        dut._log.info("lead %d cycles before the boundary: verdict %d, %s", k, verdict,
-                      f"granted {boundary - grant_at} cycles before it" if grant_at else "spilled, window closed")
+async def race(b, name, drive, allowed_at, offsets, change):
+    """Request so that the grant would take effect at change + offset, for every
+    offset. `drive(n)` gives the inputs of cycle n relative to `change` = 0 and
+    `allowed_at(n)` whether the rules in force allow a grant taking effect in n."""
+    outcome = {}
+    for offset in offsets:
+        await b.idle(6)
+        base = b.n + 12
+        b.drive = lambda n, base=base: drive(n - base)
+        ready = base + change + offset - 1
+        _, grant_at = await request_once(b, ready, ready + 6)
+        b.drive = None
+        grant = None if grant_at is None else grant_at - base
+        want = allowed_at(change + offset)
+        assert (grant is not None) == bool(want), f"{name}, offset {offset}: grant {grant}, allowed {want}"
+        if grant is not None:
+            assert allowed_at(grant), f"{name}, offset {offset}: grant in {grant} not allowed"
+        outcome[offset] = "granted" if grant is not None else "spilled"
+        await b.idle(4)
+    return outcome
+
+
+@cocotb.test()
+async def races_at_mode_and_sync_changes(dut):
+    """Grants taking effect around the first synchronized cycle of a fail-open
+    port, and around SCHED_EN, GUARD_EN and FAIL_OPEN changes. The published row
+    never allows the port, so a grant is allowed exactly when the rules in force
+    in its cycle let an unscheduled or unsynchronized port pass."""
+    b = Bench(dut)
+    offsets = range(-4, 5)
+    logs = {}
+
+    # sync rises at cycle 0 on a fail-open port
+    await b.start(cfg_sched_en=1, cfg_guard_en=1, cfg_fail_open=1)
+
+    def sync_drive(n):
+        return published(lambda m: 0, lambda m: int(m >= 0))(n)
+
+    logs["sync rise, fail-open"] = await race(b, "sync rise", sync_drive, lambda n: n < 0, offsets, 0)
+
+    # sync falls on a fail-closed port and rises again, row allows throughout
+    await b.start(cfg_sched_en=1, cfg_guard_en=1, cfg_fail_open=0)
+    logs["sync fall, fail-closed"] = await race(
+        b, "sync fall", lambda n: published(lambda m: 1, lambda m: int(m < 0))(n), lambda n: n < 0, offsets, 0)
+
+    # the csr value changes in cycle 0 and is in force from cycle 2
+    for name, before, after in [
+        ("scheduling on", dict(cfg_sched_en=0, cfg_guard_en=1), dict(cfg_sched_en=1, cfg_guard_en=1)),
+        ("guard on", dict(cfg_sched_en=1, cfg_guard_en=0), dict(cfg_sched_en=1, cfg_guard_en=1)),
+        ("fail-open cleared", dict(cfg_sched_en=1, cfg_guard_en=1, cfg_fail_open=1),
+         dict(cfg_sched_en=1, cfg_guard_en=1, cfg_fail_open=0)),
+    ]:
+        synced = 0 if name == "fail-open cleared" else 1
+        await b.start(**dict(dict(cfg_fail_open=0), **before))
+        b.cfg.update(synced=synced, synced_ahead=synced, row_allow=0, next_allow=0)
+
+        def drive(n, before=before, after=after, synced=synced):
+            values = dict(before if n < 0 else after)
+            values.update(published(lambda m: 0, lambda m: synced)(n))
+            return values
+
+        logs[name] = await race(b, name, drive, lambda n: n < MODE_DELAY, offsets, 0)
+    for name, outcome in logs.items():
+        dut._log.info("%s: grant cycle offset -> %s", name, outcome)

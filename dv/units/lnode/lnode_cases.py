@@ -133,9 +133,11 @@ class Bench:
         dut = self.dut
         if self.schedule is None:
             cur, nxt, closing, synced = Slot(1, 1, 1, 0), Slot(1, 1, 1, 0), False, True
+            ahead = True
         else:
             cur, nxt, closing, synced = self.schedule.at(cycle)
-        dut.synced.value = int(synced)
+            ahead = self.schedule.at(cycle + 2)[3]
+        dut.synced_ahead.value = int(ahead)
         dut.row_allow.value = cur.allow
         dut.next_allow.value = nxt.allow
         dut.closing.value = int(closing)
@@ -294,20 +296,24 @@ class Bench:
         return order
 
     def check_rule(self):
-        """Each grant was allowed by the model in the cycle the design judged
-        it (the one before the request), and the grant, which takes effect in
-        the cycle after the request, lies inside a published slot that allows
-        the stream."""
+        """Each grant was allowed by the model with the rows and mode of the
+        cycle the design judged it (the one before the request) and the sync
+        state of the grant cycle, and the grant, which takes effect in the
+        cycle after the request, lies inside a published slot that allows the
+        stream."""
         scheduler = TransportScheduler(LOCAL_PORT)
         for take, decision, chars, end in self.taken:
             stream = self.stream_of(chars[0])
             judged = self.history[decision - 1]
             granted = decision + 1
             mode = judged["mode"]
-            ok = scheduler.may_start(stream, judged["waiting"], mode, judged["synced"],
+            synced = self.history[granted]["synced"]
+            ok = scheduler.may_start(stream, judged["waiting"], mode, synced,
                                      judged["cur"].row, judged["nxt"].row,
                                      judged["closing"], judged["prio"])
             assert ok, f"stream {stream} granted at {granted} against the rule"
+            if mode != "off":
+                assert synced, f"stream {stream} granted at {granted} while unsynchronized"
             if mode == "whole_slot":
                 cur = self.history[granted]["cur"]
                 assert cur.valid and cur.stream == stream, (
@@ -396,7 +402,7 @@ async def whole_slot(dut):
     assert len(order) > 40, f"only {len(order)} packets"
     low, high = schedule.synced_off[0]
     for take, decision, chars, end in bench.taken:
-        assert not (low + 2 <= decision + 1 < high), f"grant at {decision + 1} while unsynchronized"
+        assert not (low <= decision + 1 < high), f"grant at {decision + 1} while unsynchronized"
 
     # start delay from slot start and gap between packets inside a slot
     worst = 0
@@ -666,3 +672,61 @@ async def rx_backpressure(dut):
     bench = await rx_run(dut, 42, 0.3)
     dut._log.info("receive: output 25 stalls with backpressure: %d", bench.out_stalls)
     assert bench.out_stalls > 0
+
+
+def first_cycle(bench, start, test):
+    return next(c for c in sorted(bench.history) if c >= start and test(bench.history[c]))
+
+
+@cocotb.test()
+async def races_at_sync_and_mode(dut):
+    """An offer waits while synchronization rises, and offers become ready
+    around a change from scheduling off to whole-slot mode in a slot of
+    another stream. Grants follow the sync state of their own cycle and the
+    mode of two cycles before it."""
+    random.seed(36)
+    schedule = Schedule([Slot(1_000_000, allow=1, valid=1, stream=0)])
+    bench = Bench(dut, mode="whole_slot", schedule=schedule)
+    await bench.start()
+    await bench.cycles(20)
+
+    # sync rises while stream 0 waits: the grant lands exactly in the first
+    # synchronized cycle
+    rises = []
+    for extra in range(4):
+        low = bench.cycle + 2
+        high = low + 60 + extra
+        schedule.synced_off = ((low, high),)
+        bench.send(0, *bench.random_packet(0, 6))
+        await bench.cycles(120)
+        grants = [decision + 1 for _, decision, _, _ in bench.taken if decision + 1 >= low]
+        assert grants, f"no grant after the sync rise at {high}"
+        rises.append(min(grants) - high)
+    assert rises == [0] * 4, f"first grant relative to the sync rise: {rises}"
+
+    # scheduling turned on at offsets around the moment the offer is ready;
+    # the slot then belongs to stream 3
+    schedule.slots[0] = Slot(1_000_000, allow=0, valid=1, stream=3)
+    outcome = {}
+    for delay in range(12):
+        bench.mode = "off"
+        await bench.cycles(40)
+        start = bench.cycle
+        bench.send(0, *bench.random_packet(0, 6))
+        await bench.cycles(delay)
+        bench.mode = "whole_slot"
+        await bench.cycles(60)
+        switch = first_cycle(bench, start, lambda h: h["mode"] == "whole_slot")
+        grants = [decision + 1 - switch for _, decision, _, _ in bench.taken if decision >= start]
+        outcome[delay] = grants[0] if grants else None
+        if not grants:
+            bench.mode = "off"
+            await bench.cycles(80)
+    await bench.cycles(100)
+    bench.check_errors()
+    bench.check_rule()
+    dut._log.info("sync rise: first grant offsets %s; scheduling on: grant cycle from the change by "
+                  "offer delay %s", rises, outcome)
+    late = [g for g in outcome.values() if g is not None and g >= 0]
+    assert late and max(late) <= 1, f"grants at or after the change: {outcome}"
+    assert None in outcome.values(), f"every offer granted: {outcome}"

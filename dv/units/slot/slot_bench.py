@@ -7,7 +7,7 @@ from cocotb.utils import get_sim_time
 
 PERIOD = 10
 STEPS = PERIOD * 1000
-LEAD = 2
+LEAD = 3
 FRAC = 256
 CALC_MIN = 1014 * FRAC
 CALC_MAX = 42_925_000 * FRAC
@@ -187,8 +187,10 @@ async def first_code_rows_and_closing(dut):
     x = b.cycle() + 10
     await b.code(x)
     await b.goto(x + 1)
+    assert b.sig("synced_ahead") == 1, "synced announced two cycles ahead"
+    await b.goto(x + LEAD - 1)
     assert b.sig("synced") == 0
-    await b.goto(x + 2)
+    await b.goto(x + LEAD)
     assert b.sig("synced") == 1 and b.sig("epoch_start") == 1
     assert b.sig("row_cur") == row_pattern(1, 0)
     assert b.sig("swap_pending") == 0
@@ -337,12 +339,12 @@ async def irrelevant_resync_and_jump(dut):
 
     third = x + 2500
     await b.code(third)
-    await b.goto(third + 1)
+    await b.goto(third + LEAD - 1)
     assert b.sig("synced") == 1
-    await b.goto(third + 2)
+    await b.goto(third + LEAD)
     assert b.sig("synced") == 0 and b.sig("epoch_start") == 1
     await b.goto(third + 20_000)
-    assert b.starts_between(third + 3, third + 20_000) == [], "timer ran while unsynchronized"
+    assert b.starts_between(third + LEAD + 1, third + 20_000) == [], "timer ran while unsynchronized"
     assert b.count(EV_IRRELEVANT) == 3 and b.count(EV_SYNC_LOST) == 1
 
     # out-of-sequence code restarts dt
@@ -351,10 +353,10 @@ async def irrelevant_resync_and_jump(dut):
     r = j + 4500
     await b.code(r)
     d_new = (4500 * FRAC) // cts
-    await b.goto(r + 2)
+    await b.goto(r + LEAD)
     assert b.sig("epoch_start") == 1 and b.sig("synced") == 0
     rise = None
-    for n in range(r + 2, r + 70):
+    for n in range(r + LEAD, r + 70):
         await b.goto(n)
         if b.sig("synced"):
             rise = n
@@ -389,7 +391,7 @@ async def irrelevant_codes_leave_closing_low(dut):
     await watch
 
     starts = schedule(x, dts, 4)[:3] + [(third + LEAD, 0, True)]
-    want = [(n - LEAD + lag, row_pattern(1, slot)) for n, slot, _ in starts for lag in (0, 1)]
+    want = [(n - 2 + lag, row_pattern(1, slot)) for n, slot, _ in starts for lag in (0, 1)]
     assert seen == want, f"closing (cycle, row_next)\n expected {want}\n seen     {seen}"
     assert b.starts_between(x, end) == starts
     assert b.count(EV_IRRELEVANT, first, second + LEAD) == 2
@@ -411,7 +413,7 @@ async def irrelevant_codes_leave_closing_low(dut):
     await watch
 
     starts = schedule(x, dts, 4)[:2] + [(second + 1 + LEAD, 0, True)]
-    want = [(n - LEAD + lag, row_pattern(2, slot)) for n, slot, _ in starts for lag in (0, 1)]
+    want = [(n - 2 + lag, row_pattern(2, slot)) for n, slot, _ in starts for lag in (0, 1)]
     assert seen == want, f"closing (cycle, row_next)\n expected {want}\n seen     {seen}"
     assert b.starts_between(x, end) == starts
     assert b.count(EV_IRRELEVANT) == 3 and b.count(EV_SYNC_LOST) == 1
@@ -428,7 +430,7 @@ async def range_low(dut):
     # early code that would give 550 cycles
     y = x + 1100
     await b.code(y)
-    await b.goto(y + 2)
+    await b.goto(y + LEAD)
     assert b.sig("epoch_start") == 1, "the rejected code's epoch restart stays"
     await b.goto(y + 64)
     assert b.sig("dts_current") == dts
@@ -568,7 +570,7 @@ async def master_mode(dut):
     m = b.cycle() + 5
     await b.goto(m)
     dut.cfg_master.value = 1
-    await b.goto(m + 2)
+    await b.goto(m + LEAD)
     assert b.sig("epoch_start") == 1 and b.sig("synced") == 1
     e = (4 * dts) // FRAC
     await b.code(m + 100)
@@ -582,12 +584,12 @@ async def master_mode(dut):
     q = b.cycle() + 3
     await b.goto(q)
     dut.cfg_master.value = 0
-    await b.goto(q + 1)
+    await b.goto(q + LEAD - 1)
     assert b.sig("synced") == 1
-    await b.goto(q + 2)
+    await b.goto(q + LEAD)
     assert b.sig("synced") == 0
     await b.goto(q + 5000)
-    assert b.starts_between(q + 3, q + 5000) == [], "timer ran after leaving master mode"
+    assert b.starts_between(q + LEAD + 1, q + 5000) == [], "timer ran after leaving master mode"
     assert b.count(EV_SYNC_LOST) == 1
     f = b.cycle() + 3
     await b.code(f)
@@ -616,7 +618,7 @@ async def slot_count_and_window_limits(dut):
     late_t = 31 * 1024 + 10
     y = x + e + late_t
     await b.code(y)
-    await b.goto(y + 2)
+    await b.goto(y + LEAD)
     assert b.sig("epoch_start") == 1, "code in slot 31 must be late"
     d1 = dts + (late_t * FRAC) // 64
     await b.goto(y + 64)
@@ -625,9 +627,9 @@ async def slot_count_and_window_limits(dut):
     e1 = (64 * d1) // FRAC
     await b.code(y + b32 - 1)
     await b.code(y + b32)
-    await b.goto(y + b32 + 1)
+    await b.goto(y + b32 + LEAD - 1)
     assert b.sig("epoch_start") == 0
-    await b.goto(y + b32 + 2)
+    await b.goto(y + b32 + LEAD)
     assert b.count(EV_IRRELEVANT) == 1, "slot 31 of an epoch started by a code is irrelevant"
     assert b.sig("epoch_start") == 1, "code in slot 32 must be early"
     dt = e1 - b32
@@ -648,7 +650,7 @@ async def slot_count_and_window_limits(dut):
     assert b.count(EV_IRRELEVANT) == 1, "slot 2 outside K/2 = 2"
     y = x + 2 * e + 1024 + 5
     await b.code(y)
-    await b.goto(y + 2)
+    await b.goto(y + LEAD)
     assert b.sig("epoch_start") == 1, "slot 1 inside K/2 = 2"
     await b.goto(y + 64)
     d1 = dts + ((1024 + 5) * FRAC) // 8
@@ -656,7 +658,7 @@ async def slot_count_and_window_limits(dut):
     e1 = (8 * d1) // FRAC
     z = y + (6 * d1) // FRAC
     await b.code(z)
-    await b.goto(z + 2)
+    await b.goto(z + LEAD)
     assert b.sig("epoch_start") == 1, "slot 6 inside the last K/2 = 2"
     await b.goto(z + 64)
     d2 = d1 - ((e1 - (z - y)) * FRAC) // 8
@@ -686,36 +688,36 @@ async def swap_rules(dut):
     await b.drive(x + 3 * 1024 + 10, swap_req=1)
     await b.goto(x + 4096)
     assert b.sig("swap_pending") == 1
-    await b.goto(x + 4096 + 1)
+    await b.goto(x + 4096 + LEAD - 1)
     assert b.sig("row_cur") == row_pattern(1, 3) and b.sig("swap_pending") == 0
-    await b.goto(x + 4096 + 2)
+    await b.goto(x + 4096 + LEAD)
     assert b.sig("row_cur") == row_pattern(2, 0), "swap at the end of the last slot"
-    await b.goto(x + 4096 + 1024 + 2)
+    await b.goto(x + 4096 + 1024 + LEAD)
     assert b.sig("row_cur") == row_pattern(2, 1)
-    dut._log.info("swap requested in the last slot took effect at published cycle %d", x + 4096 + 2)
+    dut._log.info("swap requested in the last slot took effect at published cycle %d", x + 4096 + LEAD)
 
     # request in the cycle of an internal epoch start by the timer: next epoch
     await b.drive(x + 8192, swap_req=1)
-    await b.goto(x + 8192 + 2)
+    await b.goto(x + 8192 + LEAD)
     assert b.sig("row_cur") == row_pattern(2, 0), "swap at the epoch start of the request"
     assert b.sig("swap_pending") == 1
-    await b.goto(x + 12288 + 1)
+    await b.goto(x + 12288 + LEAD - 1)
     assert b.sig("row_cur") == row_pattern(2, 3)
-    await b.goto(x + 12288 + 2)
+    await b.goto(x + 12288 + LEAD)
     assert b.sig("row_cur") == row_pattern(1, 0), "no swap at the following epoch start"
     dut._log.info("swap requested at the internal epoch start %d took effect one epoch later", x + 8192)
 
     # request in the cycle of an epoch start caused by a late code
     y = x + 12288 + 100
     await b.code(y, swap_req=1)
-    await b.goto(y + 2)
+    await b.goto(y + LEAD)
     assert b.sig("epoch_start") == 1 and b.sig("row_cur") == row_pattern(1, 0)
     assert b.sig("swap_pending") == 1
     d1 = dts + (100 * FRAC) // 4
     e1 = (4 * d1) // FRAC
-    await b.goto(y + e1 + 1)
+    await b.goto(y + e1 + LEAD - 1)
     assert b.sig("row_cur") == row_pattern(1, 3)
-    await b.goto(y + e1 + 2)
+    await b.goto(y + e1 + LEAD)
     assert b.sig("row_cur") == row_pattern(2, 0) and b.sig("epoch_start") == 1
     assert b.sig("swap_pending") == 0
 

@@ -126,8 +126,7 @@ class SlotUnit:
         last = 0
         while True:
             await ValueChange(d.closing)
-            # closing and row_next follow tc_seq and cfg_master without a
-            # register, so read them once the inputs of the cycle are driven
+            # read late in the cycle, as a user of the flags would
             phase = int(get_sim_time(unit="ps")) % PERIOD_PS
             settle = (PERIOD_PS * 3) // 4
             if (settle - phase) % PERIOD_PS:
@@ -301,8 +300,8 @@ class Case:
             errors.append(f"{self.name}: epoch starts {seen_epochs[:8]}, expected {epochs[:8]}")
 
         # closing: two cycles ahead of every start, with the new row
-        expected_closing = [(c - SLOT_LEAD, r) for c, _, r in want]
-        seen_closing = [x for x in unit.closings if x[0] <= end - SLOT_LEAD]
+        expected_closing = [(c - 2, r) for c, _, r in want]
+        seen_closing = [x for x in unit.closings if x[0] <= end - 2]
         if expected_closing != seen_closing:
             extra = [x for x in seen_closing if x not in expected_closing]
             missing = [x for x in expected_closing if x not in seen_closing]

@@ -460,8 +460,8 @@ async def test_latency(dut):
     bench.report(dut._log)
     for name, grant_latency, data_latency in results:
         assert data_latency == 2, f"{name}: character valid {data_latency} cycles after its transfer"
-        limit = 2 if name == "distribution" else 1
-        assert grant_latency <= limit, f"{name}: grant {grant_latency} cycles after the request"
+        # offer stage, then keep stage or reservation, then the grant pulse
+        assert grant_latency == 2, f"{name}: grant {grant_latency} cycles after the request"
 
 
 @cocotb.test()
