@@ -88,6 +88,8 @@ module syw_xbar_formal (
   logic [   NO-1:0] s_dir_ready_prev;
   logic [CW*NO-1:0] s_dir_data_prev;
   logic [   NO-1:0] out_end;
+  logic [   NI-1:0] req_prev;
+  logic [   NO-1:0] dir_req_prev;
 
   always_comb begin
     for (int o = 0; o < NO; o++) begin
@@ -101,6 +103,8 @@ module syw_xbar_formal (
 
   always_ff @(posedge clk) begin
     checking         <= rst_n;
+    req_prev         <= in_req_valid;
+    dir_req_prev     <= dir_req_valid;
     owner_prev       <= owner;
     end_prev         <= out_end;
     dist_req_prev    <= in_req_valid & in_req_multi;
@@ -137,6 +141,12 @@ module syw_xbar_formal (
     assert property (@(posedge clk) !rst_n || (owner_now & (owner_now - 1'b1)) == 0);
     a_owner_kept :
     assert property (@(posedge clk) !rst_n || !checking || !(|owner_then) || end_prev[o] || owner_now == owner_then);
+    // a pending offer is on an output without owner
+    a_offer_idle :
+    assert property (@(posedge clk) !rst_n || !(|u_xbar.offer_reg[NR*o+:NR]) || !(|owner_now));
+    // a direct lane grant needs its request in the decision cycle
+    a_dir_grant_requested :
+    assert property (@(posedge clk) !rst_n || !checking || !dir_grant[o] || dir_req_prev[o]);
   end
 
   // a distribution packet starts only with all its running members granted
@@ -149,6 +159,9 @@ module syw_xbar_formal (
     wire dist_grant = checking && in_grant[i] && dist_req_prev[i];
     a_dist_whole :
     assert property (@(posedge clk) !rst_n || !dist_grant || owned == members_prev[NI*i+:NO]);
+    // the decision cycle's request carries the start window of the grant cycle
+    a_grant_requested :
+    assert property (@(posedge clk) !rst_n || !checking || !in_grant[i] || req_prev[i]);
     a_xfer_granted :
     assert property (@(posedge clk) !rst_n || !in_xfer[i] || busy[i]);
 
