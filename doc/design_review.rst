@@ -7,7 +7,8 @@ and resets in mid-operation, and the recomputed budgets. A second reading of
 the plan against the requirements added the cases marked R. Each row gives
 the failing case, its severity, the fix now in the specification, and the
 test or run that covers it. Row R7 was found later by the Murphi model of the
-tunnel protocol.
+tunnel protocol. Rows S1 to S3 come from the review of the change that
+registered the guard start windows and split the crossbar arbitration.
 
 .. list-table::
    :header-rows: 1
@@ -168,3 +169,30 @@ tunnel protocol.
        open and is listed as a known issue.
      - tun_rx unit ``restart_flag`` and ``restart_hidden_by_loss``,
        ``test_tunnel.py::test_remote_restart``, Murphi message model
+   * - S1
+     - A write that turns scheduling or a guard on, or clears FAIL_OPEN,
+       while a packet waits to be granted lets a grant take effect in the
+       write's effect cycle or the next, in a slot that does not allow the
+       port, because the start window was formed from the old mode two
+       cycles earlier.
+     - high
+     - The guards and the local node keep the mode bits two cycles behind
+       the registers and form the start window from the undelayed value, so
+       the window of a grant carries the mode in force in the grant cycle.
+       These bits take effect there in the third cycle after the write.
+     - guard unit ``races_at_mode_and_sync_changes``, local node unit
+       ``races_at_sync_and_mode``, bound guard and local node checkers
+   * - S2
+     - The slot overrun count, stated as starting two cycles before the row
+       change, starts one cycle before it once the window is registered.
+     - low
+     - The rule is stated from the last cycle whose published row allows
+       the port.
+     - guard unit ``slot_overrun`` and ``sync_loss_mid_packet``
+   * - S3
+     - The code-to-publication delay grows from 4 to 5 cycles, and the
+       top-level slot tests still assume 4.
+     - low
+     - None in the design. The top-level constant must follow, and the
+       cases that fail until it does are listed as known issues.
+     - ``test_sched.py`` (see the known issues)

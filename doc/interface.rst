@@ -181,10 +181,19 @@ the tunnel's direct lane for that output. After a grant the requester after
 the winner has the highest priority. An output has at most one owner, from
 its grant until the owner's end marker has passed.
 
+Arbitration takes two cycles. In the first, every free output offers itself
+to one requester. In the second, each input keeps one of its offers if its
+request still stands in that cycle, and the grant takes effect in the cycle
+after. A request first presented in cycle *t* is therefore granted in cycle
+*t* + 2. An output whose offer is not kept arbitrates again in the next cycle
+with its priority unchanged. A request for port 26 alone needs no offer and
+is granted in cycle *t* + 1.
+
 A unicast request waits at its output. A group-adaptive request is posted on
-every member output whose port runs. When several members grant the same
-input in one cycle, one is kept, chosen by a priority that rotates per input,
-and the others are released and arbitrate again from the next cycle.
+every member output whose port runs. When several members offer themselves
+to the same input in one cycle, one is kept, chosen by a priority that
+rotates per input, and the others are released and arbitrate again from the
+next cycle.
 
 At most one distribution packet holds reservations at a time. It is chosen
 round-robin among inputs with a distribution packet waiting. Each member
@@ -277,7 +286,9 @@ slot.
 
 In the scheduled modes the rule must also hold for the next row while the
 closing flag is set, and nothing starts while the slot engine is not
-synchronized.
+synchronized. The rule is evaluated two cycles before the grant takes effect,
+with the rows and closing flag of that cycle and ``synced_ahead``, so the grant
+falls in a synchronized cycle whose published row satisfies it.
 
 Receive streams
 ~~~~~~~~~~~~~~~
@@ -345,16 +356,16 @@ method follows the epoch and slot definitions (equations 1 and 3) of the
 reference "Protocol for Deterministic Data Delivery in SpaceWire Networks",
 section on the STP-ISS scheduling mechanism.
 
-The engine keeps an internal timeline and publishes it ``SLOT_LEAD`` = 2
+The engine keeps an internal timeline and publishes it ``SLOT_LEAD`` = 3
 cycles later. Every published output (``slot_index``, the current row,
-``slot_start``, ``epoch_start``) equals the internal value of two cycles
-earlier. The closing flag is high in a cycle in which an internal slot or
-epoch start happened in that cycle or the previous one, and the next row is
-the internal current row. ``synced`` is published with the same delay.
-``slot_start`` pulses at every slot start, slot 0 included. A grant decided in
-cycle *t* takes effect in cycle
-*t* + 1, so a grant checked against the current row and, while closing, the
-next row always falls in an allowed published slot.
+``slot_start``, ``epoch_start``, ``synced``) equals the internal value of three
+cycles earlier. ``slot_start`` pulses at every slot start, slot 0 included.
+The engine also publishes a lookahead, taken from the same delay registers.
+The closing flag is high in the two cycles before a published slot or epoch
+start. The next row is the row that will be published two cycles later, and
+``synced_ahead`` is the value ``synced`` will have two cycles later. The
+guards and the local node form their start rules from this lookahead, two
+cycles before the grant they allow takes effect.
 
 Time-code cases
 ~~~~~~~~~~~~~~~
@@ -433,7 +444,7 @@ correction is then rejected. The correction is applied whatever the
 tolerance.
 
 A time-code sampled at the codec interface in cycle *t* gives a published
-epoch start in cycle *t* + 4 (two cycles to the engine and the publication
+epoch start in cycle *t* + 5 (two cycles to the engine and the publication
 delay). Every change of ``synced`` is counted, so entering master mode while
 unsynchronized counts a synchronization gained event, and leaving it counts a
 synchronization lost event. A rejected early or late correction counts its
@@ -462,7 +473,7 @@ reloaded from the new active bank for slot 0. A request made in the epoch's
 last slot therefore swaps at the end of that slot. A swap request is made in
 the cycle after its APB write completes. A request made in the cycle
 of an internal epoch start waits for the next one. SWAP_PENDING clears at the
-internal epoch start, two cycles before the published row changes. Both banks
+internal epoch start, three cycles before the published row changes. Both banks
 reset to zero.
 
 Scheduling off
@@ -494,11 +505,11 @@ is set, and its slot rules apply when scheduling is also on.
        character that finds no token is discarded; ``INTERVAL`` = 0 disables
        the bucket
    * - start window
-     - a passed packet can be granted only in a cycle in which the current
-       row allows the port and, while closing, the next row does too; while
-       unsynchronized the window is open on a fail-open port and closed on a
-       fail-closed one; a packet whose request is ready while the window is
-       closed is spilled and counted
+     - a passed packet can be granted only so that the grant takes effect in
+       a cycle whose published row allows the port; in a cycle that is
+       published as unsynchronized the window is open on a fail-open port
+       and closed on a fail-closed one; a packet whose request is ready while
+       the window of the cycle after it is closed is spilled and counted
    * - maximum length
      - a packet with more than ``MAX_LEN`` data characters (a logical
        address that is kept counts as one) is cut: the crossbar sees
@@ -506,22 +517,24 @@ is set, and its slot rules apply when scheduling is also on.
        discarded up to the node's end marker; 0 disables the rule, which
        applies whenever the guard is active
    * - slot overrun
-     - a granted packet still flowing ``OVERRUN`` cycles after its start
-       window (closing lookahead included) closed is cut the same way; the
-       count starts at the grant and restarts if the window opens again; 0
-       disables the rule
+     - a granted packet is cut the same way when it is still flowing
+       ``OVERRUN`` cycles after the last cycle whose published row allows the
+       port (on a fail-closed port, also the last synchronized cycle); the
+       count runs only from the grant and restarts if the row allows the port
+       again; 0 disables the rule
    * - sync loss
      - on a fail-closed port loss of synchronization closes the window; on a
        fail-open port it does not, so packets in flight continue
 
 A discarded packet is read from the FIFO and dropped whole. Every discard and
 cut is counted by reason. The guard invariant is that no guarded port's
-packet is granted, with the grant decided and taking effect while the engine
-is synchronized and the slot rules apply, in a cycle whose published row does
-not allow the port. A grant decided on a fail-open port while unsynchronized
-can take effect in the first synchronized cycle, in a slot that does not
-allow the port. A guard rule uses
-the configuration in force in the cycle in which it is evaluated.
+packet is granted in a cycle in which the slot rules apply, the engine is
+published as synchronized and the published row does not allow the port, and
+that no fail-closed port's packet is granted in a cycle published as
+unsynchronized. The rules in force in the cycle in which the grant takes
+effect decide it, with no exception for sync changes or mode writes. A guard
+rule uses the configuration in force in the cycle in which it is evaluated,
+with the mode bits as stated in Run-time mode changes.
 
 Ethernet tunnel
 ---------------
@@ -1085,8 +1098,8 @@ Requests that meet
      - swaps at the next epoch start
    * - swap request in the last slot of an epoch
      - swaps at the end of that slot
-   * - two outputs grant one group-adaptive input in one cycle
-     - one grant is kept by the input's rotating priority, the rest
+   * - two outputs offer themselves to one group-adaptive input in one cycle
+     - one offer is kept by the input's rotating priority, the rest
        re-arbitrate from the next cycle
    * - time-code in the cycle the last slot expires
      - on time, no correction, one epoch start
@@ -1109,7 +1122,12 @@ Run-time mode changes
 ---------------------
 
 Every mode bit takes effect in the cycle after its APB write completes, and
-so do the D_TS load and the swap request.
+so do the D_TS load and the swap request. SCHED_EN, GUARD_EN and FAIL_OPEN
+take effect at the guards, and SCHED_EN and SHARE_PRIO at the local node's
+start rule, in the third cycle after the write completes, for leading
+characters and grants alike. The start window of a grant is formed two cycles
+before the grant takes effect, and the delay makes it judge the grant by the
+mode in force in the grant cycle.
 
 .. list-table::
    :header-rows: 1

@@ -95,8 +95,13 @@ Crossbar request and grant
 
 An input presents ``req_valid`` with ``req_mask`` and ``req_multi``
 (distribution). There is no handshake on the request: it may change or drop
-in any cycle. The crossbar decides in cycle *t* from the requests valid in
-*t* and pulses ``grant`` in *t* + 1. An input that sees its grant owns its
+in any cycle. The crossbar decides in two stages. In cycle *t* each free
+output offers itself to one requester (``offer_reg``). In *t* + 1 each input
+keeps one offer whose request is still valid, and ``grant`` pulses in
+*t* + 2. The request of the keep cycle decides the grant, so an input whose
+``req_valid`` drops in that cycle is not granted. A lane request for port 26
+alone and a distribution grant are decided in one cycle, from the requests of
+that cycle, and pulse ``grant`` in the next. An input that sees its grant owns its
 outputs from that cycle and must send its packet, even if it dropped its
 request meanwhile. The crossbar ignores an input's request from its grant
 until the cycle after the end marker of the granted packet has been
@@ -131,8 +136,10 @@ Guard hooks
        registered state, stored with it in the FIFO
    * - ``start_ok``
      - guard
-     - the start window is open; the port presents its request only while
-       it is high
+     - registered start window of the next cycle, formed from the schedule
+       lookahead and the mode bits; a grant decided while it is high takes
+       effect in a cycle that the guard rules allow; the port presents its
+       request only while it is high
    * - ``pkt_grant``
      - port_in
      - the port's packet is granted (grant pulse)
@@ -167,9 +174,9 @@ then the local node may withdraw the offer by dropping ``m_offer_valid`` for
 at least one cycle, and port 25 abandons its lookup or request. Once the
 leading character is taken, the rest of the packet follows on the same
 stream, ending with the EOP or EEP character. ``start_ok`` tells whether the
-offered stream may start in this cycle, including the closing-flag
-lookahead. ``start_ok`` is registered and lags the schedule inputs by one
-cycle. The local node withdraws an offer only after a cycle with ``start_ok``
+offered stream may be granted in this cycle, so that the grant takes effect
+in the next. It is registered and formed from the schedule inputs of the
+cycle before, with the closing-flag lookahead and ``synced_ahead``. The local node withdraws an offer only after a cycle with ``start_ok``
 low, and never once port 25 has been granted (``offer_grant`` carries port
 25's grant pulse). Should the offer still disappear in the cycle of the grant,
 port 25 sends a lone EEP to the granted outputs, which the receiver drops as
@@ -181,11 +188,10 @@ Schedule outputs
 ``row_cur`` and ``row_next`` carry the allowed mask of ports 1 to 25 in bits
 ``N_LINKS:0``, the protocol number above it and the protocol valid bit on
 top, so their top three bits are ``{valid, stream}`` as in the protocol map.
-``closing``, ``synced``, ``slot_start`` and ``epoch_start`` are as in the
-interface specification. ``closing`` and ``row_next`` follow ``tc_seq`` and
-``cfg_master`` in the same cycle without a register, because a code starts
-its epoch in the cycle in which it arrives. A testbench reads them only after
-the inputs of the cycle are applied.
+``closing``, ``synced``, ``synced_ahead``, ``slot_start`` and ``epoch_start``
+are as in the interface specification. Every schedule output is a flop
+output. ``row_next`` and ``synced_ahead`` show the row and sync state that
+will be published two cycles later.
 
 Time-code paths
 ---------------

@@ -71,14 +71,14 @@ class Guard:
             self.tokens -= 1
         return "pass"
 
-    def window_open(self, scheduled, synced, row_cur, row_next, closing):
+    def window_open(self, scheduled, synced, row):
+        """Start window of a grant, from the mode, the published sync state
+        and the published row of the cycle in which the grant takes effect."""
         if not self.config.enabled or not scheduled:
             return True
         if not synced:
             return self.config.fail_open
-        if not self.allows(row_cur):
-            return False
-        return not closing or self.allows(row_next)
+        return self.allows(row)
 
     def cut_length(self, chars):
         """Data characters and end marker of a packet after the length rule."""
