@@ -34,7 +34,8 @@ Environment
    * - ``rtl/checkers``
      - valid/ready rules on every handshake, FIFO overflow and underflow, one
        owner per output, distribution start only with every member granted,
-       the guard invariant, slot publication and closing rules, tunnel frame
+       the guard invariant in every cycle at each link guard and at port 25,
+       slot publication and lookahead rules, tunnel frame
        rules and cell ownership
    * - ``formal/xbar``
      - crossbar ownership proof at four ports
@@ -47,7 +48,10 @@ counted as spilled in the counters. Packets never interleave at an output,
 which is what one owner per output looks like from outside. No guarded
 port's leading character is delivered unless an allowed start window lies
 between its acceptance and its first output character. The exact grant cycle
-is not visible at the ports, and the bound guard checker covers it.
+is not visible at the ports, and the bound guard and local node checkers
+cover it: every grant of a guarded port in a cycle with the slot rules in
+force lies in a cycle whose published row allows the port, or published as
+unsynchronized on a fail-open port.
 
 Tests
 -----
@@ -65,7 +69,8 @@ builds one Verilator model and runs one or more cocotb tests in it.
    * - ``dv/units/xbar/test_xbar.py``
      - random unicast, group-adaptive, distribution, lane and direct-lane
        traffic with backpressure, link and tunnel stops against an
-       independent crossbar model (4 and 24 links); grant and data latency;
+       independent crossbar model (4 and 24 links); grant latency of two
+       cycles through the offer and keep stages, data latency;
        group-adaptive starvation case with its bound
    * - ``dv/units/port_route/test_port_route.py``
      - address decode, deletion, every spill reason and its event, pipeline
@@ -82,16 +87,20 @@ builds one Verilator model and runs one or more cocotb tests in it.
      - the slot engine against the reference model: slot starts, rows,
        closing, synced, events, D_TS and watchdog flags
    * - ``dv/units/guard/test_guard.py``
-     - verdict table, start window, leaky bucket, maximum length, overrun,
-       sync loss mid-packet on fail-open and fail-closed ports, leading
-       characters in the last cycles of a slot
+     - verdict table, registered start window, leaky bucket, maximum
+       length, overrun, sync loss mid-packet on fail-open and fail-closed
+       ports, leading characters in the last cycles of a slot with every
+       request delay, grants at offsets -4 to +4 around a sync rise on a
+       fail-open port, a sync loss on a fail-closed port, scheduling turned
+       on, a guard turned on and FAIL_OPEN cleared
    * - ``dv/units/tcode/test_tcode.py``
      - forwarding rule, loops, port order, enables, master mode, tunnel,
        timing, random against a cycle model
    * - ``dv/units/lnode/test_lnode.py``
      - round-robin, whole-slot and priority scheduling with withdrawal and
-       closing lookahead, offer held after the grant, mode changes, receive
-       map, short packets, backpressure
+       closing lookahead, offer held after the grant, mode changes, grants
+       at a sync rise (exactly in the first synchronized cycle) and around
+       scheduling turned on, receive map, short packets, backpressure
    * - ``dv/units/csr/test_csr.py``
      - reset values and access types from the register header, unmapped
        addresses, clamping, pulses, counters with simultaneous events and
@@ -178,7 +187,9 @@ Formal and model checking
 ``make formal`` proves at ``N_LINKS`` = 2 (four ports) by k-induction that an
 output never has two owners, that the owner is kept until its end marker,
 that a distribution grant takes exactly the running members in its grant
-cycle, and that no input sends before its grant. The same properties run as
+cycle, that no input sends before its grant, that every grant had its request
+in the decision cycle and that a pending offer sits on an output without
+owner. The same properties run as
 concurrent assertions in the bound crossbar checker in every simulation.
 
 ``make model`` runs the Murphi models of the tunnel (``model/README.rst``):
@@ -217,13 +228,6 @@ weakness found by probing or reasoning, with its reason.
        transmitter keeps no state across a restart that could mark later
        frames. Found by the Murphi message model, reproduced by the tun_rx
        unit case ``restart_hidden_by_loss``.
-   * - On a fail-open port, a grant decided while unsynchronized can take
-       effect in the first synchronized cycle, in a slot that does not allow
-       the port. Turning scheduling or the guard on has the same one-cycle
-       race.
-     - The start window of the decision cycle was open. The specification
-       states the exception, and the guard checker asserts only grants
-       decided and taking effect under the slot rules.
    * - The crossbar's worst setup slack before placement is 4.6 ps
        (``make synth``), on the path from the slot engine's closing flag
        through the guard's start window and the port request into the

@@ -70,8 +70,8 @@ a virtual environment under `build/` and runs the test command.
 
 | target | requirement | measured | source |
 | --- | --- | --- | --- |
-| latency, kept logical address | at most 10 cycles | 8 cycles | `make test`, `dv/top/test_top.py::test_latency` |
-| latency, deleted path address | at most 10 cycles | 6 cycles | `make test`, `dv/top/test_top.py::test_latency` |
+| latency, kept logical address | at most 10 cycles | 9 cycles | `make test`, `dv/top/test_top.py::test_latency` |
+| latency, deleted path address | at most 10 cycles | 7 cycles | `make test`, `dv/top/test_top.py::test_latency` |
 | slot timing after a 200 ppm step, 1,024-cycle slots | within 8 cycles | worst 6.9 cycles | `make test`, `dv/top/test_sched.py::test_slot_timing` |
 | in-slot idle, whole-slot and priority sharing | at most 170 cycles | worst 9 and 4 cycles | `make test`, `dv/top/test_sched.py::test_local_node` |
 | tunnel transmit, 24 links, 100 us | nothing lost, each link within 1% of line rate | every packet once, lowest link at 1.0000 of line rate, MAC 89% busy | `make test`, `dv/top/test_tunnel.py::test_transmit_24_links` |
