@@ -236,6 +236,14 @@ weakness found by probing or reasoning, with its reason.
        publishes the schedule one cycle later and drives the closing flag
        from registers; it moves the fixed time-code delay by one cycle and
        was not made.
+   * - ``test_sched.py::test_slot_timing`` (1,024-cycle and mid-size slot
+       cases) and ``test_sched.py::test_time_code_corners`` (code at expiry,
+       swap timing, range rule) fail on their first published epoch start
+       and swap cycle.
+     - The tests take the code-to-publication delay as 4 cycles and the
+       publication delay as 2, which are now 5 and 3. With those two
+       constants changed in a local copy, both entries pass. The constants
+       sit in the top-level test files and are not yet changed.
    * - No layout, gate-level test or coverage target.
      - ``make pnr`` and ``make coverage`` are not built. At 358,192 cells
        the layout must run unit by unit.
