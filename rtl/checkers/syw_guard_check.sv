@@ -7,9 +7,16 @@ module syw_guard_check #(
     input logic               design_rst_n,
     input logic               cfg_sched_en,
     input logic               cfg_guard_en,
+    input logic               cfg_fail_open,
     input logic [DEPTH_W-1:0] cfg_bucket_depth,
     input logic               synced,
     input logic               row_allow,
+    input logic               synced_ahead,
+    input logic               next_allow,
+    input logic               sched_en,
+    input logic               guard_en,
+    input logic               fail_open,
+    input logic               start_ok,
     input logic               lead_valid,
     input logic [        1:0] lead_verdict,
     input logic               pkt_grant,
@@ -23,13 +30,24 @@ module syw_guard_check #(
   logic past_valid;
   always_ff @(posedge clk) past_valid <= rst_n;
 
-  wire guarded = cfg_sched_en && cfg_guard_en && synced;
-
-  // guard invariant, for a grant decided and taking effect under the slot rules
+  // guard invariant in every cycle, judged by the mode in force at the grant
   a_grant_in_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) past_valid && pkt_grant && guarded && $past(
-      guarded
-  ) |-> row_allow);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pkt_grant && sched_en && guard_en |-> (synced ? row_allow : fail_open));
+
+  // the registered window is the one of the cycle after it
+  a_window_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid |-> start_ok == $past(
+      !(cfg_guard_en && cfg_sched_en) || (synced_ahead ? next_allow : cfg_fail_open)
+  ));
+
+  // mode in force two cycles after the csr
+  a_mode_delay :
+  assert property (@(posedge clk) disable iff (!rst_n) past_valid && $past(
+      past_valid
+  ) |-> {sched_en, guard_en, fail_open} == $past(
+      {cfg_sched_en, cfg_guard_en, cfg_fail_open}, 2
+  ));
 
   // bucket never holds more than its depth
   a_bucket_depth :
@@ -41,7 +59,7 @@ module syw_guard_check #(
   assert property (@(posedge clk) disable iff (!rst_n) cut |-> in_pkt);
   a_off_passes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lead_valid && !cfg_guard_en |-> lead_verdict == 2'd0);
+    lead_valid && !guard_en |-> lead_verdict == 2'd0);
 
 endmodule
 
@@ -52,9 +70,16 @@ bind syw_guard syw_guard_check #(
     .design_rst_n(rst_n),
     .cfg_sched_en(cfg_sched_en),
     .cfg_guard_en(cfg_guard_en),
+    .cfg_fail_open(cfg_fail_open),
     .cfg_bucket_depth(cfg_bucket_depth),
     .synced(synced),
     .row_allow(row_allow),
+    .synced_ahead(synced_ahead),
+    .next_allow(next_allow),
+    .sched_en(sched_en_d2_reg),
+    .guard_en(guard_en_d2_reg),
+    .fail_open(fail_open_d2_reg),
+    .start_ok(start_ok),
     .lead_valid(lead_valid),
     .lead_verdict(lead_verdict),
     .pkt_grant(pkt_grant),
