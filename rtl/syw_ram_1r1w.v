@@ -59,26 +59,7 @@ module syw_ram_1r1w #(
     end
   endfunction
 
-  function integer tiling_area;
-    input integer index;
-    begin
-      tiling_area = ((WORDS + macro_words(index) - 1) / macro_words(index)) *
-          ((WIDTH + macro_width(index) - 1) / macro_width(index)) * macro_area(index);
-    end
-  endfunction
-
-  function integer best_macro;
-    input integer unused;
-    integer index;
-    begin
-      best_macro = 0;
-      for (index = 1; index < MACRO_COUNT; index = index + 1) begin
-        if (tiling_area(index) < tiling_area(best_macro)) begin
-          best_macro = index;
-        end
-      end
-    end
-  endfunction
+  `include "syw_ram_tiling.vh"
 
   generate
     if (!USE_MACRO) begin : g_model
@@ -101,8 +82,8 @@ module syw_ram_1r1w #(
       localparam M_WORDS = macro_words(MACRO);
       localparam M_WIDTH = macro_width(MACRO);
       localparam M_ADDR_W = (M_WORDS == 32) ? 5 : (M_WORDS == 64) ? 6 : 7;
-      localparam ROWS = (WORDS + M_WORDS - 1) / M_WORDS;
-      localparam COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
+      localparam ROWS = ceil_div(WORDS, M_WORDS);
+      localparam COLS = ceil_div(WIDTH, M_WIDTH);
       localparam WIDE_ADDR_W = ADDR_W > M_ADDR_W ? ADDR_W : M_ADDR_W;
 
       wire [ WIDE_ADDR_W-1:0] wide_raddr = raddr;
@@ -113,7 +94,7 @@ module syw_ram_1r1w #(
       wire [ WIDE_ADDR_W-1:0] write_row = {1'b0, wide_waddr} >> M_ADDR_W;
       wire [COLS*M_WIDTH-1:0] wide_wdata = wdata;
       wire [COLS*M_WIDTH-1:0] wide_wmask = wmask;
-      wire [COLS*M_WIDTH-1:0] row_rdata                              [0:ROWS-1];
+      wire [COLS*M_WIDTH-1:0] row_rdata                                  [0:ROWS-1];
       reg  [ WIDE_ADDR_W-1:0] read_row_reg;
 
       assign rdata = row_rdata[read_row_reg][WIDTH-1:0];

@@ -70,26 +70,7 @@ module syw_ram_1rw #(
     end
   endfunction
 
-  function integer tiling_area;
-    input integer index;
-    begin
-      tiling_area = ((WORDS + macro_words(index) - 1) / macro_words(index)) *
-          ((WIDTH + macro_width(index) - 1) / macro_width(index)) * macro_area(index);
-    end
-  endfunction
-
-  function integer best_macro;
-    input integer unused;
-    integer index;
-    begin
-      best_macro = 0;
-      for (index = 1; index < MACRO_COUNT; index = index + 1) begin
-        if (tiling_area(index) < tiling_area(best_macro)) begin
-          best_macro = index;
-        end
-      end
-    end
-  endfunction
+  `include "syw_ram_tiling.vh"
 
   generate
     if (!USE_MACRO) begin : g_model
@@ -112,8 +93,8 @@ module syw_ram_1rw #(
       localparam M_WORDS = macro_words(MACRO);
       localparam M_WIDTH = macro_width(MACRO);
       localparam M_ADDR_W = (M_WORDS == 64) ? 6 : (M_WORDS == 128) ? 7 : (M_WORDS == 256) ? 8 : 11;
-      localparam ROWS = (WORDS + M_WORDS - 1) / M_WORDS;
-      localparam COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
+      localparam ROWS = ceil_div(WORDS, M_WORDS);
+      localparam COLS = ceil_div(WIDTH, M_WIDTH);
       localparam WIDE_ADDR_W = ADDR_W > M_ADDR_W ? ADDR_W : M_ADDR_W;
 
       wire [ WIDE_ADDR_W-1:0] wide_addr = addr;
