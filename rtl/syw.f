@@ -29,6 +29,8 @@ rtl/syw_tun_rx_write.v
 rtl/syw_tun_rx_state.v
 rtl/syw_tun_rx_reader.v
 rtl/syw_tun_rx.v
+rtl/syw_csr_global.v
+rtl/syw_csr_port.v
 rtl/syw_csr_count.v
 rtl/syw_csr.v
 rtl/syw_top.v

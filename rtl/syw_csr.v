@@ -63,9 +63,11 @@ module syw_csr #(
     input  wire                   rt_ack,
 
     // schedule shadow bank window
+    output wire                   sch_read,
     output wire                   sch_write,
     output wire [`SYW_SLOT_W-1:0] sch_row,
     output wire [    N_LINKS+3:0] sch_wdata,
+    output wire [    N_LINKS+3:0] sch_wmask,
     input  wire [    N_LINKS+3:0] sch_rdata,
     output wire                   swap_req,
     input  wire                   swap_pending,
@@ -105,48 +107,15 @@ module syw_csr #(
   localparam NP = N_LINKS + 2;
   localparam N_LOUT = N_LINKS + 1;
   localparam ROW_W = N_LINKS + 4;
-  localparam [4:0] PARAM_LINKS = N_LINKS[4:0];
-  localparam [4:0] PARAM_PORTS = NP[4:0];
 
-  // ports with guard fields and with time-code enables, bit p-1 for port p
-  localparam [NP-1:0] LINK_PORTS = {2'b00, {N_LINKS{1'b1}}};
-  localparam [NP-1:0] TC_PORTS = {2'b10, {N_LINKS{1'b1}}};
-
-  // register words below 0x100, index paddr[7:2]
-  localparam [5:0] W_ID = 6'd0;
-  localparam [5:0] W_PARAMS = 6'd1;
-  localparam [5:0] W_CTRL = 6'd2;
-  localparam [5:0] W_STATUS = 6'd3;
-  localparam [5:0] W_LINK_STATUS = 6'd4;
-  localparam [5:0] W_IRQ_STATUS = 6'd5;
-  localparam [5:0] W_IRQ_ENABLE = 6'd6;
+  // last words of the global register groups, index paddr[7:2]
   localparam [5:0] W_SWAP = 6'd7;
   localparam [5:0] W_DTS_INT = 6'd16;
-  localparam [5:0] W_DTS_FRAC = 6'd17;
-  localparam [5:0] W_CTS = 6'd18;
-  localparam [5:0] W_K = 6'd19;
-  localparam [5:0] W_TOL = 6'd20;
-  localparam [5:0] W_DTS_CUR_INT = 6'd21;
-  localparam [5:0] W_DTS_CUR_FRAC = 6'd22;
   localparam [5:0] W_LN_PRIO = 6'd23;
   localparam [5:0] W_MAC_LOCAL_LO = 6'd32;
-  localparam [5:0] W_MAC_LOCAL_HI = 6'd33;
-  localparam [5:0] W_MAC_REMOTE_LO = 6'd34;
-  localparam [5:0] W_MAC_REMOTE_HI = 6'd35;
-  localparam [5:0] W_VLAN = 6'd36;
-  localparam [5:0] W_ETHERTYPE = 6'd37;
-  localparam [5:0] W_MAX_FRAME = 6'd38;
-  localparam [5:0] W_FLUSH = 6'd39;
-  localparam [5:0] W_TUN_FREE = 6'd40;
   localparam [5:0] W_TUN_SEQ = 6'd41;
 
-  // port block offsets, index paddr[4:2]
-  localparam [2:0] OFF_CTRL = 3'd0;
-  localparam [2:0] OFF_ALLOWED = 3'd1;
-  localparam [2:0] OFF_HOL = 3'd2;
-  localparam [2:0] OFF_BUCKET = 3'd3;
-  localparam [2:0] OFF_MAX_LEN = 3'd4;
-  localparam [2:0] OFF_OVERRUN = 3'd5;
+  // last port block offset, index paddr[4:2]
   localparam [2:0] OFF_QUEUE_LIMIT = 3'd6;
 
   // address groups
@@ -158,36 +127,6 @@ module syw_csr #(
   localparam [15:0] MAP_BASE = 16'h3000;
   localparam N_PORT_COUNTS = 4 * NP;
   localparam N_GLOBAL_COUNTS = 35;
-
-  // reset values and limits
-  localparam [31:0] ID_VALUE = 32'h5359_5701;
-  localparam [`SYW_DTS_W-1:0] DTS_RESET = 34'd4250 << `SYW_DTS_FRAC_W;
-  localparam [`SYW_CTS_W-1:0] CTS_RESET = 7'd16;
-  localparam [`SYW_CTS_W-1:0] CTS_MIN = 7'd2;
-  localparam [`SYW_CTS_W-1:0] CTS_MAX = 7'd64;
-  localparam [`SYW_CTS_W-1:0] K_RESET = 7'd2;
-  localparam [`SYW_TOL_W-1:0] TOL_RESET = 16'd16;
-  localparam [`SYW_MAC_ADDR_W-1:0] MAC_LOCAL_RESET = 48'h0200_0000_0001;
-  localparam [`SYW_MAC_ADDR_W-1:0] MAC_REMOTE_RESET = 48'h0200_0000_0002;
-  localparam [15:0] ETHERTYPE_RESET = 16'h88B5;
-  localparam [`SYW_FRAME_LEN_W-1:0] MAX_FRAME_RESET = 11'd1514;
-  localparam [`SYW_FRAME_LEN_W-1:0] MAX_FRAME_MIN = 11'd64;
-  localparam [`SYW_FRAME_LEN_W-1:0] MAX_FRAME_MAX = 11'd1518;
-  localparam [`SYW_FLUSH_W-1:0] FLUSH_RESET = 16'd1024;
-  localparam [`SYW_FLUSH_W-1:0] FLUSH_MIN = 16'd256;
-  localparam [`SYW_FLUSH_W-1:0] FLUSH_MAX = 16'd2600;
-  localparam [`SYW_HOL_W-1:0] HOL_RESET = 16'd1024;
-  localparam [`SYW_BUCKET_DEPTH_W-1:0] DEPTH_RESET = 8'd4;
-  localparam [`SYW_QLIMIT_W-1:0] QUEUE_LIMIT_RESET = 11'd256;
-
-  localparam HOL_W = `SYW_HOL_W;
-  localparam DEPTH_W = `SYW_BUCKET_DEPTH_W;
-  localparam INTERVAL_W = `SYW_BUCKET_INTERVAL_W;
-  localparam MAX_LEN_W = `SYW_MAX_LEN_W;
-  localparam OVERRUN_W = `SYW_OVERRUN_W;
-  localparam QUEUE_LIMIT_W = `SYW_QLIMIT_W;
-
-  integer i;
 
   // address decode in the setup phase
 
@@ -258,7 +197,9 @@ module syw_csr #(
   reg         sel_bad_next;
   reg  [ 7:0] index_next;
 
-  // table windows complete one cycle after their data is captured
+  // table windows complete one cycle after their data is captured, counter
+  // reads two cycles after their first access cycle
+  reg         first_access_reg;
   reg         window_done_reg;
   reg         window_done_next;
   reg  [31:0] window_data_reg;
@@ -267,7 +208,10 @@ module syw_csr #(
   reg         rt_req_next;
 
   wire        sel_window = sel_route_reg || sel_schedule_reg || sel_map_reg;
-  wire        ready = rst_n && (!sel_window || window_done_reg);
+  wire        sel_count = sel_port_count_reg || sel_global_count_reg;
+  wire        count_read = sel_count && !s_apb_pwrite;
+  wire        count_done;
+  wire        ready = rst_n && (!sel_window || window_done_reg) && (!count_read || count_done);
   wire        complete = access && ready;
   wire        write = complete && s_apb_pwrite;
 
@@ -320,14 +264,23 @@ module syw_csr #(
       window_data_next[31] = rt_rdata[NP+2];
     end else if (access && (sel_schedule_reg || sel_map_reg)) begin
       window_done_next = 1'b1;
-      window_data_next = 32'd0;
       if (sel_map_reg) begin
+        window_data_next = 32'd0;
         window_data_next[`SYW_PID_W-1:0] = pid_rdata;
-      end else if (proto_field) begin
-        window_data_next[`SYW_PID_W-1:0] = sch_rdata[ROW_W-1-:`SYW_PID_W];
-      end else begin
-        window_data_next[N_LOUT-1:0] = sch_rdata[N_LOUT-1:0];
       end
+    end
+  end
+
+  // schedule rows are read in the first access cycle and the RAM output is
+  // taken in the next, field writes go through the bit mask
+  reg [31:0] schedule_read;
+
+  always @* begin
+    schedule_read = 32'd0;
+    if (proto_field) begin
+      schedule_read[`SYW_PID_W-1:0] = sch_rdata[ROW_W-1-:`SYW_PID_W];
+    end else begin
+      schedule_read[N_LOUT-1:0] = sch_rdata[N_LOUT-1:0];
     end
   end
 
@@ -336,282 +289,63 @@ module syw_csr #(
   assign rt_addr = table_index;
   assign rt_wdata = {pwdata[31], pwdata[29], pwdata[28], pwdata[NP-1:0]};
 
-  // a field write merges into the row read in the same cycle
+  assign sch_read = access && first_access_reg && sel_schedule_reg && !s_apb_pwrite;
   assign sch_write = write && sel_schedule_reg;
   assign sch_row = row_index;
-  assign sch_wdata = proto_field ? {pwdata[`SYW_PID_W-1:0], sch_rdata[N_LOUT-1:0]}
-                                 : {sch_rdata[ROW_W-1-:`SYW_PID_W], pwdata[N_LOUT-1:0]};
+  assign sch_wdata = proto_field ? {pwdata[`SYW_PID_W-1:0], {N_LOUT{1'b0}}}
+                                 : {{`SYW_PID_W{1'b0}}, pwdata[N_LOUT-1:0]};
+  assign sch_wmask = proto_field ? {{`SYW_PID_W{1'b1}}, {N_LOUT{1'b0}}}
+                                 : {{`SYW_PID_W{1'b0}}, {N_LOUT{1'b1}}};
 
   assign pid_write = write && sel_map_reg;
   assign pid_addr = table_index;
   assign pid_wdata = pwdata[`SYW_PID_W-1:0];
 
   // global and tunnel registers
+  wire [31:0] misc_read;
 
-  wire [5:0] word = index_reg[5:0];
-  wire misc_write = write && sel_misc_reg;
-
-  reg [5:0] ctrl_reg;
-  reg [5:0] ctrl_next;
-  reg [15:0] irq_status_reg;
-  reg [15:0] irq_status_next;
-  reg [15:0] irq_enable_reg;
-  reg [15:0] irq_enable_next;
-  reg swap_req_reg;
-  reg swap_req_next;
-  reg swap_pending_reg;
-  reg dts_write_reg;
-  reg dts_write_next;
-  reg [`SYW_DTS_W-1:0] dts_reg;
-  reg [`SYW_DTS_W-1:0] dts_next;
-  reg [`SYW_DTS_FRAC_W-1:0] dts_frac_reg;
-  reg [`SYW_DTS_FRAC_W-1:0] dts_frac_next;
-  reg [`SYW_CTS_W-1:0] cts_reg;
-  reg [`SYW_CTS_W-1:0] cts_next;
-  reg [`SYW_CTS_W-1:0] k_reg;
-  reg [`SYW_CTS_W-1:0] k_next;
-  reg [`SYW_TOL_W-1:0] tol_reg;
-  reg [`SYW_TOL_W-1:0] tol_next;
-  reg [2*`SYW_LN_STREAMS-1:0] ln_prio_reg;
-  reg [2*`SYW_LN_STREAMS-1:0] ln_prio_next;
-  reg [`SYW_MAC_ADDR_W-1:0] mac_local_reg;
-  reg [`SYW_MAC_ADDR_W-1:0] mac_local_next;
-  reg [`SYW_MAC_ADDR_W-1:0] mac_remote_reg;
-  reg [`SYW_MAC_ADDR_W-1:0] mac_remote_next;
-  reg vlan_en_reg;
-  reg vlan_en_next;
-  reg [15:0] vlan_tci_reg;
-  reg [15:0] vlan_tci_next;
-  reg [15:0] ethertype_reg;
-  reg [15:0] ethertype_next;
-  reg [`SYW_FRAME_LEN_W-1:0] max_frame_reg;
-  reg [`SYW_FRAME_LEN_W-1:0] max_frame_next;
-  reg [`SYW_FLUSH_W-1:0] flush_reg;
-  reg [`SYW_FLUSH_W-1:0] flush_next;
-  reg irq_reg;
-  reg irq_next;
-
-  // clamping
-  wire [`SYW_DTS_W-1:0] dts_raw = {pwdata[25:0], dts_frac_reg};
-  wire dts_low = dts_raw < `SYW_DTS_CFG_MIN;
-  wire dts_high = dts_raw > `SYW_DTS_CFG_MAX;
-  wire [`SYW_DTS_W-1:0] dts_clamped = dts_low ? `SYW_DTS_CFG_MIN : dts_high ? `SYW_DTS_CFG_MAX : dts_raw;
-  wire [`SYW_CTS_W-1:0] cts_raw = pwdata[`SYW_CTS_W-1:0];
-  wire [`SYW_CTS_W-1:0] cts_clamped = cts_raw < CTS_MIN ? CTS_MIN
-                                    : cts_raw > CTS_MAX ? CTS_MAX : cts_raw;
-  wire [`SYW_CTS_W-1:0] cts_even = {cts_clamped[`SYW_CTS_W-1:1], 1'b0};
-  wire [`SYW_CTS_W-1:0] k_raw = {pwdata[`SYW_CTS_W-1:1], 1'b0};
-  wire [`SYW_CTS_W-1:0] k_limit = {cts_reg[`SYW_CTS_W-1:1], 1'b0};
-  wire [`SYW_CTS_W-1:0] k_clamped = k_raw < K_RESET ? K_RESET : k_raw > k_limit ? k_limit : k_raw;
-  wire [`SYW_FRAME_LEN_W-1:0] max_frame_raw = pwdata[`SYW_FRAME_LEN_W-1:0];
-  wire [`SYW_FLUSH_W-1:0] flush_raw = pwdata[`SYW_FLUSH_W-1:0];
-
-  // interrupt events
-  reg [15:0] irq_event;
-  reg [N_LOUT-1:0] in_spill;
-  reg [N_LOUT-1:0] in_eep;
-  reg [N_LINKS-1:0] guard_drop;
-  reg [N_LINKS-1:0] guard_cut;
-  reg [NP-1:0] out_drain;
-
-  always @* begin
-    for (i = 0; i < N_LOUT; i = i + 1) begin
-      in_spill[i] = |evt_in[`SYW_EV_IN_W*i+:`SYW_EV_IN_SPILL_WINDOW+1];
-      in_eep[i]   = evt_in[`SYW_EV_IN_W*i+`SYW_EV_IN_EEP_LINK];
-    end
-    for (i = 0; i < N_LINKS; i = i + 1) begin
-      guard_drop[i] = evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_SLOT]
-                    | evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_UNSYNC]
-                    | evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_TOKEN];
-      guard_cut[i] = evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_LENGTH]
-                   | evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_OVERRUN];
-    end
-    for (i = 0; i < NP; i = i + 1) begin
-      out_drain[i] = |evt_out[`SYW_EV_OUT_W*i+:`SYW_EV_OUT_W];
-    end
-
-    irq_event = 16'd0;
-    irq_event[0] = |in_spill || evt_tx[`SYW_EV_TX_SPILL] || evt_rx[`SYW_EV_RX_SPILL]
-                 || evt_rx[`SYW_EV_RX_TIMEOUT];
-    irq_event[1] = |in_eep;
-    irq_event[2] = |guard_drop;
-    irq_event[3] = |guard_cut;
-    irq_event[4] = |out_drain;
-    irq_event[5] = evt_tc[`SYW_EV_TC_OUT_OF_SEQ];
-    irq_event[6] = evt_slot[`SYW_EV_SLOT_SYNC_LOST];
-    irq_event[7] = evt_slot[`SYW_EV_SLOT_SYNC_GAINED];
-    irq_event[8] = evt_slot[`SYW_EV_SLOT_EARLY] || evt_slot[`SYW_EV_SLOT_LATE];
-    irq_event[9] = evt_slot[`SYW_EV_SLOT_RANGE];
-    irq_event[10] = evt_ln[`SYW_EV_LN_PID_DROP];
-    irq_event[11] = evt_rx[`SYW_EV_RX_BAD] || evt_rx[`SYW_EV_RX_IGNORED];
-    irq_event[12] = evt_rx[`SYW_EV_RX_GAP];
-    irq_event[13] = evt_rx[`SYW_EV_RX_QUEUE_DROP] || evt_rx[`SYW_EV_RX_NO_CELL]
-                  || evt_rx[`SYW_EV_RX_ORPHAN] || evt_rx[`SYW_EV_RX_EEP_END];
-    irq_event[14] = swap_pending_reg && !swap_pending;
-    irq_event[15] = epoch_start;
-  end
-
-  always @* begin
-    ctrl_next = ctrl_reg;
-    irq_status_next = irq_status_reg;
-    irq_enable_next = irq_enable_reg;
-    swap_req_next = 1'b0;
-    dts_write_next = 1'b0;
-    dts_next = dts_reg;
-    dts_frac_next = dts_frac_reg;
-    cts_next = cts_reg;
-    k_next = k_reg;
-    tol_next = tol_reg;
-    ln_prio_next = ln_prio_reg;
-    mac_local_next = mac_local_reg;
-    mac_remote_next = mac_remote_reg;
-    vlan_en_next = vlan_en_reg;
-    vlan_tci_next = vlan_tci_reg;
-    ethertype_next = ethertype_reg;
-    max_frame_next = max_frame_reg;
-    flush_next = flush_reg;
-
-    if (misc_write) begin
-      case (word)
-        W_CTRL: ctrl_next = pwdata[5:0];
-        W_IRQ_STATUS: irq_status_next = irq_status_reg & ~pwdata[15:0];
-        W_IRQ_ENABLE: irq_enable_next = pwdata[15:0];
-        W_SWAP: swap_req_next = pwdata[0];
-        W_DTS_INT: begin
-          dts_next = dts_clamped;
-          dts_frac_next = dts_clamped[`SYW_DTS_FRAC_W-1:0];
-          dts_write_next = 1'b1;
-        end
-        W_DTS_FRAC: dts_frac_next = pwdata[`SYW_DTS_FRAC_W-1:0];
-        W_CTS: begin
-          cts_next = cts_clamped;
-          if (k_reg > cts_even) begin
-            k_next = cts_even;
-          end
-        end
-        W_K: k_next = k_clamped;
-        W_TOL: tol_next = pwdata[`SYW_TOL_W-1:0];
-        W_LN_PRIO: ln_prio_next = pwdata[2*`SYW_LN_STREAMS-1:0];
-        W_MAC_LOCAL_LO: mac_local_next[31:0] = pwdata;
-        W_MAC_LOCAL_HI: mac_local_next[47:32] = pwdata[15:0];
-        W_MAC_REMOTE_LO: mac_remote_next[31:0] = pwdata;
-        W_MAC_REMOTE_HI: mac_remote_next[47:32] = pwdata[15:0];
-        W_VLAN: begin
-          vlan_tci_next = pwdata[15:0];
-          vlan_en_next  = pwdata[16];
-        end
-        W_ETHERTYPE: ethertype_next = pwdata[15:0];
-        W_MAX_FRAME: begin
-          max_frame_next = max_frame_raw < MAX_FRAME_MIN ? MAX_FRAME_MIN
-                         : max_frame_raw > MAX_FRAME_MAX ? MAX_FRAME_MAX : max_frame_raw;
-        end
-        W_FLUSH: begin
-          flush_next = flush_raw < FLUSH_MIN ? FLUSH_MIN
-                     : flush_raw > FLUSH_MAX ? FLUSH_MAX : flush_raw;
-        end
-        default: ;
-      endcase
-    end
-
-    // an event in the clear cycle keeps its bit set
-    irq_status_next = irq_status_next | irq_event;
-    irq_next = |(irq_status_next & irq_enable_next);
-  end
-
-  // per-port registers
-
-  wire [4:0] port_index = index_reg[7:3];
-  wire [2:0] port_offset = index_reg[2:0];
-  wire port_write = write && sel_port_reg;
-
-  reg [NP-1:0] guard_en_reg;
-  reg [NP-1:0] guard_en_next;
-  reg [NP-1:0] fail_open_reg;
-  reg [NP-1:0] fail_open_next;
-  reg [NP-1:0] tc_rx_en_reg;
-  reg [NP-1:0] tc_rx_en_next;
-  reg [NP-1:0] tc_tx_en_reg;
-  reg [NP-1:0] tc_tx_en_next;
-  reg [NP*NP-1:0] allowed_reg;
-  reg [NP*NP-1:0] allowed_next;
-  reg [HOL_W*NP-1:0] hol_reg;
-  reg [HOL_W*NP-1:0] hol_next;
-  reg [DEPTH_W*NP-1:0] depth_reg;
-  reg [DEPTH_W*NP-1:0] depth_next;
-  reg [INTERVAL_W*NP-1:0] interval_reg;
-  reg [INTERVAL_W*NP-1:0] interval_next;
-  reg [MAX_LEN_W*NP-1:0] max_len_reg;
-  reg [MAX_LEN_W*NP-1:0] max_len_next;
-  reg [OVERRUN_W*NP-1:0] overrun_reg;
-  reg [OVERRUN_W*NP-1:0] overrun_next;
-  reg [QUEUE_LIMIT_W*NP-1:0] queue_limit_reg;
-  reg [QUEUE_LIMIT_W*NP-1:0] queue_limit_next;
-
-  // fields a port does not have are never written and stay zero
-  always @* begin
-    guard_en_next = guard_en_reg;
-    fail_open_next = fail_open_reg;
-    tc_rx_en_next = tc_rx_en_reg;
-    tc_tx_en_next = tc_tx_en_reg;
-    allowed_next = allowed_reg;
-    hol_next = hol_reg;
-    depth_next = depth_reg;
-    interval_next = interval_reg;
-    max_len_next = max_len_reg;
-    overrun_next = overrun_reg;
-    queue_limit_next = queue_limit_reg;
-
-    for (i = 0; i < NP; i = i + 1) begin
-      if (port_write && port_index == i[4:0]) begin
-        case (port_offset)
-          OFF_CTRL: begin
-            if (LINK_PORTS[i]) begin
-              guard_en_next[i]  = pwdata[0];
-              fail_open_next[i] = pwdata[1];
-            end
-            if (TC_PORTS[i]) begin
-              tc_rx_en_next[i] = pwdata[2];
-              tc_tx_en_next[i] = pwdata[3];
-            end
-          end
-          OFF_ALLOWED: allowed_next[NP*i+:NP] = pwdata[NP-1:0];
-          OFF_HOL: hol_next[HOL_W*i+:HOL_W] = pwdata[HOL_W-1:0];
-          OFF_BUCKET: begin
-            if (LINK_PORTS[i]) begin
-              depth_next[DEPTH_W*i+:DEPTH_W] = pwdata[DEPTH_W-1:0];
-              interval_next[INTERVAL_W*i+:INTERVAL_W] = pwdata[16+:INTERVAL_W];
-            end
-          end
-          OFF_MAX_LEN: begin
-            if (LINK_PORTS[i]) begin
-              max_len_next[MAX_LEN_W*i+:MAX_LEN_W] = pwdata[MAX_LEN_W-1:0];
-            end
-          end
-          OFF_OVERRUN: begin
-            if (LINK_PORTS[i]) begin
-              overrun_next[OVERRUN_W*i+:OVERRUN_W] = pwdata[OVERRUN_W-1:0];
-            end
-          end
-          OFF_QUEUE_LIMIT:
-          queue_limit_next[QUEUE_LIMIT_W*i+:QUEUE_LIMIT_W] = pwdata[QUEUE_LIMIT_W-1:0];
-          default: ;
-        endcase
-      end
-    end
-  end
-
-  // counters
-  wire [31:0] port_count_read;
-  wire [31:0] global_count_read;
-
-  syw_csr_count #(
+  syw_csr_global #(
       .N_LINKS(N_LINKS)
-  ) u_count (
+  ) u_global (
       .clk(clk),
       .rst_n(rst_n),
-      .port_clear(write && sel_port_count_reg),
-      .global_clear(write && sel_global_count_reg),
-      .index(index_reg[6:0]),
+      .write(write && sel_misc_reg),
+      .word(index_reg[5:0]),
+      .pwdata(pwdata),
+      .read_data(misc_read),
+      .cfg_sched_en(cfg_sched_en),
+      .cfg_master(cfg_master),
+      .cfg_share_prio(cfg_share_prio),
+      .cfg_tunnel_en(cfg_tunnel_en),
+      .cfg_tc_flags(cfg_tc_flags),
+      .cfg_dts(cfg_dts),
+      .cfg_dts_write(cfg_dts_write),
+      .cfg_cts(cfg_cts),
+      .cfg_k(cfg_k),
+      .cfg_tol(cfg_tol),
+      .cfg_ln_prio(cfg_ln_prio),
+      .swap_req(swap_req),
+      .swap_pending(swap_pending),
+      .cfg_mac_local(cfg_mac_local),
+      .cfg_mac_remote(cfg_mac_remote),
+      .cfg_vlan_en(cfg_vlan_en),
+      .cfg_vlan_tci(cfg_vlan_tci),
+      .cfg_ethertype(cfg_ethertype),
+      .cfg_max_frame(cfg_max_frame),
+      .cfg_flush_timeout(cfg_flush_timeout),
+      .link_running(link_running),
+      .synced(synced),
+      .slot_index(slot_index),
+      .dts_current(dts_current),
+      .early_flag(early_flag),
+      .late_flag(late_flag),
+      .epoch_start(epoch_start),
+      .time_value(time_value),
+      .time_flags(time_flags),
+      .tunnel_running(tunnel_running),
+      .tun_free_cells(tun_free_cells),
+      .tun_tx_sequence(tun_tx_sequence),
+      .tun_rx_sequence(tun_rx_sequence),
       .evt_in(evt_in),
       .evt_guard(evt_guard),
       .evt_out(evt_out),
@@ -620,91 +354,64 @@ module syw_csr #(
       .evt_ln(evt_ln),
       .evt_tx(evt_tx),
       .evt_rx(evt_rx),
-      .port_rdata(port_count_read),
-      .global_rdata(global_count_read)
+      .irq(irq)
+  );
+
+  // per-port registers
+  wire [31:0] port_read;
+
+  syw_csr_port #(
+      .N_LINKS(N_LINKS)
+  ) u_port (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(write && sel_port_reg),
+      .index(index_reg),
+      .pwdata(pwdata),
+      .read_data(port_read),
+      .cfg_allowed(cfg_allowed),
+      .cfg_hol_timeout(cfg_hol_timeout),
+      .cfg_guard_en(cfg_guard_en),
+      .cfg_fail_open(cfg_fail_open),
+      .cfg_bucket_depth(cfg_bucket_depth),
+      .cfg_bucket_interval(cfg_bucket_interval),
+      .cfg_max_len(cfg_max_len),
+      .cfg_overrun(cfg_overrun),
+      .cfg_tc_rx_en(cfg_tc_rx_en),
+      .cfg_tc_tx_en(cfg_tc_tx_en),
+      .cfg_queue_limit(cfg_queue_limit)
+  );
+
+  // counters
+  wire [31:0] count_read_data;
+
+  syw_csr_count #(
+      .N_LINKS(N_LINKS)
+  ) u_count (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request(access && first_access_reg && sel_count),
+      .request_write(s_apb_pwrite),
+      .request_global(sel_global_count_reg),
+      .request_index(index_reg[6:0]),
+      .evt_in(evt_in),
+      .evt_guard(evt_guard),
+      .evt_out(evt_out),
+      .evt_tc(evt_tc),
+      .evt_slot(evt_slot),
+      .evt_ln(evt_ln),
+      .evt_tx(evt_tx),
+      .evt_rx(evt_rx),
+      .read_data(count_read_data),
+      .read_done(count_done)
   );
 
   // read data
-
-  reg [31:0] misc_read;
-  reg [31:0] port_read;
-
-  always @* begin
-    misc_read = 32'd0;
-    case (word)
-      W_ID: misc_read = ID_VALUE;
-      W_PARAMS: begin
-        misc_read[4:0]  = PARAM_LINKS;
-        misc_read[12:8] = PARAM_PORTS;
-      end
-      W_CTRL: misc_read[5:0] = ctrl_reg;
-      W_STATUS: begin
-        misc_read[0] = synced;
-        misc_read[1] = tunnel_running;
-        misc_read[2] = swap_pending;
-        misc_read[3] = early_flag;
-        misc_read[4] = late_flag;
-        misc_read[13:8] = slot_index;
-        misc_read[21:16] = time_value;
-        misc_read[23:22] = time_flags;
-      end
-      W_LINK_STATUS: misc_read[N_LINKS-1:0] = link_running;
-      W_IRQ_STATUS: misc_read[15:0] = irq_status_reg;
-      W_IRQ_ENABLE: misc_read[15:0] = irq_enable_reg;
-      W_SWAP: misc_read[0] = swap_pending;
-      W_DTS_INT: misc_read[25:0] = dts_reg[`SYW_DTS_W-1:`SYW_DTS_FRAC_W];
-      W_DTS_FRAC: misc_read[`SYW_DTS_FRAC_W-1:0] = dts_frac_reg;
-      W_CTS: misc_read[`SYW_CTS_W-1:0] = cts_reg;
-      W_K: misc_read[`SYW_CTS_W-1:0] = k_reg;
-      W_TOL: misc_read[`SYW_TOL_W-1:0] = tol_reg;
-      W_DTS_CUR_INT: misc_read[25:0] = dts_current[`SYW_DTS_W-1:`SYW_DTS_FRAC_W];
-      W_DTS_CUR_FRAC: misc_read[`SYW_DTS_FRAC_W-1:0] = dts_current[`SYW_DTS_FRAC_W-1:0];
-      W_LN_PRIO: misc_read[2*`SYW_LN_STREAMS-1:0] = ln_prio_reg;
-      W_MAC_LOCAL_LO: misc_read = mac_local_reg[31:0];
-      W_MAC_LOCAL_HI: misc_read[15:0] = mac_local_reg[47:32];
-      W_MAC_REMOTE_LO: misc_read = mac_remote_reg[31:0];
-      W_MAC_REMOTE_HI: misc_read[15:0] = mac_remote_reg[47:32];
-      W_VLAN: begin
-        misc_read[15:0] = vlan_tci_reg;
-        misc_read[16]   = vlan_en_reg;
-      end
-      W_ETHERTYPE: misc_read[15:0] = ethertype_reg;
-      W_MAX_FRAME: misc_read[`SYW_FRAME_LEN_W-1:0] = max_frame_reg;
-      W_FLUSH: misc_read[`SYW_FLUSH_W-1:0] = flush_reg;
-      W_TUN_FREE: misc_read[`SYW_TUN_CELL_W:0] = tun_free_cells;
-      W_TUN_SEQ: misc_read = {tun_rx_sequence, tun_tx_sequence};
-      default: ;
-    endcase
-  end
-
-  always @* begin
-    port_read = 32'd0;
-    case (port_offset)
-      OFF_CTRL: begin
-        port_read[0] = guard_en_reg[port_index];
-        port_read[1] = fail_open_reg[port_index];
-        port_read[2] = tc_rx_en_reg[port_index];
-        port_read[3] = tc_tx_en_reg[port_index];
-      end
-      OFF_ALLOWED: port_read[NP-1:0] = allowed_reg[NP*port_index+:NP];
-      OFF_HOL: port_read[HOL_W-1:0] = hol_reg[HOL_W*port_index+:HOL_W];
-      OFF_BUCKET: begin
-        port_read[DEPTH_W-1:0] = depth_reg[DEPTH_W*port_index+:DEPTH_W];
-        port_read[16+:INTERVAL_W] = interval_reg[INTERVAL_W*port_index+:INTERVAL_W];
-      end
-      OFF_MAX_LEN: port_read[MAX_LEN_W-1:0] = max_len_reg[MAX_LEN_W*port_index+:MAX_LEN_W];
-      OFF_OVERRUN: port_read[OVERRUN_W-1:0] = overrun_reg[OVERRUN_W*port_index+:OVERRUN_W];
-      OFF_QUEUE_LIMIT:
-      port_read[QUEUE_LIMIT_W-1:0] = queue_limit_reg[QUEUE_LIMIT_W*port_index+:QUEUE_LIMIT_W];
-      default: ;
-    endcase
-  end
-
   assign s_apb_prdata = ({32{sel_misc_reg}} & misc_read)
                       | ({32{sel_port_reg}} & port_read)
-                      | ({32{sel_port_count_reg}} & port_count_read)
-                      | ({32{sel_global_count_reg}} & global_count_read)
-                      | ({32{sel_window}} & window_data_reg);
+                      | ({32{sel_count}} & count_read_data)
+                      | ({32{sel_schedule_reg}} & schedule_read)
+                      | ({32{sel_route_reg || sel_map_reg}} & window_data_reg);
   assign s_apb_pready = ready;
   assign s_apb_pslverr = access && sel_bad_reg;
 
@@ -721,40 +428,10 @@ module syw_csr #(
       sel_map_reg <= 1'b0;
       sel_bad_reg <= 1'b0;
       index_reg <= 8'd0;
+      first_access_reg <= 1'b0;
       window_done_reg <= 1'b0;
       window_data_reg <= 32'd0;
       rt_req_reg <= 1'b0;
-      ctrl_reg <= 6'd0;
-      irq_status_reg <= 16'd0;
-      irq_enable_reg <= 16'd0;
-      swap_req_reg <= 1'b0;
-      swap_pending_reg <= 1'b0;
-      dts_write_reg <= 1'b0;
-      dts_reg <= DTS_RESET;
-      dts_frac_reg <= {`SYW_DTS_FRAC_W{1'b0}};
-      cts_reg <= CTS_RESET;
-      k_reg <= K_RESET;
-      tol_reg <= TOL_RESET;
-      ln_prio_reg <= {2 * `SYW_LN_STREAMS{1'b0}};
-      mac_local_reg <= MAC_LOCAL_RESET;
-      mac_remote_reg <= MAC_REMOTE_RESET;
-      vlan_en_reg <= 1'b0;
-      vlan_tci_reg <= 16'd0;
-      ethertype_reg <= ETHERTYPE_RESET;
-      max_frame_reg <= MAX_FRAME_RESET;
-      flush_reg <= FLUSH_RESET;
-      irq_reg <= 1'b0;
-      guard_en_reg <= {NP{1'b0}};
-      fail_open_reg <= {NP{1'b0}};
-      tc_rx_en_reg <= TC_PORTS;
-      tc_tx_en_reg <= TC_PORTS;
-      allowed_reg <= {NP * NP{1'b1}};
-      hol_reg <= {NP{HOL_RESET}};
-      depth_reg <= {{2 * DEPTH_W{1'b0}}, {N_LINKS{DEPTH_RESET}}};
-      interval_reg <= {INTERVAL_W * NP{1'b0}};
-      max_len_reg <= {MAX_LEN_W * NP{1'b0}};
-      overrun_reg <= {OVERRUN_W * NP{1'b0}};
-      queue_limit_reg <= {NP{QUEUE_LIMIT_RESET}};
     end else begin
       sel_misc_reg <= sel_misc_next;
       sel_port_reg <= sel_port_next;
@@ -765,77 +442,11 @@ module syw_csr #(
       sel_map_reg <= sel_map_next;
       sel_bad_reg <= sel_bad_next;
       index_reg <= index_next;
+      first_access_reg <= setup;
       window_done_reg <= window_done_next;
       window_data_reg <= window_data_next;
       rt_req_reg <= rt_req_next;
-      ctrl_reg <= ctrl_next;
-      irq_status_reg <= irq_status_next;
-      irq_enable_reg <= irq_enable_next;
-      swap_req_reg <= swap_req_next;
-      swap_pending_reg <= swap_pending;
-      dts_write_reg <= dts_write_next;
-      dts_reg <= dts_next;
-      dts_frac_reg <= dts_frac_next;
-      cts_reg <= cts_next;
-      k_reg <= k_next;
-      tol_reg <= tol_next;
-      ln_prio_reg <= ln_prio_next;
-      mac_local_reg <= mac_local_next;
-      mac_remote_reg <= mac_remote_next;
-      vlan_en_reg <= vlan_en_next;
-      vlan_tci_reg <= vlan_tci_next;
-      ethertype_reg <= ethertype_next;
-      max_frame_reg <= max_frame_next;
-      flush_reg <= flush_next;
-      irq_reg <= irq_next;
-      guard_en_reg <= guard_en_next;
-      fail_open_reg <= fail_open_next;
-      tc_rx_en_reg <= tc_rx_en_next;
-      tc_tx_en_reg <= tc_tx_en_next;
-      allowed_reg <= allowed_next;
-      hol_reg <= hol_next;
-      depth_reg <= depth_next;
-      interval_reg <= interval_next;
-      max_len_reg <= max_len_next;
-      overrun_reg <= overrun_next;
-      queue_limit_reg <= queue_limit_next;
     end
   end
-
-  // outputs
-
-  assign irq = irq_reg;
-  assign cfg_sched_en = ctrl_reg[0];
-  assign cfg_master = ctrl_reg[1];
-  assign cfg_share_prio = ctrl_reg[2];
-  assign cfg_tunnel_en = ctrl_reg[3];
-  assign cfg_tc_flags = ctrl_reg[5:4];
-  assign cfg_dts = dts_reg;
-  assign cfg_dts_write = dts_write_reg;
-  assign cfg_cts = cts_reg;
-  assign cfg_k = k_reg;
-  assign cfg_tol = tol_reg;
-  assign cfg_ln_prio = ln_prio_reg;
-  assign swap_req = swap_req_reg;
-
-  assign cfg_allowed = allowed_reg;
-  assign cfg_hol_timeout = hol_reg;
-  assign cfg_guard_en = guard_en_reg[N_LINKS-1:0];
-  assign cfg_fail_open = fail_open_reg[N_LINKS-1:0];
-  assign cfg_bucket_depth = depth_reg[DEPTH_W*N_LINKS-1:0];
-  assign cfg_bucket_interval = interval_reg[INTERVAL_W*N_LINKS-1:0];
-  assign cfg_max_len = max_len_reg[MAX_LEN_W*N_LINKS-1:0];
-  assign cfg_overrun = overrun_reg[OVERRUN_W*N_LINKS-1:0];
-  assign cfg_tc_rx_en = tc_rx_en_reg;
-  assign cfg_tc_tx_en = tc_tx_en_reg;
-
-  assign cfg_mac_local = mac_local_reg;
-  assign cfg_mac_remote = mac_remote_reg;
-  assign cfg_vlan_en = vlan_en_reg;
-  assign cfg_vlan_tci = vlan_tci_reg;
-  assign cfg_ethertype = ethertype_reg;
-  assign cfg_max_frame = max_frame_reg;
-  assign cfg_flush_timeout = flush_reg;
-  assign cfg_queue_limit = queue_limit_reg;
 
 endmodule

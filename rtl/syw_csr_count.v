@@ -6,10 +6,11 @@ module syw_csr_count #(
     input wire clk,
     input wire rst_n,
 
-    // clear by a write, index paddr[8:2]
-    input wire       port_clear,
-    input wire       global_clear,
-    input wire [6:0] index,
+    // APB access in its first access cycle, index paddr[8:2]
+    input wire       request,
+    input wire       request_write,
+    input wire       request_global,
+    input wire [6:0] request_index,
 
     // events
     input wire [ `SYW_EV_IN_W*(N_LINKS+1)-1:0] evt_in,
@@ -21,9 +22,9 @@ module syw_csr_count #(
     input wire [             `SYW_EV_TX_W-1:0] evt_tx,
     input wire [             `SYW_EV_RX_W-1:0] evt_rx,
 
-    // value before this cycle's increment
-    output wire [31:0] port_rdata,
-    output wire [31:0] global_rdata
+    // count before the request cycle, two cycles after the request
+    output wire [31:0] read_data,
+    output wire        read_done
 );
 
   localparam NP = N_LINKS + 2;
@@ -32,9 +33,71 @@ module syw_csr_count #(
   localparam INC_W = 6;
   localparam N_PORT_COUNTS = 4 * NP;
   localparam N_GLOBAL_COUNTS = 35;
+  localparam SPILL_REASONS = `SYW_EV_IN_SPILL_WINDOW + 1;
+  localparam TUNNEL_SPILLS = 3;
+
+  // two counters a word, port counters first
+  localparam PORT_WORDS = N_PORT_COUNTS / 2;
+  localparam WORDS = PORT_WORDS + (N_GLOBAL_COUNTS + 1) / 2;
+  localparam N_COUNTS = 2 * WORDS;
+
+  // A word is drained at least every DRAIN_GAP cycles, because an APB access
+  // takes the pipeline in one cycle at most and never in two cycles in a row.
+  localparam DRAIN_GAP = 2 * WORDS;
 
   integer i;
   genvar g;
+
+  function integer log2_ceil;
+    input integer value;
+    integer bits;
+    begin
+      log2_ceil = 0;
+      for (bits = value - 1; bits > 0; bits = bits >> 1) begin
+        log2_ceil = log2_ceil + 1;
+      end
+    end
+  endfunction
+
+  // largest increment of a counter in one cycle
+  function integer rate;
+    input integer counter;
+    integer port;
+    integer global_index;
+    begin
+      port = counter >> 2;
+      global_index = counter - N_PORT_COUNTS;
+      if (counter < N_PORT_COUNTS) begin
+        case (counter & 3)
+          0: rate = port < N_LOUT ? SPILL_REASONS : TUNNEL_SPILLS;
+          1: rate = 1;
+          2: rate = port < N_LINKS ? `SYW_EV_GUARD_W : 0;
+          default: rate = `SYW_EV_OUT_W;
+        endcase
+      end else if (global_index < 7) begin
+        rate = N_LOUT;
+      end else if (global_index < 12) begin
+        rate = N_LINKS;
+      end else if (global_index < 14) begin
+        rate = NP;
+      end else if (global_index < N_GLOBAL_COUNTS) begin
+        rate = 1;
+      end else begin
+        rate = 0;
+      end
+    end
+  endfunction
+
+  function integer pre_width;
+    input integer counter;
+    begin
+      pre_width = log2_ceil(rate(counter) * DRAIN_GAP + 1);
+    end
+  endfunction
+
+  localparam AMOUNT_W = log2_ceil(NP * DRAIN_GAP + 1);
+  localparam WORD_W = log2_ceil(WORDS);
+  localparam COUNT_W = WORD_W + 1;
 
   function [INC_W-1:0] ones;
     input [31:0] bits;
@@ -47,35 +110,32 @@ module syw_csr_count #(
     end
   endfunction
 
-  wire [INC_W*N_PORT_COUNTS-1:0] port_increment;
-  wire [INC_W*N_GLOBAL_COUNTS-1:0] global_increment;
-  wire [CNT_W*128-1:0] port_value;
-  wire [CNT_W*64-1:0] global_value;
+  wire [INC_W*N_COUNTS-1:0] increment;
 
   // per-port increments: spill, EEP, guard, drain
   generate
     for (g = 0; g < NP; g = g + 1) begin : g_port_increment
       if (g < N_LOUT) begin : g_input
-        assign port_increment[INC_W*(4*g)+:INC_W] = ones(
-            {26'd0, evt_in[`SYW_EV_IN_W*g+:`SYW_EV_IN_SPILL_WINDOW+1]}
+        assign increment[INC_W*(4*g)+:INC_W] = ones(
+            {{(32 - SPILL_REASONS) {1'b0}}, evt_in[`SYW_EV_IN_W*g+:SPILL_REASONS]}
         );
-        assign port_increment[INC_W*(4*g+1)+:INC_W] = ones(
+        assign increment[INC_W*(4*g+1)+:INC_W] = ones(
             {31'd0, evt_in[`SYW_EV_IN_W*g+`SYW_EV_IN_EEP_LINK]}
         );
       end else begin : g_tunnel
-        assign port_increment[INC_W*(4*g)+:INC_W] = ones(
+        assign increment[INC_W*(4*g)+:INC_W] = ones(
             {29'd0, evt_rx[`SYW_EV_RX_SPILL], evt_rx[`SYW_EV_RX_TIMEOUT], evt_tx[`SYW_EV_TX_SPILL]}
         );
-        assign port_increment[INC_W*(4*g+1)+:INC_W] = ones({31'd0, evt_rx[`SYW_EV_RX_EEP_END]});
+        assign increment[INC_W*(4*g+1)+:INC_W] = ones({31'd0, evt_rx[`SYW_EV_RX_EEP_END]});
       end
       if (g < N_LINKS) begin : g_guard
-        assign port_increment[INC_W*(4*g+2)+:INC_W] = ones(
+        assign increment[INC_W*(4*g+2)+:INC_W] = ones(
             {27'd0, evt_guard[`SYW_EV_GUARD_W*g+:`SYW_EV_GUARD_W]}
         );
       end else begin : g_no_guard
-        assign port_increment[INC_W*(4*g+2)+:INC_W] = {INC_W{1'b0}};
+        assign increment[INC_W*(4*g+2)+:INC_W] = {INC_W{1'b0}};
       end
-      assign port_increment[INC_W*(4*g+3)+:INC_W] = ones(
+      assign increment[INC_W*(4*g+3)+:INC_W] = ones(
           {30'd0, evt_out[`SYW_EV_OUT_W*g+:`SYW_EV_OUT_W]}
       );
     end
@@ -111,63 +171,160 @@ module syw_csr_count #(
   wire [N_GLOBAL_COUNTS-1:0] single_events = {evt_rx, evt_tx, evt_ln, evt_slot, evt_tc, {14{1'b0}}};
 
   generate
-    for (g = 0; g < N_GLOBAL_COUNTS; g = g + 1) begin : g_global_increment
+    for (g = 0; g < N_COUNTS - N_PORT_COUNTS; g = g + 1) begin : g_global_increment
       if (g < 7) begin : g_input
-        assign global_increment[INC_W*g+:INC_W] = ones(in_columns[32*g+:32]);
+        assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = ones(in_columns[32*g+:32]);
       end else if (g < 12) begin : g_guard
-        assign global_increment[INC_W*g+:INC_W] = ones(guard_columns[32*(g-7)+:32]);
+        assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = ones(guard_columns[32*(g-7)+:32]);
       end else if (g < 14) begin : g_output
-        assign global_increment[INC_W*g+:INC_W] = ones(out_columns[32*(g-12)+:32]);
-      end else begin : g_single
-        assign global_increment[INC_W*g+:INC_W] = {{(INC_W - 1) {1'b0}}, single_events[g]};
+        assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = ones(out_columns[32*(g-12)+:32]);
+      end else if (g < N_GLOBAL_COUNTS) begin : g_single
+        assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = {{(INC_W - 1) {1'b0}}, single_events[g]};
+      end else begin : g_none
+        assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = {INC_W{1'b0}};
       end
     end
   endgenerate
 
-  // a write clears, and the increment of that cycle counts after the clear. The
-  // clear selects after the adder to keep the address decode off the carry path.
+  // drain choice: the APB request, else the next word in turn
+  reg [WORD_W-1:0] drain_word_reg;
+  reg [WORD_W-1:0] drain_word_next;
+
+  wire [7:0] request_wide = request_global ?
+      N_PORT_COUNTS[7:0] + {2'b00, request_index[5:0]} : {1'b0, request_index};
+  wire [COUNT_W-1:0] request_count = request_wide[COUNT_W-1:0];
+  wire [WORD_W-1:0] request_word = request_count[COUNT_W-1:1];
+  wire [WORD_W-1:0] op_word = request ? request_word : drain_word_reg;
+  wire drain_last = drain_word_reg == WORDS[WORD_W-1:0] - 1'b1;
+
+  always @* begin
+    drain_word_next = drain_word_reg;
+    if (!request || request_word == drain_word_reg) begin
+      drain_word_next = drain_last ? {WORD_W{1'b0}} : drain_word_reg + 1'b1;
+    end
+  end
+
+  // pre-counters; a drained counter keeps only the increment of its drain cycle
+  wire [AMOUNT_W*N_COUNTS-1:0] amount;
+  wire [         N_COUNTS-1:0] pre_wrap;
 
   generate
-    for (g = 0; g < 128; g = g + 1) begin : g_port_count
-      if (g < N_PORT_COUNTS && (g % 4 != 2 || g < 4 * N_LINKS)) begin : g_count
-        reg  [CNT_W-1:0] count_reg;
-        wire             clear = port_clear && index == g;
-        wire [CNT_W-1:0] increment = {{(CNT_W - INC_W) {1'b0}}, port_increment[INC_W*g+:INC_W]};
-        wire [CNT_W-1:0] count_next = clear ? increment : count_reg + increment;
-        always @(posedge clk) begin
-          if (!rst_n) begin
-            count_reg <= {CNT_W{1'b0}};
-          end else begin
-            count_reg <= count_next;
-          end
-        end
-        assign port_value[CNT_W*g+:CNT_W] = count_reg;
-      end else begin : g_none
-        assign port_value[CNT_W*g+:CNT_W] = {CNT_W{1'b0}};
-      end
-    end
+    for (g = 0; g < N_COUNTS; g = g + 1) begin : g_pre
+      if (rate(g) > 0) begin : g_count
+        localparam PRE_W = pre_width(g);
+        localparam [WORD_W-1:0] WORD_INDEX = g[WORD_W:1];
 
-    for (g = 0; g < 64; g = g + 1) begin : g_global_count
-      if (g < N_GLOBAL_COUNTS) begin : g_count
-        reg  [CNT_W-1:0] count_reg;
-        wire             clear = global_clear && index[5:0] == g;
-        wire [CNT_W-1:0] increment = {{(CNT_W - INC_W) {1'b0}}, global_increment[INC_W*g+:INC_W]};
-        wire [CNT_W-1:0] count_next = clear ? increment : count_reg + increment;
+        reg [PRE_W-1:0] pre_reg;
+        wire [  PRE_W:0] pre_sum = {1'b0, pre_reg} + {{(PRE_W + 1 - INC_W) {1'b0}}, increment[INC_W*g+:INC_W]};
+        wire drain = op_word == WORD_INDEX;
+
         always @(posedge clk) begin
           if (!rst_n) begin
-            count_reg <= {CNT_W{1'b0}};
+            pre_reg <= {PRE_W{1'b0}};
+          end else if (drain) begin
+            pre_reg <= {{(PRE_W - INC_W) {1'b0}}, increment[INC_W*g+:INC_W]};
           end else begin
-            count_reg <= count_next;
+            pre_reg <= pre_sum[PRE_W-1:0];
           end
         end
-        assign global_value[CNT_W*g+:CNT_W] = count_reg;
+
+        assign amount[AMOUNT_W*g+:AMOUNT_W] = {{(AMOUNT_W - PRE_W) {1'b0}}, pre_reg};
+        assign pre_wrap[g] = pre_sum[PRE_W];
       end else begin : g_none
-        assign global_value[CNT_W*g+:CNT_W] = {CNT_W{1'b0}};
+        assign amount[AMOUNT_W*g+:AMOUNT_W] = {AMOUNT_W{1'b0}};
+        assign pre_wrap[g] = 1'b0;
       end
     end
   endgenerate
 
-  assign port_rdata   = port_value[CNT_W*index+:CNT_W];
-  assign global_rdata = global_value[CNT_W*index[5:0]+:CNT_W];
+  // read-modify-write: read in the drain cycle, add and write in the next
+  reg [WORDS-1:0] word_valid_reg;
+  reg op_valid_reg;
+  reg [WORD_W-1:0] op_word_reg;
+  reg [AMOUNT_W-1:0] op_amount0_reg;
+  reg [AMOUNT_W-1:0] op_amount1_reg;
+  reg [1:0] op_clear_reg;
+  reg op_read_reg;
+  reg op_half_reg;
+  reg op_base_valid_reg;
+  reg last_valid_reg;
+  reg [WORD_W-1:0] last_word_reg;
+  reg [2*CNT_W-1:0] last_data_reg;
+  reg [CNT_W-1:0] read_data_reg;
+  reg read_done_reg;
+
+  wire [2*CNT_W-1:0] ram_rdata;
+
+  // the word written in the previous cycle was read before that write
+  wire forward = last_valid_reg && last_word_reg == op_word_reg;
+  wire [     2*CNT_W-1:0] base = forward ? last_data_reg
+                                : op_base_valid_reg ? ram_rdata : {2 * CNT_W{1'b0}};
+  wire [       CNT_W-1:0] sum0 = op_clear_reg[0] ? {CNT_W{1'b0}}
+                                : base[CNT_W-1:0] + {{(CNT_W - AMOUNT_W) {1'b0}}, op_amount0_reg};
+  wire [       CNT_W-1:0] sum1 = op_clear_reg[1] ? {CNT_W{1'b0}}
+                                : base[2*CNT_W-1:CNT_W] + {{(CNT_W - AMOUNT_W) {1'b0}}, op_amount1_reg};
+  wire [2*CNT_W-1:0] ram_wdata = {sum1, sum0};
+
+  wire [2*AMOUNT_W*WORDS-1:0] word_amount = amount;
+  wire [2*AMOUNT_W-1:0] op_amount = word_amount[2*AMOUNT_W*op_word+:2*AMOUNT_W];
+
+  syw_ram_1r1w #(
+      .WORDS (WORDS),
+      .WIDTH (2 * CNT_W),
+      .ADDR_W(WORD_W)
+  ) u_ram (
+      .clk  (clk),
+      .ren  (1'b1),
+      .raddr(op_word),
+      .rdata(ram_rdata),
+      .wen  (op_valid_reg),
+      .waddr(op_word_reg),
+      .wdata(ram_wdata),
+      .wmask({2 * CNT_W{1'b1}})
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drain_word_reg <= {WORD_W{1'b0}};
+      word_valid_reg <= {WORDS{1'b0}};
+      op_valid_reg <= 1'b0;
+      op_word_reg <= {WORD_W{1'b0}};
+      op_amount0_reg <= {AMOUNT_W{1'b0}};
+      op_amount1_reg <= {AMOUNT_W{1'b0}};
+      op_clear_reg <= 2'b00;
+      op_read_reg <= 1'b0;
+      op_half_reg <= 1'b0;
+      op_base_valid_reg <= 1'b0;
+      last_valid_reg <= 1'b0;
+      last_word_reg <= {WORD_W{1'b0}};
+      last_data_reg <= {2 * CNT_W{1'b0}};
+      read_data_reg <= {CNT_W{1'b0}};
+      read_done_reg <= 1'b0;
+    end else begin
+      drain_word_reg <= drain_word_next;
+      op_valid_reg <= 1'b1;
+      op_word_reg <= op_word;
+      op_amount0_reg <= op_amount[AMOUNT_W-1:0];
+      op_amount1_reg <= op_amount[2*AMOUNT_W-1:AMOUNT_W];
+      op_clear_reg[0] <= request && request_write && !request_count[0];
+      op_clear_reg[1] <= request && request_write && request_count[0];
+      op_read_reg <= request && !request_write;
+      op_half_reg <= request_count[0];
+      op_base_valid_reg <= word_valid_reg[op_word];
+      if (op_valid_reg) begin
+        word_valid_reg[op_word_reg] <= 1'b1;
+      end
+      last_valid_reg <= op_valid_reg;
+      last_word_reg  <= op_word_reg;
+      last_data_reg  <= ram_wdata;
+      if (op_read_reg) begin
+        read_data_reg <= op_half_reg ? sum1 : sum0;
+      end
+      read_done_reg <= op_read_reg;
+    end
+  end
+
+  assign read_data = read_data_reg;
+  assign read_done = read_done_reg;
 
 endmodule

@@ -29,12 +29,24 @@ lint_off -rule UNUSEDSIGNAL -file "*/syw_csr.v" -match "*'s_apb_pprot'*"
 lint_off -rule UNUSEDPARAM -file "*/syw_ram_1rw.v" -match "*'FLOP_LIMIT'*"
 lint_off -rule UNUSEDPARAM -file "*/syw_ram_1r1w.v" -match "*'FLOP_LIMIT'*"
 
+// events without an interrupt bit are only counted
+lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_global.v" -match "*'evt_tc'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_global.v" -match "*'evt_slot'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_global.v" -match "*'evt_tx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_global.v" -match "*'evt_rx'*"
+
 // K is even, so its lowest bit is not used after rounding
 lint_off -rule UNUSEDSIGNAL -file "*/syw_slot_timer.v" -match "*'k_limited'*"
 
 // counter increments of ports without that counter source are zero
-lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'port_increment'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'increment'*"
 lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'single_events'*"
+
+// counter numbers need fewer bits at reduced sizes
+lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'request_wide'*"
+
+// pre-counter carries are read by the csr checker only
+lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'pre_wrap'*"
 
 // tunnel readers of stopped outputs wait for their head-of-line timeout, so
 // the output running status is not read

@@ -1,7 +1,10 @@
 module syw_ram_1r1w #(
     parameter WORDS  = 64,
     parameter WIDTH  = 64,
-    parameter ADDR_W = 6
+    parameter ADDR_W = 6,
+
+    // up to this many bits the RAM is built from flops
+    parameter FLOP_LIMIT = 4096
 ) (
     input wire clk,
 
@@ -14,8 +17,6 @@ module syw_ram_1r1w #(
     input wire [ WIDTH-1:0] wdata,
     input wire [ WIDTH-1:0] wmask
 );
-
-  localparam FLOP_LIMIT = 4096;
 
 `ifdef SYW_ASAP7
   localparam USE_MACRO = WORDS * WIDTH > FLOP_LIMIT;

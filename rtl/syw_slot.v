@@ -19,9 +19,11 @@ module syw_slot #(
     input wire tc_jump,
 
     // shadow bank window
+    input  wire                   sch_read,
     input  wire                   sch_write,
     input  wire [`SYW_SLOT_W-1:0] sch_row,
     input  wire [    N_LINKS+3:0] sch_wdata,
+    input  wire [    N_LINKS+3:0] sch_wmask,
     output wire [    N_LINKS+3:0] sch_rdata,
     input  wire                   swap_req,
     output wire                   swap_pending,
@@ -109,9 +111,11 @@ module syw_slot #(
   ) u_bank (
       .clk(clk),
       .rst_n(rst_n),
+      .sch_read(sch_read),
       .sch_write(sch_write),
       .sch_row(sch_row),
       .sch_wdata(sch_wdata),
+      .sch_wmask(sch_wmask),
       .sch_rdata(sch_rdata),
       .swap_req(swap_req),
       .swap_pending(swap_pending),

@@ -165,9 +165,11 @@ module syw_top #(
   wire [RT_W-1:0]        rt_wdata;
   wire [RT_W-1:0]        rt_rdata;
   wire                   rt_ack;
+  wire                   sch_read;
   wire                   sch_write;
   wire [`SYW_SLOT_W-1:0]  sch_row;
   wire [ROW_W-1:0]       sch_wdata;
+  wire [ROW_W-1:0]       sch_wmask;
   wire [ROW_W-1:0]       sch_rdata;
   wire                   swap_req;
   wire                   swap_pending;
@@ -525,9 +527,11 @@ module syw_top #(
       .cfg_tol(cfg_tol),
       .tc_seq(slot_tc_seq),
       .tc_jump(slot_tc_jump),
+      .sch_read(sch_read),
       .sch_write(sch_write),
       .sch_row(sch_row),
       .sch_wdata(sch_wdata),
+      .sch_wmask(sch_wmask),
       .sch_rdata(sch_rdata),
       .swap_req(swap_req),
       .swap_pending(swap_pending),
@@ -673,9 +677,11 @@ module syw_top #(
       .rt_wdata(rt_wdata),
       .rt_rdata(rt_rdata),
       .rt_ack(rt_ack),
+      .sch_read(sch_read),
       .sch_write(sch_write),
       .sch_row(sch_row),
       .sch_wdata(sch_wdata),
+      .sch_wmask(sch_wmask),
       .sch_rdata(sch_rdata),
       .swap_req(swap_req),
       .swap_pending(swap_pending),

@@ -1,5 +1,6 @@
 module syw_csr_check #(
-    parameter N_LINKS = 24
+    parameter N_LINKS = 24,
+    parameter COUNTS  = 2 * (2 * (N_LINKS + 2) + 18)
 ) (
     input wire        clk,
     input wire        rst_n,
@@ -18,8 +19,18 @@ module syw_csr_check #(
     input wire        cfg_dts_write,
     input wire        irq,
     input wire [15:0] irq_status,
-    input wire [15:0] irq_enable
+    input wire [15:0] irq_enable,
+
+    // counter pipeline
+    input wire              count_request,
+    input wire [       6:0] count_word,
+    input wire [COUNTS-1:0] count_wrap,
+    input wire              sch_read
 );
+
+  localparam NP = N_LINKS + 2;
+  localparam COUNT_WORDS = 2 * NP + 18;
+  localparam DRAIN_GAP = 2 * COUNT_WORDS;
 
   wire setup = psel && !penable;
   wire access = psel && penable;
@@ -27,6 +38,9 @@ module syw_csr_check #(
   wire route_window = paddr[15:10] == 6'b000100 && paddr[9:2] >= 8'd32;
   wire schedule_window = paddr[15:9] == 7'b0010000;
   wire map_window = paddr[15:10] == 6'b001100;
+  wire port_count = paddr[15:9] == 7'b0000100 && paddr[8:2] < 4 * NP;
+  wire global_count = paddr[15:8] == 8'h0A && paddr[7:2] < 6'd35;
+  wire count_read = aligned && !pwrite && (port_count || global_count);
   wire window = aligned && (route_window || schedule_window || map_window);
 
   // bus master
@@ -45,7 +59,27 @@ module syw_csr_check #(
   assert property (@(posedge clk) !rst_n |-> !pready);
 
   a_registers_no_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) access && $past(setup) && !window |-> pready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && $past(setup) && !window && !count_read |-> pready);
+
+  // counter reads complete two cycles after the first access cycle
+  logic setup_before;
+  logic first_before;
+  wire  first_access = access && setup_before;
+  wire  second_access = access && first_before;
+
+  always_ff @(posedge clk) begin
+    setup_before <= setup;
+    first_before <= first_access;
+  end
+
+  a_count_read_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_read && (first_access || second_access) |-> !pready);
+
+  a_count_read_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count_read && access && $past(second_access) |-> pready);
 
   a_window_waits :
   assert property (@(posedge clk) disable iff (!rst_n) access && $past(setup) && window |-> !pready);
@@ -79,6 +113,41 @@ module syw_csr_check #(
   a_dts_write_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cfg_dts_write |=> !cfg_dts_write);
 
+  // Counter drain: a request takes the pipeline in one cycle and never in two
+  // in a row, so every word is drained within DRAIN_GAP cycles and no
+  // pre-counter wraps.
+  a_count_request_single :
+  assert property (@(posedge clk) disable iff (!rst_n) count_request |=> !count_request);
+
+  a_count_no_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) count_wrap == '0);
+
+  logic [7:0] drain_age[COUNT_WORDS];
+  logic       drain_late;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int w = 0; w < COUNT_WORDS; w++) drain_age[w] <= 8'd0;
+    end else begin
+      for (int w = 0; w < COUNT_WORDS; w++) begin
+        drain_age[w] <= count_word == w ? 8'd0 : drain_age[w] + 8'd1;
+      end
+    end
+  end
+
+  always_comb begin
+    drain_late = 1'b0;
+    for (int w = 0; w < COUNT_WORDS; w++) drain_late |= drain_age[w] >= DRAIN_GAP;
+  end
+
+  a_count_drain_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) !drain_late);
+
+  // schedule rows are read in the first access cycle only
+  a_sch_read_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_read |-> access && $past(setup) && !pwrite);
+
   // interrupt output
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
@@ -104,6 +173,10 @@ bind syw_csr syw_csr_check #(
     .swap_req(swap_req),
     .cfg_dts_write(cfg_dts_write),
     .irq(irq),
-    .irq_status(irq_status_reg),
-    .irq_enable(irq_enable_reg)
+    .irq_status(u_global.irq_status_reg),
+    .irq_enable(u_global.irq_enable_reg),
+    .count_request(u_count.request),
+    .count_word(u_count.op_word),
+    .count_wrap(u_count.pre_wrap),
+    .sch_read(sch_read)
 );

@@ -9,6 +9,8 @@ module syw_slot_check #(
     input logic [      5:0] int_slot,
     input logic [ROW_W-1:0] int_row,
     input logic             active_bank,
+    input logic [      5:0] ahead_row,
+    input logic             ahead_busy,
     input logic             synced,
     input logic [      5:0] slot_index,
     input logic [ROW_W-1:0] row_cur,
@@ -63,6 +65,11 @@ module syw_slot_check #(
       int_epoch_start
   ));
 
+  // the row for a slot start is read ahead and has landed by then
+  a_row_ahead_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int_slot_start && !int_epoch_start |-> ahead_row == int_slot && !ahead_busy);
+
 endmodule
 
 bind syw_slot syw_slot_check #(
@@ -76,6 +83,8 @@ bind syw_slot syw_slot_check #(
     .int_slot(int_slot),
     .int_row(int_row),
     .active_bank(u_bank.active_reg),
+    .ahead_row(u_bank.ahead_row_reg),
+    .ahead_busy(u_bank.ahead_busy_reg),
     .synced(synced),
     .slot_index(slot_index),
     .row_cur(row_cur),

@@ -5,7 +5,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 ROOT = Path(__file__).resolve().parents[3]
 MASK32 = 0xFFFFFFFF
@@ -685,19 +685,37 @@ async def counters_directed(dut):
     assert await tb.read(R["SYW_GCNT"](R["SYW_GCNT_TX_SPILL"])) == 1
 
     # wrap, from a preloaded value because counting 2**32 events takes too long
-    handle = dut.u_csr.u_count.g_global_count[R["SYW_GCNT_DRAIN"]].g_count.count_reg
-    await RisingEdge(dut.clk)
-    handle.value = MASK32 - 1
+    await preload_counter(tb, 4 * NP + R["SYW_GCNT_DRAIN"], MASK32 - 1)
     tb.event_queue = [{"evt_out": sum(1 << (D["SYW_EV_OUT_W"] * i + D["SYW_EV_OUT_DRAIN"])
                                       for i in range(5))}]
     await tb.idle(1)
     assert await tb.read(R["SYW_GCNT"](R["SYW_GCNT_DRAIN"])) == 3
-    handle = dut.u_csr.u_count.g_port_count[4 * (NP - 1) + 3].g_count.count_reg
-    await RisingEdge(dut.clk)
-    handle.value = MASK32
+    await preload_counter(tb, 4 * (NP - 1) + 3, MASK32)
     tb.event_queue = [{"evt_out": 1 << (D["SYW_EV_OUT_W"] * (NP - 1) + D["SYW_EV_OUT_MCAST_REMOVED"])}]
     await tb.idle(1)
     assert await tb.read(R["SYW_PCNT_DRAIN"](NP)) == 0
+
+
+async def preload_counter(tb, number, value):
+    """Write a counter's RAM half while the drain pointer is far from its word.
+
+    Counter number n is port counter n below 4 x NP and global counter
+    n - 4 x NP above, in half n % 2 of word n // 2."""
+    count = tb.dut.u_csr.u_count
+    words = 2 * NP + 18
+    word, half = divmod(number, 2)
+    for _ in range(4 * words):
+        far = (int(count.drain_word_reg.value) - word) % words in range(4, words - 4)
+        if far and int(count.word_valid_reg.value) >> word & 1:
+            break
+        await tb.cycle()
+    else:
+        raise AssertionError(f"word {word} never valid and away from the drain pointer")
+    assert not int(count.g_pre[number].g_count.pre_reg.value), "pending events"
+    await FallingEdge(tb.dut.clk)
+    cell = count.u_ram.g_model.storage_reg[word]
+    old = int(cell.value)
+    cell.value = old & ~(MASK32 << (32 * half)) | value << (32 * half)
 
 
 @cocotb.test()
@@ -709,32 +727,18 @@ async def counters_random(dut):
     model = {a: 0 for a in counter_addresses()}
     stats = {"reads": 0, "clears": 0, "read_collisions": 0, "clear_collisions": 0, "errors": []}
 
-    def hook(s, ev):
-        inc = counter_increments(ev)
-        if s["complete"] and s["paddr"] in model:
-            addr = s["paddr"]
-            if s["pwrite"]:
-                model[addr] = 0
-                stats["clears"] += 1
-                stats["clear_collisions"] += bool(inc.get(addr))
-            else:
-                stats["reads"] += 1
-                stats["read_collisions"] += bool(inc.get(addr))
-                if s["prdata"] != model[addr]:
-                    stats["errors"].append((s["cycle"], hex(addr), s["prdata"], model[addr]))
-        for addr, amount in inc.items():
-            model[addr] = (model[addr] + amount) & MASK32
-
-    tb.hooks.append(hook)
+    tb.hooks.append(counter_hook(tb, model, stats))
     addrs = list(model)
     for density in (0.02, 0.3, 0.8):
         tb.event_fn = lambda d=density: random_events(rng, d)
         for _ in range(600):
             addr = rng.choice(addrs)
             if rng.random() < 0.2:
-                await tb.write(addr, rng.getrandbits(32))
+                _, err, waits, _ = await tb.access(addr, True, rng.getrandbits(32))
+                assert not err and waits == 0, f"write {addr:#x}: {waits} wait states"
             else:
-                await tb.read(addr)
+                _, err, waits, _ = await tb.access(addr)
+                assert not err and waits == 2, f"read {addr:#x}: {waits} wait states"
     tb.event_fn = None
     await tb.idle(1)
     for addr in addrs:
@@ -742,6 +746,68 @@ async def counters_random(dut):
     dut._log.info("counter cases: %s", {k: v for k, v in stats.items() if k != "errors"})
     assert not stats["errors"], stats["errors"][:10]
     assert stats["read_collisions"] > 100 and stats["clear_collisions"] > 30
+    assert stats["drain_collisions"] > 20
+
+
+def counter_hook(tb, model, stats):
+    """Counter model: a read returns the count before its first access cycle,
+    a write clears in that cycle, and that cycle's events count afterwards."""
+    state = {"setup": False, "sample": None}
+    for key in ("reads", "clears", "read_collisions", "clear_collisions", "drain_collisions"):
+        stats.setdefault(key, 0)
+    stats.setdefault("errors", [])
+    count = tb.dut.u_csr.u_count
+
+    def hook(s, ev):
+        inc = counter_increments(ev)
+        addr = s["paddr"]
+        first = s["psel"] and s["penable"] and state["setup"]
+        state["setup"] = s["psel"] and not s["penable"]
+        if first and addr in model:
+            # the drain of the same word in the cycle before takes the forward path
+            if int(count.op_word_reg.value) == int(count.op_word.value):
+                stats["drain_collisions"] += 1
+            if s["pwrite"]:
+                model[addr] = 0
+                stats["clears"] += 1
+                stats["clear_collisions"] += bool(inc.get(addr))
+            else:
+                state["sample"] = model[addr]
+                stats["read_collisions"] += bool(inc.get(addr))
+        if s["complete"] and not s["pwrite"] and addr in model:
+            stats["reads"] += 1
+            if s["prdata"] != state["sample"]:
+                stats["errors"].append((s["cycle"], hex(addr), s["prdata"], state["sample"]))
+        for a, amount in inc.items():
+            model[a] = (model[a] + amount) & MASK32
+
+    return hook
+
+
+@cocotb.test()
+async def counters_burst(dut):
+    """Every event input high in every cycle while counter writes take the
+    pipeline as often as APB allows, then every counter read exactly."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(12)
+    model = {a: 0 for a in counter_addresses()}
+    stats = {}
+    tb.hooks.append(counter_hook(tb, model, stats))
+    addrs = list(model)
+    tb.event_fn = lambda: random_events(rng, 1.0)
+    for _ in range(400):
+        await tb.write(rng.choice(addrs), 0)
+    for _ in range(300):
+        await tb.read(rng.choice(addrs))
+    tb.event_fn = None
+    await tb.idle(1)
+    for addr in addrs:
+        await tb.read(addr)
+    dut._log.info("burst cases: %s", {k: v for k, v in stats.items() if k != "errors"})
+    assert not stats["errors"], stats["errors"][:10]
+    big = max(model.values())
+    assert big > 500 * NP, f"largest count {big} too small for a burst"
 
 
 @cocotb.test()

@@ -25,6 +25,7 @@ module syw_csr_bench #(
     input  wire [    N_LINKS+4:0] rt_rdata,
     input  wire                   rt_ack,
 
+    output wire sch_read,
     output wire sch_write,
     output wire pid_write,
     output wire swap_req,
@@ -89,26 +90,29 @@ module syw_csr_bench #(
 
   wire    [                   `SYW_SLOT_W-1:0] sch_row;
   wire    [                         ROW_W-1:0] sch_wdata;
-  wire    [                         ROW_W-1:0] sch_rdata;
+  wire    [                         ROW_W-1:0] sch_wmask;
+  reg     [                         ROW_W-1:0] sch_rdata;
   wire    [                   `SYW_ADDR_W-1:0] pid_addr;
   wire    [                    `SYW_PID_W-1:0] pid_wdata;
   wire    [                    `SYW_PID_W-1:0] pid_rdata;
 
-  // shadow bank and protocol map, read in the same cycle
+  // shadow bank with masked writes and reads one cycle later, protocol map
+  // read in the same cycle
   reg     [                         ROW_W-1:0] rows                [  0:`SYW_SLOT_ROWS-1];
   reg     [                    `SYW_PID_W-1:0] map                 [0:`SYW_PID_ENTRIES-1];
   integer                                      i;
 
-  assign sch_rdata = rows[sch_row];
   assign pid_rdata = map[pid_addr];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < `SYW_SLOT_ROWS; i = i + 1) rows[i] <= {ROW_W{1'b0}};
       for (i = 0; i < `SYW_PID_ENTRIES; i = i + 1) map[i] <= 3'b100;
+      sch_rdata <= {ROW_W{1'b0}};
     end else begin
-      if (sch_write) rows[sch_row] <= sch_wdata;
+      if (sch_write) rows[sch_row] <= (rows[sch_row] & ~sch_wmask) | (sch_wdata & sch_wmask);
       if (pid_write) map[pid_addr] <= pid_wdata;
+      sch_rdata <= sch_read ? rows[sch_row] : {ROW_W{1'b1}};
     end
   end
 
@@ -163,9 +167,11 @@ module syw_csr_bench #(
       .rt_wdata(rt_wdata),
       .rt_rdata(rt_rdata),
       .rt_ack(rt_ack),
+      .sch_read(sch_read),
       .sch_write(sch_write),
       .sch_row(sch_row),
       .sch_wdata(sch_wdata),
+      .sch_wmask(sch_wmask),
       .sch_rdata(sch_rdata),
       .swap_req(swap_req),
       .swap_pending(swap_pending),

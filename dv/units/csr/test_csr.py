@@ -8,6 +8,9 @@ from sywrun import RTL, run  # noqa: E402
 
 
 SOURCES = [
+    RTL / "syw_ram_1r1w.v",
+    RTL / "syw_csr_global.v",
+    RTL / "syw_csr_port.v",
     RTL / "syw_csr_count.v",
     RTL / "syw_csr.v",
     RTL / "checkers" / "syw_csr_check.sv",

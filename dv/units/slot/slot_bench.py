@@ -61,8 +61,10 @@ class Bench:
             now = int(get_sim_time(unit="step"))
             await Timer(STEPS - now % STEPS + STEPS, unit="step")
             cocotb.start_soon(Clock(d.clk, PERIOD, unit="ns", impl="gpi").start())
-        for name in ["cfg_dts_write", "tc_seq", "tc_jump", "sch_write", "swap_req", "sch_row", "sch_wdata"]:
+        for name in ["cfg_dts_write", "tc_seq", "tc_jump", "sch_read", "sch_write", "swap_req",
+                     "sch_row", "sch_wdata"]:
             getattr(d, name).value = 0
+        d.sch_wmask.value = (1 << 28) - 1
         d.cfg_master.value = master
         d.cfg_dts.value = dts
         d.cfg_cts.value = cts
@@ -175,9 +177,8 @@ async def first_code_rows_and_closing(dut):
     await b.setup(cts=4, k=2, dts=dts)
     for r in range(4):
         await b.write_row(r, row_pattern(1, r))
-    n = b.cycle()
     dut.sch_row.value = 2
-    await b.goto(n + 1)
+    await b.drive(b.cycle(), sch_read=1)
     assert b.sig("sch_rdata") == row_pattern(1, 2), "shadow row read back"
     await b.drive(b.cycle(), swap_req=1)
     assert b.sig("swap_pending") == 1

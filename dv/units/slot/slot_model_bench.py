@@ -73,9 +73,10 @@ class SlotUnit:
 
     async def start(self):
         d = self.dut
-        for name in ("cfg_master", "cfg_dts_write", "tc_seq", "tc_jump", "sch_write",
+        for name in ("cfg_master", "cfg_dts_write", "tc_seq", "tc_jump", "sch_read", "sch_write",
                      "sch_row", "sch_wdata", "swap_req"):
             getattr(d, name).value = 0
+        d.sch_wmask.value = (1 << ROW_BITS) - 1
         d.rst_n.value = 0
         d.cfg_dts.value = fix(4250)
         d.cfg_cts.value = 16
