@@ -7,7 +7,8 @@ and resets in mid-operation, and the recomputed budgets. A second reading of
 the plan against the requirements added the cases marked R. Each row gives
 the failing case, its severity, the fix now in the specification, and the
 test or run that covers it. Row R7 was found later by the Murphi model of the
-tunnel protocol.
+tunnel protocol. Row C1 comes from the review of the plan that moved the
+counters and the schedule banks into RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -168,3 +169,13 @@ tunnel protocol.
        open and is listed as a known issue.
      - tun_rx unit ``restart_flag`` and ``restart_hidden_by_loss``,
        ``test_tunnel.py::test_remote_restart``, Murphi message model
+   * - C1
+     - Counter reads wait for the RAM pipeline, while the register map still
+       says that every register access completes in its access phase, so
+       software or a testbench that times out a read early sees a hang.
+     - low
+     - The specification names counter reads among the accesses that wait
+       (exactly two wait states) and gives the first access cycle as the
+       instant a read samples and a write clears.
+     - csr unit ``counters_random`` (wait states of every counter access),
+       bound csr checker ``a_count_read_waits`` and ``a_count_read_done``

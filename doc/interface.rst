@@ -727,8 +727,8 @@ Registers
 ---------
 
 The APB slave is 32 bits wide with byte addresses. Every access completes
-with ``pready`` high, in the access phase for registers and after a wait for
-the table windows. An access to an address not listed completes with
+with ``pready`` high, in the access phase for registers and counter writes,
+and after a wait for counter reads and the table windows. An access to an address not listed completes with
 ``pslverr`` high, writes nothing and reads zero. ``pstrb`` and ``pprot`` are
 ignored. An access whose address is not a multiple of 4 is unmapped. The
 register header ``sw/syw_regs.h`` gives the same map. A field
@@ -942,9 +942,12 @@ complete in the cycle after its acknowledge.
 Counters
 ~~~~~~~~
 
-Every counter is 32 bits and wraps. A write of any value clears it. An event
-in the cycle of a clear is counted after the clear. A read in the cycle of an
-increment returns the value before it.
+Every counter is 32 bits and wraps, and reads zero after reset. A read takes
+exactly two wait states and returns the count of the events before its first
+access cycle (the cycle after the setup phase), so an event in that cycle is
+counted after the read. A write of any value clears the counter in its first
+access cycle, without a wait state, and an event in that cycle is counted
+after the clear.
 
 Per-port counters sit at 0x800 + 0x10 (*p* - 1) for ports 1 to 26.
 

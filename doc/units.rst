@@ -199,10 +199,33 @@ newer one replacing it. ``syw_tun_rx`` delivers received codes with a
 Configuration windows
 ---------------------
 
-``sch_write`` and ``pid_write`` are one-cycle write pulses. ``sch_rdata`` and
-``pid_rdata`` show the shadow row ``sch_row`` and the map entry
-``pid_addr`` in the same cycle, so ``syw_csr`` merges a field write into the
-row it reads. ``swap_req`` and ``cfg_dts_write`` are one-cycle pulses.
+``sch_read``, ``sch_write`` and ``pid_write`` are one-cycle pulses.
+``sch_rdata`` shows the shadow row ``sch_row`` named by ``sch_read`` in the
+following cycle, from the bank that was the shadow bank at the read.
+``sch_write`` writes the bits of ``sch_wdata`` under ``sch_wmask`` into the
+shadow row ``sch_row``, so a field write leaves the other field as it is.
+``pid_rdata`` shows the map entry ``pid_addr`` in the same cycle. ``swap_req``
+and ``cfg_dts_write`` are one-cycle pulses.
+
+Both schedule banks share one register file of 64 words, a word holding a
+row of each bank. Row 0 of both banks and the row after the current slot are
+held in registers, so an epoch start in any cycle, forced by a time-code or
+not, and a swap find their row at once. The row after the current slot is
+read again whenever the slot changes, in a cycle without a window access,
+and lands within four cycles, long before the next slot start. A write to
+a held row updates the register as well. A valid bit per row and bank makes a
+row that has not been written since reset read as zero.
+
+Counters are kept in pairs in a two-port RAM, with a narrow pre-counter per
+counter in flops. Every cycle one word is read, its two pre-counters are
+added to it and it is written back in the next cycle, the words taken in
+turn. A counter access takes the pipeline for its own word in its first
+access cycle. The word written in the previous cycle is forwarded, because
+the RAM read of that cycle returned the old word. An access never takes the
+pipeline in two cycles in a row, so every word is drained within twice the
+number of words (140 cycles at 24 links), and each pre-counter is as wide as
+its largest increment per cycle times that gap needs. A valid bit per word
+makes words not yet written since reset count from zero.
 
 RAM wrappers
 ------------

@@ -94,8 +94,9 @@ builds one Verilator model and runs one or more cocotb tests in it.
        map, short packets, backpressure
    * - ``dv/units/csr/test_csr.py``
      - reset values and access types from the register header, unmapped
-       addresses, clamping, pulses, counters with simultaneous events and
-       read or clear collisions, interrupts, table windows
+       addresses, clamping, pulses, counters with simultaneous events, read
+       or clear collisions and drains of the same word, every event input
+       high with back-to-back counter writes, interrupts, table windows
    * - ``dv/units/tun_tx/test_tun_tx.py``
      - single packets of 1 to 17 characters, empty packets and late end
        markers, interleaved sources with MAC backpressure, maximum frame

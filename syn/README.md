@@ -2,8 +2,9 @@
 
 The block is synthesized at full size (`N_LINKS` = 24) with the Yosys flow of
 OpenROAD-flow-scripts on the ASAP7 platform, through the slang front end and
-with `SYW_ASAP7` defined, so that every RAM wrapper above 4,096 bits is built
-from the platform's `fakeram7_*` and `fakeregfile_*` macros. The macros are
+with `SYW_ASAP7` defined, so that every RAM wrapper above 4,096 bits, and the
+schedule banks, are built from the platform's `fakeram7_*` and
+`fakeregfile_*` macros. The macros are
 black boxes timed by their Liberty models. Every module that holds logic
 keeps its hierarchy, so cells and paths can be charged to the instances of
 `syw_top`. OpenSTA then times the netlist at the slow corner (WC, 0.63 V,
@@ -54,6 +55,21 @@ The target fails when a tool fails, when a report section is missing or a
 line cannot be parsed, when the cells per unit do not add up to the Yosys
 total, when a unit with flops has no timed endpoint, or when the setup or
 hold slack is negative.
+
+## Area
+
+Every unit of `syw_top` that holds logic is kept under about 45,000 cells, so
+that a unit can be laid out on its own (the flow routes about 60,000 cells in
+18 GB). Two stores of the configuration block and the slot engine are held in
+register file macros to stay below that size.
+
+| Unit | Store | Macro |
+| --- | --- | --- |
+| `u_csr` | 137 counters of 32 bits, two to a word, fed by pre-counters of 8 to 12 bits in flops | one `fakeregfile_128x64` (70 words used) |
+| `u_slot` | both schedule banks, one row of each bank to a word | one `fakeregfile_64x64` (56 bits used) |
+
+The schedule banks hold 3,584 bits, below the 4,096-bit limit under which a
+wrapper uses flops, so their wrapper instance sets `FLOP_LIMIT` to 0.
 
 ## Limits
 
