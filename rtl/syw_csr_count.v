@@ -88,10 +88,10 @@ module syw_csr_count #(
     end
   endfunction
 
-  function integer pre_width;
+  function integer pending_width;
     input integer counter;
     begin
-      pre_width = log2_ceil(rate(counter) * DRAIN_GAP + 1);
+      pending_width = log2_ceil(rate(counter) * DRAIN_GAP + 1);
     end
   endfunction
 
@@ -194,7 +194,7 @@ module syw_csr_count #(
       N_PORT_COUNTS[7:0] + {2'b00, request_index[5:0]} : {1'b0, request_index};
   wire [COUNT_W-1:0] request_count = request_wide[COUNT_W-1:0];
   wire [WORD_W-1:0] request_word = request_count[COUNT_W-1:1];
-  wire [WORD_W-1:0] op_word = request ? request_word : drain_word_reg;
+  wire [WORD_W-1:0] selected_word = request ? request_word : drain_word_reg;
   wire drain_last = drain_word_reg == WORDS[WORD_W-1:0] - 1'b1;
 
   always @* begin
@@ -204,49 +204,50 @@ module syw_csr_count #(
     end
   end
 
-  // pre-counters; a drained counter keeps only the increment of its drain cycle
+  // pending events of each counter; a drained counter keeps only the
+  // increment of its drain cycle
   wire [AMOUNT_W*N_COUNTS-1:0] amount;
-  wire [         N_COUNTS-1:0] pre_wrap;
+  wire [         N_COUNTS-1:0] pending_wrap;
 
   generate
-    for (g = 0; g < N_COUNTS; g = g + 1) begin : g_pre
+    for (g = 0; g < N_COUNTS; g = g + 1) begin : g_pending
       if (rate(g) > 0) begin : g_count
-        localparam PRE_W = pre_width(g);
+        localparam PENDING_W = pending_width(g);
         localparam [WORD_W-1:0] WORD_INDEX = g[WORD_W:1];
 
-        reg [PRE_W-1:0] pre_reg;
-        wire [  PRE_W:0] pre_sum = {1'b0, pre_reg} + {{(PRE_W + 1 - INC_W) {1'b0}}, increment[INC_W*g+:INC_W]};
-        wire drain = op_word == WORD_INDEX;
+        reg [PENDING_W-1:0] pending_reg;
+        wire [  PENDING_W:0] pending_sum = {1'b0, pending_reg} + {{(PENDING_W + 1 - INC_W) {1'b0}}, increment[INC_W*g+:INC_W]};
+        wire drain = selected_word == WORD_INDEX;
 
         always @(posedge clk) begin
           if (!rst_n) begin
-            pre_reg <= {PRE_W{1'b0}};
+            pending_reg <= {PENDING_W{1'b0}};
           end else if (drain) begin
-            pre_reg <= {{(PRE_W - INC_W) {1'b0}}, increment[INC_W*g+:INC_W]};
+            pending_reg <= {{(PENDING_W - INC_W) {1'b0}}, increment[INC_W*g+:INC_W]};
           end else begin
-            pre_reg <= pre_sum[PRE_W-1:0];
+            pending_reg <= pending_sum[PENDING_W-1:0];
           end
         end
 
-        assign amount[AMOUNT_W*g+:AMOUNT_W] = {{(AMOUNT_W - PRE_W) {1'b0}}, pre_reg};
-        assign pre_wrap[g] = pre_sum[PRE_W];
+        assign amount[AMOUNT_W*g+:AMOUNT_W] = {{(AMOUNT_W - PENDING_W) {1'b0}}, pending_reg};
+        assign pending_wrap[g] = pending_sum[PENDING_W];
       end else begin : g_none
         assign amount[AMOUNT_W*g+:AMOUNT_W] = {AMOUNT_W{1'b0}};
-        assign pre_wrap[g] = 1'b0;
+        assign pending_wrap[g] = 1'b0;
       end
     end
   endgenerate
 
   // read-modify-write: read in the drain cycle, add and write in the next
   reg [WORDS-1:0] word_valid_reg;
-  reg op_valid_reg;
-  reg [WORD_W-1:0] op_word_reg;
-  reg [AMOUNT_W-1:0] op_amount0_reg;
-  reg [AMOUNT_W-1:0] op_amount1_reg;
-  reg [1:0] op_clear_reg;
-  reg op_read_reg;
-  reg op_half_reg;
-  reg op_base_valid_reg;
+  reg update_valid_reg;
+  reg [WORD_W-1:0] update_word_reg;
+  reg [AMOUNT_W-1:0] update_amount0_reg;
+  reg [AMOUNT_W-1:0] update_amount1_reg;
+  reg [1:0] update_clear_reg;
+  reg update_read_reg;
+  reg update_half_reg;
+  reg update_base_valid_reg;
   reg last_valid_reg;
   reg [WORD_W-1:0] last_word_reg;
   reg [2*CNT_W-1:0] last_data_reg;
@@ -256,17 +257,17 @@ module syw_csr_count #(
   wire [2*CNT_W-1:0] ram_rdata;
 
   // the word written in the previous cycle was read before that write
-  wire forward = last_valid_reg && last_word_reg == op_word_reg;
+  wire forward = last_valid_reg && last_word_reg == update_word_reg;
   wire [     2*CNT_W-1:0] base = forward ? last_data_reg
-                                : op_base_valid_reg ? ram_rdata : {2 * CNT_W{1'b0}};
-  wire [       CNT_W-1:0] sum0 = op_clear_reg[0] ? {CNT_W{1'b0}}
-                                : base[CNT_W-1:0] + {{(CNT_W - AMOUNT_W) {1'b0}}, op_amount0_reg};
-  wire [       CNT_W-1:0] sum1 = op_clear_reg[1] ? {CNT_W{1'b0}}
-                                : base[2*CNT_W-1:CNT_W] + {{(CNT_W - AMOUNT_W) {1'b0}}, op_amount1_reg};
+                                : update_base_valid_reg ? ram_rdata : {2 * CNT_W{1'b0}};
+  wire [       CNT_W-1:0] sum0 = update_clear_reg[0] ? {CNT_W{1'b0}}
+                                : base[CNT_W-1:0] + {{(CNT_W - AMOUNT_W) {1'b0}}, update_amount0_reg};
+  wire [       CNT_W-1:0] sum1 = update_clear_reg[1] ? {CNT_W{1'b0}}
+                                : base[2*CNT_W-1:CNT_W] + {{(CNT_W - AMOUNT_W) {1'b0}}, update_amount1_reg};
   wire [2*CNT_W-1:0] ram_wdata = {sum1, sum0};
 
   wire [2*AMOUNT_W*WORDS-1:0] word_amount = amount;
-  wire [2*AMOUNT_W-1:0] op_amount = word_amount[2*AMOUNT_W*op_word+:2*AMOUNT_W];
+  wire [2*AMOUNT_W-1:0] selected_amount = word_amount[2*AMOUNT_W*selected_word+:2*AMOUNT_W];
 
   syw_ram_1r1w #(
       .WORDS (WORDS),
@@ -275,10 +276,10 @@ module syw_csr_count #(
   ) u_ram (
       .clk  (clk),
       .ren  (1'b1),
-      .raddr(op_word),
+      .raddr(selected_word),
       .rdata(ram_rdata),
-      .wen  (op_valid_reg),
-      .waddr(op_word_reg),
+      .wen  (update_valid_reg),
+      .waddr(update_word_reg),
       .wdata(ram_wdata),
       .wmask({2 * CNT_W{1'b1}})
   );
@@ -287,14 +288,14 @@ module syw_csr_count #(
     if (!rst_n) begin
       drain_word_reg <= {WORD_W{1'b0}};
       word_valid_reg <= {WORDS{1'b0}};
-      op_valid_reg <= 1'b0;
-      op_word_reg <= {WORD_W{1'b0}};
-      op_amount0_reg <= {AMOUNT_W{1'b0}};
-      op_amount1_reg <= {AMOUNT_W{1'b0}};
-      op_clear_reg <= 2'b00;
-      op_read_reg <= 1'b0;
-      op_half_reg <= 1'b0;
-      op_base_valid_reg <= 1'b0;
+      update_valid_reg <= 1'b0;
+      update_word_reg <= {WORD_W{1'b0}};
+      update_amount0_reg <= {AMOUNT_W{1'b0}};
+      update_amount1_reg <= {AMOUNT_W{1'b0}};
+      update_clear_reg <= 2'b00;
+      update_read_reg <= 1'b0;
+      update_half_reg <= 1'b0;
+      update_base_valid_reg <= 1'b0;
       last_valid_reg <= 1'b0;
       last_word_reg <= {WORD_W{1'b0}};
       last_data_reg <= {2 * CNT_W{1'b0}};
@@ -302,25 +303,25 @@ module syw_csr_count #(
       read_done_reg <= 1'b0;
     end else begin
       drain_word_reg <= drain_word_next;
-      op_valid_reg <= 1'b1;
-      op_word_reg <= op_word;
-      op_amount0_reg <= op_amount[AMOUNT_W-1:0];
-      op_amount1_reg <= op_amount[2*AMOUNT_W-1:AMOUNT_W];
-      op_clear_reg[0] <= request && request_write && !request_count[0];
-      op_clear_reg[1] <= request && request_write && request_count[0];
-      op_read_reg <= request && !request_write;
-      op_half_reg <= request_count[0];
-      op_base_valid_reg <= word_valid_reg[op_word];
-      if (op_valid_reg) begin
-        word_valid_reg[op_word_reg] <= 1'b1;
+      update_valid_reg <= 1'b1;
+      update_word_reg <= selected_word;
+      update_amount0_reg <= selected_amount[AMOUNT_W-1:0];
+      update_amount1_reg <= selected_amount[2*AMOUNT_W-1:AMOUNT_W];
+      update_clear_reg[0] <= request && request_write && !request_count[0];
+      update_clear_reg[1] <= request && request_write && request_count[0];
+      update_read_reg <= request && !request_write;
+      update_half_reg <= request_count[0];
+      update_base_valid_reg <= word_valid_reg[selected_word];
+      if (update_valid_reg) begin
+        word_valid_reg[update_word_reg] <= 1'b1;
       end
-      last_valid_reg <= op_valid_reg;
-      last_word_reg  <= op_word_reg;
+      last_valid_reg <= update_valid_reg;
+      last_word_reg  <= update_word_reg;
       last_data_reg  <= ram_wdata;
-      if (op_read_reg) begin
-        read_data_reg <= op_half_reg ? sum1 : sum0;
+      if (update_read_reg) begin
+        read_data_reg <= update_half_reg ? sum1 : sum0;
       end
-      read_done_reg <= op_read_reg;
+      read_done_reg <= update_read_reg;
     end
   end
 

@@ -46,7 +46,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'single_events'*"
 lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'request_wide'*"
 
 // pre-counter carries are read by the csr checker only
-lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'pre_wrap'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'pending_wrap'*"
 
 // tunnel readers of stopped outputs wait for their head-of-line timeout, so
 // the output running status is not read

@@ -176,7 +176,7 @@ bind syw_csr syw_csr_check #(
     .irq_status(u_global.irq_status_reg),
     .irq_enable(u_global.irq_enable_reg),
     .count_request(u_count.request),
-    .count_word(u_count.op_word),
-    .count_wrap(u_count.pre_wrap),
+    .count_word(u_count.selected_word),
+    .count_wrap(u_count.pending_wrap),
     .sch_read(sch_read)
 );

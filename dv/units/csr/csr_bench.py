@@ -711,7 +711,7 @@ async def preload_counter(tb, number, value):
         await tb.cycle()
     else:
         raise AssertionError(f"word {word} never valid and away from the drain pointer")
-    assert not int(count.g_pre[number].g_count.pre_reg.value), "pending events"
+    assert not int(count.g_pending[number].g_count.pending_reg.value), "pending events"
     await FallingEdge(tb.dut.clk)
     cell = count.u_ram.g_model.storage_reg[word]
     old = int(cell.value)
@@ -765,7 +765,7 @@ def counter_hook(tb, model, stats):
         state["setup"] = s["psel"] and not s["penable"]
         if first and addr in model:
             # the drain of the same word in the cycle before takes the forward path
-            if int(count.op_word_reg.value) == int(count.op_word.value):
+            if int(count.update_word_reg.value) == int(count.selected_word.value):
                 stats["drain_collisions"] += 1
             if s["pwrite"]:
                 model[addr] = 0
