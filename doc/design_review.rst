@@ -8,7 +8,9 @@ the plan against the requirements added the cases marked R. Each row gives
 the failing case, its severity, the fix now in the specification, and the
 test or run that covers it. Row R7 was found later by the Murphi model of the
 tunnel protocol. Rows S1 to S3 come from the review of the change that
-registered the guard start windows and split the crossbar arbitration.
+registered the guard start windows and split the crossbar arbitration, and
+row C1 from the review of the plan that moved the counters and the schedule
+banks into RAMs.
 
 .. list-table::
    :header-rows: 1
@@ -196,3 +198,13 @@ registered the guard start windows and split the crossbar arbitration.
      - None in the design. The top-level constant must follow, and the
        cases that fail until it does are listed as known issues.
      - ``test_sched.py`` (see the known issues)
+   * - C1
+     - Counter reads wait for the RAM pipeline, while the register map still
+       says that every register access completes in its access phase, so
+       software or a testbench that times out a read early sees a hang.
+     - low
+     - The specification names counter reads among the accesses that wait
+       (exactly two wait states) and gives the first access cycle as the
+       instant a read samples and a write clears.
+     - csr unit ``counters_random`` (wait states of every counter access),
+       bound csr checker ``a_count_read_waits`` and ``a_count_read_done``
