@@ -6,15 +6,17 @@ const
   NPKT: 3;
   SEQ_MOD: 4;
   MAX_RECS: 2;
+  SESS_MOD: 2;
   REMOTE_RESTART: true;
-  -- a lost restart frame can hide the restart, see README.rst
-  RESTART_LOSS: false;
+  -- the receiver compares the session number of every frame
+  SESSION_CHECK: true;
 
 type
   src_t: scalarset(NSRC);
   seg_t: 0..NSEG-1;
   pkt_t: 0..NPKT-1;
   seq_t: 0..SEQ_MOD-1;
+  session_t: 0..SESS_MOD-1;
   ctx_state_t: enum { IDLE, OPEN, DROP };
 
   record_t: record
@@ -49,17 +51,22 @@ type
 var
   tx: array [src_t] of tx_source_t;
   tx_seq: seq_t;
+  tx_session: session_t;
   tx_restart: boolean;
   frame_full: boolean;
   frame_seq: seq_t;
+  frame_session: session_t;
   frame_restart: boolean;
   frame_count: 0..MAX_RECS;
   frame: array [1..MAX_RECS] of record_t;
+  -- frames lost since the last one taken stay below the modulus, as the
+  -- 16-bit field allows in practice
   lost_run: 0..SEQ_MOD-1;
 
   tunnel_on: boolean;
   seq_valid: boolean;
   expected: seq_t;
+  session: session_t;
   ctx: array [src_t] of context_t;
   out: array [src_t] of delivered_t;
 
@@ -69,6 +76,7 @@ begin
   frame_count := 0;
   undefine frame;
   undefine frame_seq;
+  undefine frame_session;
   undefine frame_restart;
 end;
 
@@ -202,12 +210,14 @@ startstate
     undefine out[s].done_pkt;
   end;
   tx_seq := 0;
+  tx_session := 0;
   tx_restart := true;
   lost_run := 0;
   clear_frame();
   tunnel_on := true;
   seq_valid := false;
-  expected := 0;
+  undefine expected;
+  undefine session;
 end;
 
 -- transmitter: add the next segment of a source to the frame being built
@@ -236,18 +246,23 @@ rule "send frame"
 begin
   frame_full := true;
   frame_seq := tx_seq;
+  frame_session := tx_session;
   frame_restart := tx_restart;
   tx_seq := (tx_seq + 1) % SEQ_MOD;
   tx_restart := false;
 end;
 
--- the remote tunnel restarts: its sequence restarts and its staged packets are lost
-ruleset len: 1..NSEG do
+-- the remote tunnel restarts in a new session: its sequence restarts and its
+-- staged packets are lost. Only equality of session numbers matters, and a
+-- new session never repeats the receiver's current one, as the 16-bit number
+-- and the software rule after reset ensure.
+ruleset len: 1..NSEG; next_session: session_t do
   rule "remote restart"
-    REMOTE_RESTART & !frame_full & frame_count = 0
+    REMOTE_RESTART & !frame_full & frame_count = 0 & (!seq_valid | next_session != session)
   ==>
   begin
     tx_seq := 0;
+    tx_session := next_session;
     tx_restart := true;
     lost_run := 0;
     for s: src_t do
@@ -260,7 +275,7 @@ end;
 
 -- channel and receiver
 rule "lose frame"
-  frame_full & lost_run < SEQ_MOD - 1 & (RESTART_LOSS | !frame_restart)
+  frame_full & lost_run < SEQ_MOD - 1
 ==>
 begin
   lost_run := lost_run + 1;
@@ -268,7 +283,7 @@ begin
 end;
 
 rule "bad frame rolled back"
-  frame_full & lost_run < SEQ_MOD - 1 & (RESTART_LOSS | !frame_restart)
+  frame_full & lost_run < SEQ_MOD - 1
 ==>
 begin
   lost_run := lost_run + 1;
@@ -280,10 +295,17 @@ ruleset refuse_mask: 0..3 do
     frame_full
   ==>
   var len: 1..NSEG;
+  var reference: seq_t;
+  var new_session: boolean;
   begin
     if tunnel_on then
-      if frame_restart | (seq_valid & frame_seq != expected) then
-        end_all_open();
+      -- a new session is expected to start at number 0
+      if seq_valid then
+        new_session := frame_restart | (SESSION_CHECK & frame_session != session);
+        reference := new_session ? 0 : expected;
+        if new_session | frame_seq != reference then
+          end_all_open();
+        end;
       end;
       for i: 1..MAX_RECS do
         if i <= frame_count then
@@ -302,6 +324,7 @@ ruleset refuse_mask: 0..3 do
       end;
       seq_valid := true;
       expected := (frame_seq + 1) % SEQ_MOD;
+      session := frame_session;
       lost_run := 0;
     else
       lost_run := (lost_run < SEQ_MOD - 1) ? lost_run + 1 : lost_run;
@@ -318,6 +341,7 @@ begin
   tunnel_on := false;
   seq_valid := false;
   undefine expected;
+  undefine session;
 end;
 
 rule "tunnel on"

@@ -53,6 +53,8 @@ module syw_csr #(
     output wire [         `SYW_FRAME_LEN_W-1:0] cfg_max_frame,
     output wire [             `SYW_FLUSH_W-1:0] cfg_flush_timeout,
     output wire [`SYW_QLIMIT_W*(N_LINKS+2)-1:0] cfg_queue_limit,
+    output wire                                 tun_session_write,
+    output wire [                         15:0] tun_session_value,
 
     // routing table window
     output wire                   rt_req,
@@ -90,6 +92,8 @@ module syw_csr #(
     input wire [  `SYW_TUN_CELL_W:0] tun_free_cells,
     input wire [               15:0] tun_tx_sequence,
     input wire [               15:0] tun_rx_sequence,
+    input wire [               15:0] tun_tx_session,
+    input wire [               15:0] tun_rx_session,
 
     // events
     input wire [ `SYW_EV_IN_W*(N_LINKS+1)-1:0] evt_in,
@@ -139,6 +143,7 @@ module syw_csr #(
   localparam [5:0] W_FLUSH = 6'd39;
   localparam [5:0] W_TUN_FREE = 6'd40;
   localparam [5:0] W_TUN_SEQ = 6'd41;
+  localparam [5:0] W_TUN_SESSION = 6'd42;
 
   // port block offsets, index paddr[4:2]
   localparam [2:0] OFF_CTRL = 3'd0;
@@ -216,7 +221,7 @@ module syw_csr #(
     if (aligned) begin
       if (paddr[15:8] == 8'h00) begin
         decode_misc = paddr[7:2] <= W_SWAP || (paddr[7:2] >= W_DTS_INT && paddr[7:2] <= W_LN_PRIO)
-            || (paddr[7:2] >= W_MAC_LOCAL_LO && paddr[7:2] <= W_TUN_SEQ);
+            || (paddr[7:2] >= W_MAC_LOCAL_LO && paddr[7:2] <= W_TUN_SESSION);
       end
       if (paddr[15:10] == PORT_BASE[15:10]) begin
         decode_port = paddr[9:5] < NP && paddr[4:2] <= OFF_QUEUE_LIMIT;
@@ -388,6 +393,9 @@ module syw_csr #(
   reg [`SYW_FRAME_LEN_W-1:0] max_frame_next;
   reg [`SYW_FLUSH_W-1:0] flush_reg;
   reg [`SYW_FLUSH_W-1:0] flush_next;
+  reg session_write_reg;
+  reg session_write_next;
+  reg [15:0] session_value_reg;
   reg irq_reg;
   reg irq_next;
 
@@ -456,6 +464,7 @@ module syw_csr #(
     irq_status_next = irq_status_reg;
     irq_enable_next = irq_enable_reg;
     swap_req_next = 1'b0;
+    session_write_next = 1'b0;
     dts_write_next = 1'b0;
     dts_next = dts_reg;
     dts_frac_next = dts_frac_reg;
@@ -477,6 +486,7 @@ module syw_csr #(
         W_IRQ_STATUS: irq_status_next = irq_status_reg & ~pwdata[15:0];
         W_IRQ_ENABLE: irq_enable_next = pwdata[15:0];
         W_SWAP: swap_req_next = pwdata[0];
+        W_TUN_SESSION: session_write_next = 1'b1;
         W_DTS_INT: begin
           dts_next = dts_clamped;
           dts_frac_next = dts_clamped[`SYW_DTS_FRAC_W-1:0];
@@ -673,6 +683,7 @@ module syw_csr #(
       W_FLUSH: misc_read[`SYW_FLUSH_W-1:0] = flush_reg;
       W_TUN_FREE: misc_read[`SYW_TUN_CELL_W:0] = tun_free_cells;
       W_TUN_SEQ: misc_read = {tun_rx_sequence, tun_tx_sequence};
+      W_TUN_SESSION: misc_read = {tun_rx_session, tun_tx_session};
       default: ;
     endcase
   end
@@ -728,6 +739,7 @@ module syw_csr #(
       irq_status_reg <= 16'd0;
       irq_enable_reg <= 16'd0;
       swap_req_reg <= 1'b0;
+      session_write_reg <= 1'b0;
       swap_pending_reg <= 1'b0;
       dts_write_reg <= 1'b0;
       dts_reg <= DTS_RESET;
@@ -772,6 +784,7 @@ module syw_csr #(
       irq_status_reg <= irq_status_next;
       irq_enable_reg <= irq_enable_next;
       swap_req_reg <= swap_req_next;
+      session_write_reg <= session_write_next;
       swap_pending_reg <= swap_pending;
       dts_write_reg <= dts_write_next;
       dts_reg <= dts_next;
@@ -802,6 +815,12 @@ module syw_csr #(
     end
   end
 
+  always @(posedge clk) begin
+    if (session_write_next) begin
+      session_value_reg <= pwdata[15:0];
+    end
+  end
+
   // outputs
 
   assign irq = irq_reg;
@@ -817,6 +836,8 @@ module syw_csr #(
   assign cfg_tol = tol_reg;
   assign cfg_ln_prio = ln_prio_reg;
   assign swap_req = swap_req_reg;
+  assign tun_session_write = session_write_reg;
+  assign tun_session_value = session_value_reg;
 
   assign cfg_allowed = allowed_reg;
   assign cfg_hol_timeout = hol_reg;

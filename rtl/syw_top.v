@@ -231,6 +231,10 @@ module syw_top #(
   wire                        tunnel_running;
   wire [15:0]                 tun_tx_sequence;
   wire [15:0]                 tun_rx_sequence;
+  wire                        tun_session_write;
+  wire [15:0]                 tun_session_value;
+  wire [15:0]                 tun_tx_session;
+  wire [15:0]                 tun_rx_session;
   wire [`SYW_TUN_CELL_W:0]     tun_free_cells;
 
   // crossbar outputs 1 to N_LINKS+1
@@ -569,6 +573,9 @@ module syw_top #(
       .cfg_ethertype(cfg_ethertype),
       .cfg_max_frame(cfg_max_frame),
       .cfg_flush_timeout(cfg_flush_timeout),
+      .session_write(tun_session_write),
+      .session_value(tun_session_value),
+      .tx_session(tun_tx_session),
       .tunnel_running(tunnel_running),
       .tx_sequence(tun_tx_sequence),
       .evt(evt_tx)
@@ -619,6 +626,7 @@ module syw_top #(
       .tc_flags(tun_tc_rx_flags),
       .free_cells(tun_free_cells),
       .rx_sequence(tun_rx_sequence),
+      .rx_session(tun_rx_session),
       .evt(evt_rx)
   );
 
@@ -667,6 +675,8 @@ module syw_top #(
       .cfg_max_frame(cfg_max_frame),
       .cfg_flush_timeout(cfg_flush_timeout),
       .cfg_queue_limit(cfg_queue_limit),
+      .tun_session_write(tun_session_write),
+      .tun_session_value(tun_session_value),
       .rt_req(rt_req),
       .rt_write(rt_write),
       .rt_addr(rt_addr),
@@ -696,6 +706,8 @@ module syw_top #(
       .tun_free_cells(tun_free_cells),
       .tun_tx_sequence(tun_tx_sequence),
       .tun_rx_sequence(tun_rx_sequence),
+      .tun_tx_session(tun_tx_session),
+      .tun_rx_session(tun_rx_session),
       .evt_in(evt_in),
       .evt_guard(evt_guard),
       .evt_out(evt_out),

@@ -59,6 +59,7 @@ module syw_tun_rx #(
     // status and events
     output wire [`SYW_TUN_CELL_W:0] free_cells,
     output wire [             15:0] rx_sequence,
+    output wire [             15:0] rx_session,
     output wire [ `SYW_EV_RX_W-1:0] evt
 );
 
@@ -112,6 +113,7 @@ module syw_tun_rx #(
   // writer to state
   wire                         frame_valid;
   wire [                 15:0] frame_sequence;
+  wire [                 15:0] frame_session;
   wire                         frame_restart;
   wire                         frame_off;
   wire                         frame_commit;
@@ -221,6 +223,7 @@ module syw_tun_rx #(
       .desc_wdata(desc_wdata),
       .frame_valid(frame_valid),
       .frame_sequence(frame_sequence),
+      .frame_session(frame_session),
       .frame_restart(frame_restart),
       .frame_off(frame_off),
       .frame_commit(frame_commit),
@@ -258,6 +261,7 @@ module syw_tun_rx #(
       .rst_n(rst_n),
       .frame_valid(frame_valid),
       .frame_sequence(frame_sequence),
+      .frame_session(frame_session),
       .frame_restart(frame_restart),
       .frame_off(frame_off),
       .frame_commit(frame_commit),
@@ -299,6 +303,7 @@ module syw_tun_rx #(
       .tc_value(tc_value),
       .tc_flags(tc_flags),
       .rx_sequence(rx_sequence),
+      .rx_session(rx_session),
       .ev_frame(ev_frame),
       .ev_bad(ev_bad),
       .ev_gap(ev_gap),

@@ -52,6 +52,7 @@ module syw_tun_rx_parse #(
   localparam [2:0] ITEM_COMMIT = 3'd3;
   localparam [2:0] ITEM_ROLLBACK = 3'd4;
   localparam [2:0] ITEM_OFF = 3'd5;
+  localparam [2:0] ITEM_RESTART = 3'd6;
 
   localparam N_PORTS = N_LINKS + 2;
   localparam ROUTE_W = 1 + 5 + 1 + 1 + N_PORTS;
@@ -96,7 +97,9 @@ module syw_tun_rx_parse #(
   wire in_take = mac_valid_reg;
   wire in_room = in_count_reg < 7'd64;
   wire in_write = in_take && in_room && (!overflow_reg || mac_last_reg);
-  wire [BEAT_W-1:0] in_wdata = {mac_user_reg || overflow_reg, mac_last_reg, mac_keep_reg, mac_data_reg};
+  wire [BEAT_W-1:0] in_wdata = {
+    mac_user_reg || overflow_reg, mac_last_reg, mac_keep_reg, mac_data_reg
+  };
   wire [BEAT_W-1:0] in_rdata;
   wire in_read;
 
@@ -269,7 +272,7 @@ module syw_tun_rx_parse #(
   reg [4:0] port_number;
   integer i;
   always @(*) begin
-    resp_port = 5'd0;
+    resp_port   = 5'd0;
     port_number = N_PORTS[4:0];
     for (i = N_PORTS - 1; i >= 0; i = i - 1) begin
       if (resp_mask[i]) begin
@@ -323,6 +326,12 @@ module syw_tun_rx_parse #(
   reg         first_unit_next;
   reg         first_segment_reg;
   reg         first_segment_next;
+  reg  [15:0] sequence_reg;
+  reg  [15:0] sequence_next;
+  reg         restart_reg;
+  reg         restart_next;
+  reg         tcode_seen_reg;
+  reg         tcode_seen_next;
   reg         tunnel_en_reg;
   reg         off_pending_reg;
   reg         off_pending_next;
@@ -360,6 +369,9 @@ module syw_tun_rx_parse #(
     units_next = units_reg;
     first_unit_next = first_unit_reg;
     first_segment_next = first_segment_reg;
+    sequence_next = sequence_reg;
+    restart_next = restart_reg;
+    tcode_seen_next = tcode_seen_reg;
     off_pending_next = off_pending_reg || (tunnel_en_reg && !cfg_tunnel_en);
     ignored_next = 1'b0;
     take = 1'b0;
@@ -396,6 +408,7 @@ module syw_tun_rx_parse #(
               ignore_next = !cfg_tunnel_en || dst != cfg_mac_local;
               malformed_next = 1'b0;
               bad_next = 1'b0;
+              tcode_seen_next = 1'b0;
             end
             2'd2: begin
               if (cfg_vlan_en) begin
@@ -427,9 +440,8 @@ module syw_tun_rx_parse #(
             malformed_next = 1'b1;
             state_next = P_SKIP;
           end else begin
-            item_push  = 1'b1;
-            item_kind  = ITEM_FRAME;
-            item_data  = {15'd0, b1[0], b2, b3};
+            restart_next = b1[0];
+            sequence_next = {b2, b3};
             state_next = P_THDR1;
           end
         end
@@ -439,6 +451,10 @@ module syw_tun_rx_parse #(
             malformed_next = 1'b1;
             state_next = P_SKIP;
           end else begin
+            // session number and sequence number
+            item_push  = 1'b1;
+            item_kind  = restart_reg ? ITEM_RESTART : ITEM_FRAME;
+            item_data  = {b2, b3, sequence_reg};
             state_next = {b0, b1} == 16'd0 ? P_PAD : P_REC;
           end
         end
@@ -446,7 +462,12 @@ module syw_tun_rx_parse #(
           if (!unit_present) begin
             malformed_next = 1'b1;
             state_next = P_SKIP;
+          end else if (header[31:30] == `SYW_REC_TCODE && tcode_seen_reg) begin
+            // a frame carries at most one time-code record
+            malformed_next = 1'b1;
+            state_next = P_SKIP;
           end else if (header[31:30] == `SYW_REC_TCODE) begin
+            tcode_seen_next = 1'b1;
             item_push = 1'b1;
             item_kind = ITEM_RECORD;
             item_data = header;
@@ -517,6 +538,9 @@ module syw_tun_rx_parse #(
       units_reg <= 7'd0;
       first_unit_reg <= 1'b0;
       first_segment_reg <= 1'b0;
+      sequence_reg <= 16'd0;
+      restart_reg <= 1'b0;
+      tcode_seen_reg <= 1'b0;
       tunnel_en_reg <= 1'b0;
       off_pending_reg <= 1'b0;
       ignored_reg <= 1'b0;
@@ -530,6 +554,9 @@ module syw_tun_rx_parse #(
       units_reg <= units_next;
       first_unit_reg <= first_unit_next;
       first_segment_reg <= first_segment_next;
+      sequence_reg <= sequence_next;
+      restart_reg <= restart_next;
+      tcode_seen_reg <= tcode_seen_next;
       tunnel_en_reg <= cfg_tunnel_en;
       off_pending_reg <= off_pending_next;
       ignored_reg <= ignored_next;

@@ -9,6 +9,7 @@ module syw_tun_rx_state #(
     // frame items from the writer
     input wire        frame_valid,
     input wire [15:0] frame_sequence,
+    input wire [15:0] frame_session,
     input wire        frame_restart,
     input wire        frame_off,
     input wire        frame_commit,
@@ -61,6 +62,7 @@ module syw_tun_rx_state #(
     output wire [`SYW_TC_VALUE_W-1:0] tc_value,
     output wire [`SYW_TC_FLAGS_W-1:0] tc_flags,
     output wire [               15:0] rx_sequence,
+    output wire [               15:0] rx_session,
 
     output wire ev_frame,
     output wire ev_bad,
@@ -95,56 +97,62 @@ module syw_tun_rx_state #(
   localparam EV_SPILL = 5;
 
   // contexts and queues, working and committed
-  reg  [          1:0] ctx_state_w_reg                                           [0:N_SRC-1];
-  reg  [          1:0] ctx_state_c_reg                                           [0:N_SRC-1];
-  reg  [       CW-1:0] ctx_res_w_reg                                             [0:N_SRC-1];
-  reg  [       CW-1:0] ctx_res_c_reg                                             [0:N_SRC-1];
-  reg  [          4:0] ctx_queue_w_reg                                           [0:N_SRC-1];
-  reg  [          4:0] ctx_queue_c_reg                                           [0:N_SRC-1];
-  reg  [       CW-1:0] q_res_w_reg                                               [  0:N_Q-1];
-  reg  [       CW-1:0] q_res_c_reg                                               [  0:N_Q-1];
-  reg  [       LW-1:0] q_count_w_reg                                             [  0:N_Q-1];
-  reg  [       LW-1:0] q_count_c_reg                                             [  0:N_Q-1];
+  reg [1:0] ctx_state_w_reg[0:N_SRC-1];
+  reg [1:0] ctx_state_c_reg[0:N_SRC-1];
+  reg [CW-1:0] ctx_res_w_reg[0:N_SRC-1];
+  reg [CW-1:0] ctx_res_c_reg[0:N_SRC-1];
+  reg [4:0] ctx_queue_w_reg[0:N_SRC-1];
+  reg [4:0] ctx_queue_c_reg[0:N_SRC-1];
+  reg [CW-1:0] q_res_w_reg[0:N_Q-1];
+  reg [CW-1:0] q_res_c_reg[0:N_Q-1];
+  reg [LW-1:0] q_count_w_reg[0:N_Q-1];
+  reg [LW-1:0] q_count_c_reg[0:N_Q-1];
 
-  reg  [          1:0] state_reg;
-  reg  [          1:0] state_next;
-  reg  [          4:0] index_reg;
-  reg  [          4:0] index_next;
-  reg                  sweep_off_reg;
-  reg                  sweep_off_next;
-  reg                  init_done_reg;
-  reg                  init_done_next;
+  reg [1:0] state_reg;
+  reg [1:0] state_next;
+  reg [4:0] index_reg;
+  reg [4:0] index_next;
+  reg sweep_off_reg;
+  reg sweep_off_next;
+  reg init_done_reg;
+  reg init_done_next;
 
-  reg                  seq_valid_w_reg;
-  reg                  seq_valid_w_next;
-  reg                  seq_valid_c_reg;
-  reg  [         15:0] expected_w_reg;
-  reg  [         15:0] expected_w_next;
-  reg  [         15:0] expected_c_reg;
+  reg seq_valid_w_reg;
+  reg seq_valid_w_next;
+  reg seq_valid_c_reg;
+  reg [15:0] expected_w_reg;
+  reg [15:0] expected_w_next;
+  reg [15:0] expected_c_reg;
+  reg [15:0] session_w_reg;
+  reg [15:0] session_w_next;
+  reg [15:0] session_c_reg;
 
-  reg                  tc_w_reg;
-  reg                  tc_w_next;
-  reg  [          7:0] tc_code_w_reg;
-  reg  [          7:0] tc_code_w_next;
-  reg                  tc_out_reg;
-  reg  [          7:0] tc_out_code_reg;
+  reg tc_w_reg;
+  reg tc_w_next;
+  reg [7:0] tc_code_w_reg;
+  reg [7:0] tc_code_w_next;
+  reg tc_out_reg;
+  reg [7:0] tc_out_code_reg;
 
-  reg  [EV_PEND_W-1:0] pend_reg                                                  [ 0:N_EV-1];
-  reg  [ EV_OUT_W-1:0] owed_reg                                                  [ 0:N_EV-1];
-  reg  [     N_EV-1:0] pend_all;
-  reg  [     N_EV-1:0] ev_out;
+  reg [EV_PEND_W-1:0] pend_reg[0:N_EV-1];
+  reg [EV_OUT_W-1:0] owed_reg[0:N_EV-1];
+  reg [N_EV-1:0] pend_all;
+  reg [N_EV-1:0] ev_out;
 
   // merged entry update: the sweep owns the port while it runs
-  reg                  entry_we;
-  reg  [          4:0] entry_idx;
-  reg  [          1:0] entry_state;
-  reg  [       CW-1:0] entry_res;
-  reg  [          4:0] entry_queue;
-  reg                  init_we;
-  reg                  commit;
-  reg                  sweep_eep;
+  reg entry_we;
+  reg [4:0] entry_idx;
+  reg [1:0] entry_state;
+  reg [CW-1:0] entry_res;
+  reg [4:0] entry_queue;
+  reg init_we;
+  reg commit;
+  reg sweep_eep;
 
-  wire                 gap = seq_valid_w_reg && frame_sequence != expected_w_reg;
+  // a new session is expected to start at number zero
+  wire new_session = seq_valid_w_reg && (frame_session != session_w_reg || frame_restart);
+  wire same_expected = frame_sequence == expected_w_reg;
+  wire gap = seq_valid_w_reg && (new_session ? frame_sequence != 16'd0 : !same_expected);
 
   assign running = state_reg == W_RUN;
   assign init_take = init_we;
@@ -157,6 +165,7 @@ module syw_tun_rx_state #(
   assign tc_value = tc_out_code_reg[5:0];
   assign tc_flags = tc_out_code_reg[7:6];
   assign rx_sequence = expected_c_reg;
+  assign rx_session = session_c_reg;
   assign ev_frame = frame_commit;
   assign ev_bad = frame_rollback;
   assign ev_gap = ev_out[EV_GAP];
@@ -190,6 +199,7 @@ module syw_tun_rx_state #(
     init_done_next = init_done_reg;
     seq_valid_w_next = seq_valid_w_reg;
     expected_w_next = expected_w_reg;
+    session_w_next = session_w_reg;
     tc_w_next = tc_w_reg;
     tc_code_w_next = tc_code_w_reg;
     entry_we = ctx_we;
@@ -235,11 +245,13 @@ module syw_tun_rx_state #(
 
       default: begin
         if (frame_valid) begin
-          // a restarted remote closes every packet like a gap, counted only as a gap
+          // a new session closes every packet like a gap, and counts a gap
+          // only when frames of it are missing
           seq_valid_w_next = 1'b1;
           expected_w_next  = frame_sequence + 16'd1;
+          session_w_next   = frame_session;
           pend_all[EV_GAP] = gap;
-          if (gap || frame_restart) begin
+          if (gap || new_session) begin
             sweep_off_next = 1'b0;
             state_next = W_SWEEP;
           end
@@ -262,6 +274,7 @@ module syw_tun_rx_state #(
     if (frame_rollback) begin
       seq_valid_w_next = seq_valid_c_reg;
       expected_w_next  = expected_c_reg;
+      session_w_next   = session_c_reg;
     end
   end
 
@@ -379,6 +392,8 @@ module syw_tun_rx_state #(
       seq_valid_c_reg <= 1'b0;
       expected_w_reg <= 16'd0;
       expected_c_reg <= 16'd0;
+      session_w_reg <= 16'd0;
+      session_c_reg <= 16'd0;
       tc_w_reg <= 1'b0;
       tc_code_w_reg <= 8'd0;
       tc_out_reg <= 1'b0;
@@ -390,9 +405,11 @@ module syw_tun_rx_state #(
       init_done_reg <= init_done_next;
       seq_valid_w_reg <= seq_valid_w_next;
       expected_w_reg <= expected_w_next;
+      session_w_reg <= session_w_next;
       if (commit) begin
         seq_valid_c_reg <= seq_valid_w_next;
         expected_c_reg  <= expected_w_next;
+        session_c_reg   <= session_w_next;
       end
       tc_w_reg <= tc_w_next;
       tc_code_w_reg <= tc_code_w_next;

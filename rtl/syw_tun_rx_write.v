@@ -42,6 +42,7 @@ module syw_tun_rx_write #(
     // frame items and single-entry updates for the state
     output reg         frame_valid,
     output wire [15:0] frame_sequence,
+    output wire [15:0] frame_session,
     output wire        frame_restart,
     output reg         frame_off,
     output reg         frame_commit,
@@ -87,6 +88,7 @@ module syw_tun_rx_write #(
   localparam [2:0] ITEM_COMMIT = 3'd3;
   localparam [2:0] ITEM_ROLLBACK = 3'd4;
   localparam [2:0] ITEM_OFF = 3'd5;
+  localparam [2:0] ITEM_RESTART = 3'd6;
 
   localparam [1:0] CTX_IDLE = 2'd0;
   localparam [1:0] CTX_OPEN = 2'd1;
@@ -204,7 +206,8 @@ module syw_tun_rx_write #(
   assign s_route_ready = route_pop;
   assign cells_rollback = frame_rollback;
   assign frame_sequence = s_item_data[15:0];
-  assign frame_restart = s_item_data[16];
+  assign frame_session = s_item_data[31:16];
+  assign frame_restart = s_item_kind == ITEM_RESTART;
   assign tc_code = header[7:0];
 
   // store one unit of a record that is kept
@@ -329,7 +332,7 @@ module syw_tun_rx_write #(
       if (s_item_valid) begin
         consume = 1'b1;
         case (s_item_kind)
-          ITEM_FRAME: begin
+          ITEM_FRAME, ITEM_RESTART: begin
             frame_valid = 1'b1;
           end
 

@@ -34,6 +34,11 @@ module syw_tun_tx #(
     input wire [`SYW_FRAME_LEN_W-1:0] cfg_max_frame,
     input wire [    `SYW_FLUSH_W-1:0] cfg_flush_timeout,
 
+    // session number register
+    input  wire        session_write,
+    input  wire [15:0] session_value,
+    output wire [15:0] tx_session,
+
     // status and events
     output wire                    tunnel_running,
     output wire [            15:0] tx_sequence,
@@ -199,7 +204,7 @@ module syw_tun_tx #(
 
   // frame builder
   wire seg_valid;
-  wire [39:0] seg_data;
+  wire [`SYW_TUN_SEG_W-1:0] seg_data;
   wire seg_ready;
   wire plan_idle;
   wire pack_idle;
@@ -213,6 +218,9 @@ module syw_tun_tx #(
       .running(running_reg),
       .start(start_reg),
       .clear(clear_reg),
+      .session_write(session_write),
+      .session_value(session_value),
+      .session(tx_session),
       .write_pos(lane_write_pos),
       .committed(lane_committed),
       .end_valid(lane_end_valid),
@@ -244,7 +252,7 @@ module syw_tun_tx #(
   wire [63:0] buffer_rdata;
   wire [8:0] buffer_read_pos;
   wire desc_valid;
-  wire [37:0] desc_data;
+  wire [`SYW_TUN_DESC_W-1:0] desc_data;
 
   syw_tun_tx_pack u_pack (
       .clk(clk),

@@ -4,8 +4,8 @@ module syw_tun_tx_mac (
     input wire clk,
     input wire rst_n,
 
-    input wire        desc_valid,
-    input wire [37:0] desc_data,
+    input wire                       desc_valid,
+    input wire [`SYW_TUN_DESC_W-1:0] desc_data,
 
     // frame buffer read port
     output wire        buffer_ren,
@@ -39,6 +39,7 @@ module syw_tun_tx_mac (
   localparam FW = `SYW_FRAME_LEN_W;
   localparam [FW-1:0] MIN_FRAME = 60;
   localparam BEAT_W = 64 + 8 + 1;
+  localparam DESC_W = `SYW_TUN_DESC_W;
 
   reg [1:0] state_reg;
   reg [1:0] state_next;
@@ -55,6 +56,8 @@ module syw_tun_tx_mac (
   reg [15:0] seq_next;
   reg restart_reg;
   reg restart_next;
+  reg [15:0] session_reg;
+  reg [15:0] session_next;
   reg [47:0] dst_reg;
   reg [47:0] dst_next;
   reg [47:0] src_reg;
@@ -102,13 +105,13 @@ module syw_tun_tx_mac (
   reg [63:16] prev_reg;
 
   wire desc_out_valid;
-  wire [37:0] desc_out;
+  wire [DESC_W-1:0] desc_out;
   reg desc_pop;
   wire desc_can_push;
   wire [2:0] desc_count;
 
   syw_fifo #(
-      .WIDTH(38),
+      .WIDTH(DESC_W),
       .DEPTH_LOG2(2)
   ) u_frames (
       .clk(clk),
@@ -162,7 +165,7 @@ module syw_tun_tx_mac (
     seq_reg,
     7'd0,
     count_reg,
-    16'h0000
+    session_reg
   };
   wire [175:0] plain_header = {
     dst_reg,
@@ -174,7 +177,7 @@ module syw_tun_tx_mac (
     seq_reg,
     7'd0,
     count_reg,
-    16'h0000
+    session_reg
   };
 
   integer b;
@@ -210,6 +213,7 @@ module syw_tun_tx_mac (
     vlan_next = vlan_reg;
     seq_next = seq_reg;
     restart_next = restart_reg;
+    session_next = session_reg;
     dst_next = dst_reg;
     src_next = src_reg;
     tci_next = tci_reg;
@@ -237,6 +241,7 @@ module syw_tun_tx_mac (
           vlan_next = desc_out[16];
           seq_next = desc_out[15:0];
           restart_next = desc_out[37];
+          session_next = desc_out[DESC_W-1:38];
           dst_next = cfg_mac_remote;
           src_next = cfg_mac_local;
           tci_next = cfg_vlan_tci;
@@ -313,6 +318,7 @@ module syw_tun_tx_mac (
     vlan_reg <= vlan_next;
     seq_reg <= seq_next;
     restart_reg <= restart_next;
+    session_reg <= session_next;
     dst_reg <= dst_next;
     src_reg <= src_next;
     tci_reg <= tci_next;

@@ -4,9 +4,9 @@ module syw_tun_tx_pack (
     input wire clk,
     input wire rst_n,
 
-    input  wire        s_seg_valid,
-    input  wire [39:0] s_seg_data,
-    output wire        s_seg_ready,
+    input  wire                      s_seg_valid,
+    input  wire [`SYW_TUN_SEG_W-1:0] s_seg_data,
+    output wire                      s_seg_ready,
 
     // staging ram read port
     output wire        stage_ren,
@@ -19,8 +19,8 @@ module syw_tun_tx_pack (
     output wire [63:0] buffer_wdata,
     input  wire [ 8:0] buffer_read_pos,
 
-    output wire        desc_valid,
-    output wire [37:0] desc_data,
+    output wire                       desc_valid,
+    output wire [`SYW_TUN_DESC_W-1:0] desc_data,
 
     output wire       release_valid,
     output wire [4:0] release_source,
@@ -36,6 +36,8 @@ module syw_tun_tx_pack (
   localparam [1:0] KIND_HEADER = 2'd0;
   localparam [1:0] KIND_DATA = 2'd1;
   localparam [1:0] KIND_END = 2'd2;
+
+  localparam DESC_W = `SYW_TUN_DESC_W;
 
   // words the buffer must keep free for fragments in flight
   localparam [8:0] BUFFER_LIMIT = 9'd252;
@@ -68,15 +70,15 @@ module syw_tun_tx_pack (
   reg [2:0] s1_offset_next;
   reg [3:0] s1_count_reg;
   reg [3:0] s1_count_next;
-  reg [39:0] s1_carry_reg;
-  reg [39:0] s1_carry_next;
+  reg [DESC_W-1:0] s1_carry_reg;
+  reg [DESC_W-1:0] s1_carry_next;
 
   // fragment stage 2, left aligned bytes
   reg s2_valid_reg;
   reg [1:0] s2_kind_reg;
   reg [3:0] s2_count_reg;
   reg [63:0] s2_bytes_reg;
-  reg [37:0] s2_desc_reg;
+  reg [DESC_W-1:0] s2_desc_reg;
 
   // packer
   reg [63:0] acc_reg;
@@ -93,8 +95,8 @@ module syw_tun_tx_pack (
   reg [63:0] wdata_next;
   reg desc_valid_reg;
   reg desc_valid_next;
-  reg [37:0] desc_reg;
-  reg [37:0] desc_next;
+  reg [DESC_W-1:0] desc_reg;
+  reg [DESC_W-1:0] desc_next;
 
   wire [8:0] buffer_used = write_pos_reg - buffer_read_pos;
   wire buffer_ok = buffer_used <= BUFFER_LIMIT;
@@ -164,7 +166,7 @@ module syw_tun_tx_pack (
       case (seg_type)
         SEG_DATA: begin
           s1_kind_next = KIND_HEADER;
-          s1_carry_next = wire_order(data_header);
+          s1_carry_next = {{(DESC_W - 40) {1'b0}}, wire_order(data_header)};
           busy_next = seg_len != 9'd0;
           source_next = seg_source;
           pos_next = seg_start;
@@ -173,12 +175,12 @@ module syw_tun_tx_pack (
         end
         SEG_TCODE: begin
           s1_kind_next  = KIND_HEADER;
-          s1_carry_next = wire_order(tcode_header);
+          s1_carry_next = {{(DESC_W - 40) {1'b0}}, wire_order(tcode_header)};
         end
         SEG_END: begin
           s1_kind_next  = KIND_END;
           s1_count_next = 4'd0;
-          s1_carry_next = {2'd0, s_seg_data[37:0]};
+          s1_carry_next = {s_seg_data[`SYW_TUN_SEG_W-1:40], s_seg_data[37:0]};
         end
         default: begin
           s1_valid_next = 1'b0;
@@ -197,7 +199,7 @@ module syw_tun_tx_pack (
     end
     case (s1_kind_reg)
       KIND_DATA: aligned = (stage_rdata >> {s1_offset_reg, 3'b000}) & count_mask;
-      KIND_HEADER: aligned = {24'd0, s1_carry_reg};
+      KIND_HEADER: aligned = {24'd0, s1_carry_reg[39:0]};
       default: aligned = 64'd0;
     endcase
   end
@@ -290,7 +292,7 @@ module syw_tun_tx_pack (
     s1_carry_reg <= s1_carry_next;
     s2_count_reg <= s1_count_reg;
     s2_bytes_reg <= aligned;
-    s2_desc_reg <= s1_carry_reg[37:0];
+    s2_desc_reg <= s1_carry_reg;
     waddr_reg <= waddr_next;
     wdata_reg <= wdata_next;
     desc_reg <= desc_next;

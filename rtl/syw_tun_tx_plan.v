@@ -11,6 +11,11 @@ module syw_tun_tx_plan #(
     input wire start,
     input wire clear,
 
+    // session number
+    input  wire        session_write,
+    input  wire [15:0] session_value,
+    output wire [15:0] session,
+
     // lane state
     input  wire [9*SOURCES-1:0] write_pos,
     input  wire [9*SOURCES-1:0] committed,
@@ -27,9 +32,9 @@ module syw_tun_tx_plan #(
     input wire [`SYW_TC_FLAGS_W-1:0] tc_flags,
 
     // segments to the packer
-    output wire        m_seg_valid,
-    output wire [39:0] m_seg_data,
-    input  wire        m_seg_ready,
+    output wire                      m_seg_valid,
+    output wire [`SYW_TUN_SEG_W-1:0] m_seg_data,
+    input  wire                      m_seg_ready,
 
     input wire frame_done,
 
@@ -57,6 +62,7 @@ module syw_tun_tx_plan #(
   localparam AW = `SYW_FLUSH_W;
   localparam TOTAL_W = 14;
   localparam SRC_W = 5;
+  localparam SEG_W = `SYW_TUN_SEG_W;
 
   reg [2:0] state_reg;
   reg [2:0] state_next;
@@ -86,6 +92,10 @@ module syw_tun_tx_plan #(
   reg [15:0] sequence_next;
   reg restart_reg;
   reg restart_next;
+  reg [15:0] session_reg;
+  reg [15:0] session_next;
+  reg [15:0] frame_session_reg;
+  reg [15:0] frame_session_next;
   reg [AW-1:0] build_age_reg;
   reg [AW-1:0] build_age_next;
   reg [2:0] outstanding_reg;
@@ -122,12 +132,12 @@ module syw_tun_tx_plan #(
   reg trigger_reg;
 
   reg seg_push;
-  reg [39:0] seg_push_data;
+  reg [SEG_W-1:0] seg_push_data;
   wire seg_can_push;
   wire [2:0] seg_count;
 
   syw_fifo #(
-      .WIDTH(40),
+      .WIDTH(SEG_W),
       .DEPTH_LOG2(2)
   ) u_segments (
       .clk(clk),
@@ -210,6 +220,8 @@ module syw_tun_tx_plan #(
     frame_vlan_next = frame_vlan_reg;
     sequence_next = sequence_reg;
     restart_next = restart_reg;
+    session_next = session_reg;
+    frame_session_next = frame_session_reg;
     build_age_next = (build_age_reg == {AW{1'b1}}) ? build_age_reg : build_age_reg + 1'b1;
     outstanding_next = outstanding_reg;
     pick_next = pick_reg;
@@ -224,7 +236,7 @@ module syw_tun_tx_plan #(
     end_pop = {SOURCES{1'b0}};
     flush = 1'b0;
     seg_push = 1'b0;
-    seg_push_data = 40'd0;
+    seg_push_data = {SEG_W{1'b0}};
 
     // flush timers
     for (s = 0; s < SOURCES; s = s + 1) begin
@@ -266,7 +278,7 @@ module syw_tun_tx_plan #(
           state_next = ST_SELECT;
           if (tc_wait_reg) begin
             seg_push = 1'b1;
-            seg_push_data = {SEG_TCODE, 30'd0, tc_flags_reg, tc_value_reg};
+            seg_push_data = {{(SEG_W - 40) {1'b0}}, SEG_TCODE, 30'd0, tc_flags_reg, tc_value_reg};
             tc_wait_next = 1'b0;
             space_next = cap_for_frame - 4;
             room_next = cap_for_frame - 8;
@@ -292,6 +304,7 @@ module syw_tun_tx_plan #(
       ST_TAKE: begin
         seg_push = 1'b1;
         seg_push_data = {
+          {(SEG_W - 40) {1'b0}},
           SEG_DATA,
           pick_reg,
           pick_read[7:0],
@@ -321,6 +334,7 @@ module syw_tun_tx_plan #(
         end else if (seg_can_push) begin
           seg_push = 1'b1;
           seg_push_data = {
+            frame_session_reg,
             SEG_END,
             restart_reg,
             count_reg,
@@ -346,9 +360,15 @@ module syw_tun_tx_plan #(
       tc_wait_next = 1'b0;
     end
 
+    // a write in the start cycle is the base of the new session
+    if (session_write) begin
+      session_next = session_value;
+    end
     if (start) begin
       sequence_next = 16'd0;
-      restart_next  = 1'b1;
+      restart_next = 1'b1;
+      session_next = session_next + 16'd1;
+      frame_session_next = session_next;
     end
 
     if (clear) begin
@@ -394,6 +414,8 @@ module syw_tun_tx_plan #(
       frame_vlan_reg <= 1'b0;
       sequence_reg <= 16'd0;
       restart_reg <= 1'b1;
+      session_reg <= 16'd0;
+      frame_session_reg <= 16'd0;
       build_age_reg <= {AW{1'b0}};
       outstanding_reg <= 3'd0;
       pick_reg <= {SRC_W{1'b0}};
@@ -424,6 +446,8 @@ module syw_tun_tx_plan #(
       frame_vlan_reg <= frame_vlan_next;
       sequence_reg <= sequence_next;
       restart_reg <= restart_next;
+      session_reg <= session_next;
+      frame_session_reg <= frame_session_next;
       build_age_reg <= build_age_next;
       outstanding_reg <= outstanding_next;
       pick_reg <= pick_next;
@@ -446,5 +470,6 @@ module syw_tun_tx_plan #(
 
   assign idle = (state_reg == ST_IDLE) && (seg_count == 3'd0);
   assign frame_sequence = sequence_reg;
+  assign session = session_reg;
 
 endmodule

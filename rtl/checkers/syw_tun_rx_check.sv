@@ -20,7 +20,12 @@ module syw_tun_rx_check #(
     input wire item_ready,
     input wire ctx_we,
     input wire q_res_we,
-    input wire q_add_we
+    input wire q_add_we,
+    input wire frame_valid,
+    input wire frame_commit,
+    input wire frame_rollback,
+    input wire new_session,
+    input wire tc_write
 );
 
   property ready_out_of_reset;
@@ -79,6 +84,29 @@ module syw_tun_rx_check #(
   a_writer_idle :
   assert property (writer_idle);
 
+  // at most one time-code record reaches the state unit per frame
+  logic tc_held;
+  always_ff @(posedge clk) begin
+    if (!rst_n || frame_valid || frame_commit || frame_rollback) begin
+      tc_held <= 1'b0;
+    end else if (tc_write) begin
+      tc_held <= 1'b1;
+    end
+  end
+
+  property one_tcode;
+    @(posedge clk) disable iff (!rst_n) tc_write |-> !tc_held;
+  endproperty
+  a_one_tcode :
+  assert property (one_tcode);
+
+  // a frame of a new session starts the sweep of every context
+  property session_sweep;
+    @(posedge clk) disable iff (!rst_n) frame_valid && new_session |=> !running;
+  endproperty
+  a_session_sweep :
+  assert property (session_sweep);
+
 endmodule
 
 bind syw_tun_rx syw_tun_rx_check #(
@@ -103,5 +131,10 @@ bind syw_tun_rx syw_tun_rx_check #(
     .item_ready(u_write.s_item_ready),
     .ctx_we(u_write.ctx_we),
     .q_res_we(u_write.q_res_we),
-    .q_add_we(u_write.q_add_we)
+    .q_add_we(u_write.q_add_we),
+    .frame_valid(u_write.frame_valid),
+    .frame_commit(u_write.frame_commit),
+    .frame_rollback(u_write.frame_rollback),
+    .new_session(u_state.new_session),
+    .tc_write(u_write.tc_write)
 );

@@ -20,7 +20,10 @@ module syw_tun_tx_check #(
     input logic       desc_valid,
     input logic       desc_can_push,
     input logic [8:0] buffer_write_pos,
-    input logic [8:0] buffer_read_pos
+    input logic [8:0] buffer_read_pos,
+
+    input logic        start,
+    input logic [15:0] frame_session
 );
 
   localparam int SOURCES = N_LINKS + 1;
@@ -79,6 +82,10 @@ module syw_tun_tx_check #(
   assert property (@(posedge clk) disable iff (!rst_n)
       9'(buffer_write_pos - buffer_read_pos) <= 9'd256);
 
+  // frames of one session carry one number
+  a_session_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !start |=> $stable(frame_session));
+
 endmodule
 
 bind syw_tun_tx syw_tun_tx_check #(
@@ -98,5 +105,7 @@ bind syw_tun_tx syw_tun_tx_check #(
     .desc_valid(desc_valid),
     .desc_can_push(u_mac.desc_can_push),
     .buffer_write_pos(u_pack.write_pos_reg),
-    .buffer_read_pos(buffer_read_pos)
+    .buffer_read_pos(buffer_read_pos),
+    .start(start_reg),
+    .frame_session(u_plan.frame_session_reg)
 );

@@ -313,7 +313,7 @@ async def bad_and_malformed(dut):
     bench.send(frame(0, [data_record(1, True, False, head)]))
     bench.send(frame(1, [data_record(1, False, False, bytes(50))]), bad=True)
     bench.send(frame(1, [data_record(1, False, False, bytes(range(50)))]))
-    bench.send(frame(2, [data_record(1, False, True, bytes(range(10)))], version=2))
+    bench.send(frame(2, [data_record(1, False, True, bytes(range(10)))], version=1))
     bench.send(frame(2, [data_record(1, False, True, bytes(8)), bytes([0xC0, 0, 0, 0])], count=2))
     bench.send(frame(2, [data_record(1, False, True, bytes(8))], count=3))
     bench.send(frame(2, [data_record(1, False, True, bytes(range(20)))]))
@@ -503,79 +503,124 @@ async def reader_timeout(dut):
 
 @cocotb.test()
 async def restart_hidden_by_loss(dut):
-    """The remote restarts and its first frame, the one with the restart flag, is lost: no gap is seen and
-    the continuation joins the old packet."""
+    """The remote restarts and the first frame of its new session, the one with the restart flag, is lost.
+    The next frame's session number ends the open packet, so the continuation is an orphan."""
     bench = Bench(dut)
     await bench.start()
     rng = bench.rng
-    bench.send(frame(0, [data_record(1, True, False, payload(rng, 1, 20))]))
-    # remote restarts, frame 0 of the new run (a first segment of source 1) is lost
-    bench.send(frame(1, [data_record(1, False, True, bytes(range(7)))]))
+    bench.send(frame(0, [data_record(1, True, False, payload(rng, 1, 20))], session=1))
+    # remote restarts in session 2, frame 0 of the new session (a first segment of source 1) is lost
+    bench.send(frame(1, [data_record(1, False, True, bytes(range(7)))], session=2))
     await bench.settle()
     bench.check()
+    assert bench.events[EV_EEP_END] == 1 and bench.events[EV_GAP] == 1 and bench.events[EV_ORPHAN] == 1
+    assert len(bench.out[1]) == 1 and bench.out[1][0][1] == EEP
+    assert int(dut.rx_sequence.value) == 2 and int(dut.rx_session.value) == 2
 
 
 @cocotb.test()
-async def restart_flag(dut):
-    """A restart frame ends every open packet, counts a gap only when its number differs from the
-    expected one and sets the expected number; a rolled-back restart frame has no effect."""
+async def session_change(dut):
+    """A frame of a new session, or with the restart flag, ends every open packet and counts a gap only
+    when its number is not 0; a rolled-back frame of a new session has no effect."""
     bench = Bench(dut)
     await bench.start()
     rng = bench.rng
-    # the expected number has wrapped to 0 when the remote restarts
-    bench.send(frame(0xFFFF, [data_record(1, True, False, payload(rng, 1, 40)), data_record(2, True, False, payload(rng, 2, 90))]))
-    bench.send(frame(0, [data_record(1, False, True, bytes(range(12))), data_record(3, True, True, payload(rng, 3, 7))], flags=1))
+    assert int(dut.rx_session.value) == 0
+
+    # new session without loss, the expected number is not 0
+    bench.send(frame(6, [data_record(1, True, False, payload(rng, 1, 40)), data_record(2, True, False, payload(rng, 2, 90))], session=7))
+    bench.send(frame(0, [data_record(1, False, True, bytes(range(12))), data_record(3, True, True, payload(rng, 3, 7))], session=8, flags=1))
     await bench.settle()
     bench.check()
     assert bench.events[EV_GAP] == 0 and bench.events[EV_EEP_END] == 2 and bench.events[EV_ORPHAN] == 1
-    assert int(dut.rx_sequence.value) == 1
+    assert int(dut.rx_sequence.value) == 1 and int(dut.rx_session.value) == 8
 
-    # a restart whose number also differs from the expected one
-    bench.send(frame(1, [data_record(4, True, False, payload(rng, 4, 30))]))
-    bench.send(frame(0, [data_record(4, False, True, bytes(5))], flags=1))
+    # new session without the flag, whose number 0 equals the expected one
+    bench.send(frame(0xFFFF, [data_record(4, True, False, payload(rng, 4, 30))], session=8))
+    bench.send(frame(0, [data_record(4, False, True, bytes(5))], session=9))
     await bench.settle()
     bench.check()
     assert bench.events[EV_GAP] == 1 and bench.events[EV_EEP_END] == 3 and bench.events[EV_ORPHAN] == 2
-    assert int(dut.rx_sequence.value) == 1
+    assert int(dut.rx_session.value) == 9
 
-    # a bad or malformed frame with the flag is rolled back whole
-    bench.send(frame(1, [data_record(5, True, False, payload(rng, 1, 70))]))
-    bench.send(frame(2, [data_record(5, False, False, bytes(9))], flags=1), bad=True)
-    bench.send(frame(2, [data_record(5, False, False, bytes(9))], flags=1, version=3))
-    bench.send(frame(2, [data_record(5, False, True, bytes(range(20)))]))
+    # the restart flag alone, with the session number unchanged
+    bench.send(frame(1, [data_record(2, True, False, payload(rng, 2, 30))], session=9))
+    bench.send(frame(0, [data_record(2, False, True, bytes(5))], session=9, flags=1))
     await bench.settle()
     bench.check()
-    assert bench.events[EV_EEP_END] == 3 and bench.events[EV_BAD] == 2
-    assert int(dut.rx_sequence.value) == 3
+    assert bench.events[EV_GAP] == 1 and bench.events[EV_EEP_END] == 4 and bench.events[EV_ORPHAN] == 3
+
+    # bad and malformed frames of a new session are rolled back whole
+    bench.send(frame(1, [data_record(5, True, False, payload(rng, 1, 70))], session=9))
+    bench.send(frame(0, [data_record(5, False, False, bytes(9))], session=10, flags=1), bad=True)
+    bench.send(frame(0, [data_record(5, False, False, bytes(9))], session=10, version=3))
+    bench.send(frame(2, [data_record(5, False, False, bytes(9))], session=10, count=2))
+    bench.send(frame(2, [data_record(5, False, True, bytes(range(20)))], session=9))
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_EEP_END] == 4 and bench.events[EV_BAD] == 3
+    assert int(dut.rx_sequence.value) == 3 and int(dut.rx_session.value) == 9
+
+    # back to an earlier session number, and frames lost at the start of a session
+    bench.send(frame(3, [data_record(3, True, False, payload(rng, 3, 50))], session=9))
+    bench.send(frame(4, [data_record(3, False, False, bytes(8))], session=7))
+    bench.send(frame(5, [data_record(3, False, True, bytes(8)), data_record(1, True, True, payload(rng, 1, 11))], session=7))
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_GAP] == 2 and bench.events[EV_EEP_END] == 5 and bench.events[EV_ORPHAN] == 5
+    assert int(dut.rx_sequence.value) == 6 and int(dut.rx_session.value) == 7
 
     # the reserved bits next to the flag are ignored
-    bench.send(frame(3, [data_record(1, True, False, payload(rng, 2, 20))], flags=0xFE))
-    bench.send(frame(4, [data_record(1, False, True, bytes(4))]))
+    bench.send(frame(6, [data_record(1, True, False, payload(rng, 2, 20))], session=7, flags=0xFE))
+    bench.send(frame(7, [data_record(1, False, True, bytes(4))], session=7))
     await bench.settle()
     bench.check()
-    assert bench.events[EV_EEP_END] == 3
+    assert bench.events[EV_EEP_END] == 5
 
 
 @cocotb.test()
-async def restart_after_tunnel_on(dut):
-    """The first frame after the tunnel is turned on may carry the flag; it then only sets the sequence."""
+async def session_after_tunnel_on(dut):
+    """The first frame after the tunnel is turned on takes any session and number without a gap."""
     bench = Bench(dut)
     await bench.start()
     rng = bench.rng
-    bench.send(frame(0, [data_record(1, True, True, payload(rng, 1, 10))], flags=1))
-    bench.send(frame(1, [data_record(2, True, False, payload(rng, 2, 200))]))
-    bench.send(frame(2, [data_record(2, False, True, bytes(range(100)))]))
+    bench.send(frame(0, [data_record(1, True, True, payload(rng, 1, 10))], session=3, flags=1))
+    bench.send(frame(1, [data_record(2, True, False, payload(rng, 2, 200))], session=3))
+    bench.send(frame(2, [data_record(2, False, True, bytes(range(100)))], session=3))
     await bench.drain(500)
     dut.cfg_tunnel_en.value = 0
     bench.model.tunnel_off()
     await ClockCycles(dut.clk, 100)
+    assert int(dut.rx_session.value) == 3
     dut.cfg_tunnel_en.value = 1
-    bench.send(frame(0, [data_record(3, True, False, payload(rng, 3, 33))], flags=1))
-    bench.send(frame(1, [data_record(3, False, True, bytes(range(33)))]))
+    bench.send(frame(300, [data_record(3, True, False, payload(rng, 3, 33))], session=0x8001))
+    bench.send(frame(301, [data_record(3, False, True, bytes(range(33)))], session=0x8001))
     await bench.settle()
     bench.check()
     assert bench.events[EV_EEP_END] == 0 and bench.events[EV_GAP] == 0
-    assert int(dut.rx_sequence.value) == 2
+    assert int(dut.rx_sequence.value) == 302 and int(dut.rx_session.value) == 0x8001
+
+
+@cocotb.test()
+async def timecode_records(dut):
+    """One time-code record a frame is delivered at each commit, in order; a frame with two is malformed
+    and rolled back with its data records."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    bench.send(frame(0, [tc_record(3, 1), data_record(1, True, False, payload(rng, 1, 30))]))
+    bench.send(frame(1, [data_record(1, False, False, bytes(10)), tc_record(4, 2)]))
+    bench.send(frame(2, [tc_record(5, 0), data_record(1, False, False, bytes(10)), tc_record(6, 0)]))
+    bench.send(frame(2, [tc_record(7, 3), tc_record(8, 3)]))
+    bench.send(frame(2, [data_record(1, False, True, bytes(range(10))), tc_record(9, 0)]), bad=True)
+    bench.send(frame(2, [data_record(1, False, True, bytes(range(10)))]))
+    bench.send(frame(3, [tc_record(10, 1)]))
+    await bench.settle()
+    bench.check()
+    assert bench.model.tc == [(3, 1), (4, 2), (10, 1)]
+    assert bench.tc == bench.model.tc, bench.tc
+    assert bench.events[EV_BAD] == 3 and bench.events[EV_GAP] == 0
+    assert len(bench.out[1]) == 1 and bench.out[1][0][1] == EOP and len(bench.out[1][0][0]) == 49
 
 
 @cocotb.test()

@@ -30,12 +30,12 @@ def tc_record(value, flags):
     return struct.pack(">I", (2 << 30) | (flags << 6) | value)
 
 
-def frame(seq, records, dst=MAC_LOCAL, ethertype=ETHERTYPE, vid=None, version=1, count=None, flags=0):
+def frame(seq, records, dst=MAC_LOCAL, ethertype=ETHERTYPE, vid=None, version=2, count=None, flags=0, session=1):
     """Frame bytes without FCS, padded to 60 bytes. Bit 0 of `flags` is the
     restart flag."""
     if count is None:
         count = len(records)
-    payload = bytes([version, flags]) + struct.pack(">HHH", seq, count, 0) + b"".join(records)
+    payload = bytes([version, flags]) + struct.pack(">HHH", seq, count, session) + b"".join(records)
     if vid is None:
         pkt = Ether(dst=mac_text(dst), src=mac_text(MAC_REMOTE), type=ethertype) / Raw(payload)
     else:
@@ -76,6 +76,7 @@ class RxModel:
         self.hold = hold
         self.ctx = {}
         self.expected = None
+        self.session = 0
         self.tunnel_on = True
         self.queues = {q: [] for q in range(1, self.n_q + 1)}
         self.count = {q: 1 for q in range(1, self.n_q + 1)}
@@ -147,17 +148,21 @@ class RxModel:
         if bad or records is None:
             self.events[EV_BAD] += 1
             return "bad"
-        seq, restart, records = records
+        seq, restart, session, records = records
         pending = [0] * 10
         saved = self._save()
-        gap = self.expected is not None and seq != self.expected
+        # a new session is expected to start at number 0
+        known = self.expected is not None
+        new_session = known and (session != self.session or restart)
+        gap = known and seq != (0 if new_session else self.expected)
         if gap:
             pending[EV_GAP] += 1
-        if gap or restart:
+        if gap or new_session:
             for src in list(self.ctx):
                 self._end(src, True, pending)
             self.ctx.clear()
         self.expected = (seq + 1) & 0xFFFF
+        self.session = session
         tc = None
         for rec in records:
             if rec[0] == "tc":
@@ -175,11 +180,12 @@ class RxModel:
         return None
 
     def _parse(self, payload):
-        if len(payload) < 8 or payload[0] != 1:
+        if len(payload) < 8 or payload[0] != 2:
             return None
         seq = int.from_bytes(payload[2:4], "big")
         restart = bool(payload[1] & 1)
         count = int.from_bytes(payload[4:6], "big")
+        session = int.from_bytes(payload[6:8], "big")
         pos = 8
         records = []
         for _ in range(count):
@@ -189,6 +195,9 @@ class RxModel:
             pos += 4
             kind = header >> 30
             if kind == 2:
+                # at most one time-code record a frame
+                if any(rec[0] == "tc" for rec in records):
+                    return None
                 records.append(("tc", header & 0x3F, (header >> 6) & 3))
                 continue
             src = (header >> 25) & 0x1F
@@ -201,7 +210,7 @@ class RxModel:
             data = payload[pos : pos + length]
             pos += padded
             records.append(("data", src, bool(header >> 24 & 1), bool(header >> 23 & 1), bool(header >> 22 & 1), data))
-        return seq, restart, records
+        return seq, restart, session, records
 
     def _take(self, queue, needed):
         if not self.hold:

@@ -32,6 +32,7 @@ SMALL_CASES = [
     "saturated_one_link",
     "saturated_four_links",
     "restart_flag",
+    "session_register",
 ]
 
 

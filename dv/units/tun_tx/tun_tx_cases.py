@@ -77,6 +77,9 @@ class Bench:
         self.running_trace = []
         self.tc_pulse = None
         self.config = {}
+        # session number model: the base of the next session and the current one
+        self.session_base = 0
+        self.session = 0
 
     async def start(self, **config):
         dut = self.dut
@@ -88,6 +91,8 @@ class Bench:
         dut.tc_value.value = 0
         dut.tc_flags.value = 0
         dut.m_mac_tready.value = 0
+        dut.session_write.value = 0
+        dut.session_value.value = 0
         self.configure(
             tunnel_en=0,
             mac_local=MAC_LOCAL,
@@ -117,8 +122,19 @@ class Bench:
             "flush": dut.cfg_flush_timeout,
         }
         for key, value in config.items():
+            if key == "tunnel_en" and value and not self.config.get("tunnel_en"):
+                self.session = (self.session_base + 1) & 0xFFFF
+                self.session_base = self.session
             names[key].value = value
             self.config[key] = value
+
+    async def write_session(self, value):
+        """One-cycle register write, taken at the next clock edge."""
+        self.dut.session_write.value = 1
+        self.dut.session_value.value = value
+        await RisingEdge(self.dut.clk)
+        self.dut.session_write.value = 0
+        self.session_base = value
 
     async def reset(self, cycles=3):
         """Block reset with the configuration and the MAC left as they are."""
@@ -130,6 +146,9 @@ class Bench:
             lane.current = bytearray()
             lane.sent_packets = []
         await self.cycles(cycles)
+        self.session_base = 0
+        self.session = 1 if self.config.get("tunnel_en") else 0
+        self.session_base = self.session
         self.beats = []
         self.first_beat_checked = False
         self.abort_seen = False
@@ -291,6 +310,7 @@ class Bench:
                 assert frame.tci is None, "tag without VLAN.EN"
             assert frame.sequence == expected_sequence & 0xFFFF, (frame.sequence, expected_sequence)
             assert frame.restart == (frame is self.frames[0]), f"restart flag {frame.restart} in frame {frame.sequence}"
+            assert frame.session == self.session, f"session {frame.session} in frame {frame.sequence}, expected {self.session}"
             expected_sequence += 1
             assert frame.records, "frame without records"
             reassembly.apply(frame)
@@ -620,6 +640,7 @@ async def tunnel_off_mid_packet(dut):
     await bench.wait_frames(frames_before + 2, flush + 600)
     frame = bench.frames[-1]
     assert frame.sequence == 0 and frame.restart
+    assert frame.session == 2 and bench.session == 2
     late = Reassembly()
     late.apply(frame)
     for port, data in fresh.items():
@@ -660,15 +681,16 @@ async def reset_in_mid_frame(dut):
     await bench.wait_frames(1, 2000)
     assert bench.abort_seen, "no aborted frame after the reset"
     frame = bench.frames[0]
-    assert frame.sequence == 0 and frame.restart
+    assert frame.sequence == 0 and frame.restart and frame.session == 1
     assert [(r.port, r.first, r.last, r.data) for r in frame.records] == [(2, True, True, data)]
     assert not bench.frame_errors, bench.frame_errors[:3]
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def restart_flag(dut):
-    """The restart flag is set in the first frame after reset and after the tunnel is turned on, also
-    when that frame holds only a time-code or the tunnel was turned on and off with no frame between."""
+    """The restart flag is set in the first frame of every session, also when that frame holds only a
+    time-code or the tunnel was turned on and off with no frame between. Every turn-on starts a new
+    session number, and every frame of a session carries it."""
     bench = Bench(dut)
     await bench.start(tunnel_en=1, flush=256)
     rng = random.Random(41)
@@ -677,6 +699,8 @@ async def restart_flag(dut):
         lane.send(random_bytes(rng, 20))
         await bench.wait_frames(count, 1000)
     assert [frame.restart for frame in bench.frames] == [True, False, False]
+    assert [frame.session for frame in bench.frames] == [1, 1, 1]
+    assert int(dut.tx_session.value) == 1
 
     for step in range(3):
         bench.configure(tunnel_en=0)
@@ -701,8 +725,83 @@ async def restart_flag(dut):
         first, second = bench.frames[before : before + 2]
         assert (first.sequence, first.restart) == (0, True), (first.sequence, first.restart)
         assert (second.sequence, second.restart) == (1, False), (second.sequence, second.restart)
+        assert first.session == second.session == bench.session, (first.session, second.session, bench.session)
         if step == 1:
             assert [r.kind for r in first.records] == [REC_TCODE]
+    assert bench.session == 5
+    assert not bench.frame_errors, bench.frame_errors[:3]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def session_register(dut):
+    """A written session number is the base of the next session: written while off, while running, in
+    the start cycle and just after it, and at the top of the range."""
+    bench = Bench(dut)
+    await bench.start(tunnel_en=0, flush=256)
+    rng = random.Random(43)
+    lane = bench.lanes[1]
+    assert int(dut.tx_session.value) == 0
+
+    async def frames_of_session(count=2):
+        before = len(bench.frames)
+        for number in range(count):
+            lane.send(random_bytes(rng, 12))
+            await bench.wait_frames(before + number + 1, 1000)
+        return [(frame.session, frame.sequence, frame.restart) for frame in bench.frames[before:]]
+
+    async def turn_off():
+        bench.configure(tunnel_en=0)
+        await bench.cycles(200)
+
+    # written while off
+    await bench.write_session(0x1234)
+    await bench.cycles(2)
+    assert int(dut.tx_session.value) == 0x1234
+    bench.configure(tunnel_en=1)
+    await bench.cycles(5)
+    assert int(dut.tx_session.value) == 0x1235
+    assert await frames_of_session() == [(0x1235, 0, True), (0x1235, 1, False)]
+
+    # written while running: frames keep their session, the next one starts from the value written
+    await bench.write_session(0x4000)
+    await bench.cycles(2)
+    assert int(dut.tx_session.value) == 0x4000
+    assert await frames_of_session() == [(0x1235, 2, False), (0x1235, 3, False)]
+    await turn_off()
+    bench.configure(tunnel_en=1)
+    await bench.cycles(5)
+    assert await frames_of_session() == [(0x4001, 0, True), (0x4001, 1, False)]
+    await turn_off()
+
+    # the transmitter starts in the cycle after the enable is first seen; a write in that cycle is the base
+    dut.cfg_tunnel_en.value = 1
+    bench.config["tunnel_en"] = 1
+    await RisingEdge(dut.clk)
+    await bench.write_session(0x0700)
+    bench.session = 0x0701
+    bench.session_base = 0x0701
+    await bench.cycles(5)
+    assert int(dut.tx_session.value) == 0x0701
+    assert await frames_of_session(1) == [(0x0701, 0, True)]
+    await turn_off()
+
+    # a write one cycle later is too late for this session
+    dut.cfg_tunnel_en.value = 1
+    bench.config["tunnel_en"] = 1
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    await bench.write_session(0x0800)
+    await bench.cycles(5)
+    assert int(dut.tx_session.value) == 0x0800
+    assert await frames_of_session(1) == [(0x0702, 0, True)]
+    await turn_off()
+
+    # the number wraps
+    await bench.write_session(0xFFFF)
+    bench.configure(tunnel_en=1)
+    await bench.cycles(5)
+    assert int(dut.tx_session.value) == 0
+    assert await frames_of_session(1) == [(0, 0, True)]
     assert not bench.frame_errors, bench.frame_errors[:3]
 
 

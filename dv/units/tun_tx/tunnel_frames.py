@@ -8,7 +8,7 @@ from scapy.layers.l2 import Dot1Q, Ether
 
 EOP = 0x100
 EEP = 0x101
-VERSION = 0x01
+VERSION = 0x02
 REC_DATA = 0b01
 REC_TCODE = 0b10
 MIN_FRAME = 60
@@ -48,6 +48,7 @@ class Frame:
         self.tci = None
         self.ethertype = None
         self.sequence = None
+        self.session = None
         self.restart = None
         self.records = []
 
@@ -81,10 +82,11 @@ def decode(raw, start=0, end=0):
     tunnel = raw[head:]
     if len(tunnel) < 8:
         raise FrameError("no tunnel header")
-    version, flags, sequence, count, reserved2 = struct.unpack(">BBHHH", tunnel[:8])
-    if version != VERSION or flags & 0xFE or reserved2 != 0:
+    version, flags, sequence, count, session = struct.unpack(">BBHHH", tunnel[:8])
+    if version != VERSION or flags & 0xFE:
         raise FrameError(f"tunnel header {tunnel[:8].hex()}")
     frame.sequence = sequence
+    frame.session = session
     frame.restart = bool(flags & 1)
     offset = 8
     for _ in range(count):
