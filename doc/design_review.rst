@@ -7,7 +7,7 @@ and resets in mid-operation, and the recomputed budgets. A second reading of
 the plan against the requirements added the cases marked R. Each row gives
 the failing case, its severity, the fix now in the specification, and the
 test or run that covers it. Row R7 was found later by the Murphi model of the
-tunnel protocol.
+tunnel protocol, and row R8 by the review of its fix.
 
 .. list-table::
    :header-rows: 1
@@ -163,8 +163,21 @@ tunnel protocol.
        cover the receiver's gap, so a continuation joins a packet left open
        before the restart (found by the Murphi message model).
      - high
-     - The first frame after a restart carries a RESTART flag that closes
-       every open packet. The case where that frame is itself lost remains
-       open and is listed as a known issue.
-     - tun_rx unit ``restart_flag`` and ``restart_hidden_by_loss``,
-       ``test_tunnel.py::test_remote_restart``, Murphi message model
+     - Every frame carries a session number that changes each time the
+       tunnel is turned on, and a frame of a new session closes every open
+       packet, so a lost first frame no longer hides the restart. Software
+       sets the first session after a reset.
+     - tun_rx unit ``restart_hidden_by_loss`` and ``session_change``, tun_tx
+       unit ``restart_flag`` and ``session_register``, Murphi message model
+   * - R8
+     - A far end reset without a new session number repeats session 1. When
+       the receiver expects number 0, the new first frame is no gap, and a
+       packet left open before the reset stays open and blocks its queue
+       until its source sends a first segment.
+     - low
+     - The RESTART flag is kept in the first frame of every session, and a
+       frame with it set closes every open packet like a new session
+       number. The case in which that frame is lost as well remains and is
+       listed as a known issue.
+     - tun_rx unit ``session_change`` (the flag with an unchanged session
+       number)

@@ -552,7 +552,7 @@ first beat. Multi-byte fields are big-endian.
      - EtherType (``ETHERTYPE``)
    * - H
      - 1
-     - version, ``0x01``
+     - version, ``0x02``
    * - H+1
      - 1
      - flags: bit 0 RESTART, bits 7:1 zero
@@ -564,7 +564,7 @@ first beat. Multi-byte fields are big-endian.
      - record count
    * - H+6
      - 2
-     - reserved, zero
+     - session number
    * - H+8
      - ...
      - records, each starting on a 4-byte boundary from H
@@ -629,9 +629,24 @@ the last beat of a frame, every beat but the last has ``tkeep`` = ``0xFF``,
 and ``tuser`` is zero.
 
 A time-code given to the tunnel (see Time-codes) is sent as a time-code record
-in the next frame. The sequence number is zero in the first frame after reset
-or after the tunnel is turned on and increases by one a frame. That frame has
-RESTART set, and every later frame has it clear.
+in the next frame. A frame carries at most one time-code record, and a newer
+code that is waiting for a frame replaces an older one.
+
+Frames are sent in sessions. A session starts when the tunnel is turned on.
+The transmitter then sets ``TUN_SESSION.SESSION`` to its value plus one
+(modulo 65,536), and every frame of the session carries the new value,
+including frames that are finished after the tunnel is turned off. The
+sequence number is zero in the first frame of a session and increases by one
+a frame. The first frame of a session has RESTART set, and every later frame
+has it clear. A write to SESSION while the tunnel is on changes only the
+value read back and the number that the next session starts from. SESSION is
+zero after reset, so the first session after reset is 1.
+
+A session number must not repeat the one that the far end last received.
+Turning the tunnel off and on cannot repeat it, but a reset can. After a
+reset, software must therefore write SESSION before it turns the tunnel on,
+with a value whose successor differs from the last session sent before the
+reset (a boot count kept outside the router will do).
 
 A packet that reaches the tunnel with no data characters is sent as one
 zero-length record with the first and last segment flags set. A frame is full
@@ -667,16 +682,18 @@ the frame, an unknown record type, fewer records than its count), is rolled
 back whole and counted. An ignored or rolled-back frame has no other effect.
 
 A good frame takes effect at its last beat (commit). The first good frame
-after reset or after the tunnel is turned on sets the expected sequence
-number. A later frame whose number differs from the expected one is a gap:
-every open packet is ended with EEP and counted before its records are
-applied, and the gap is counted. A frame with RESTART set ends every open
-packet in the same way, and counts a gap only when its number also differs
-from the expected one. The expected number is then the frame's number plus
-one. Bits 7:1 of byte H+1 are ignored. A restart whose first frame is lost is
-not detected: when the lost frames exactly cover the numbers up to the
-receiver's expected number, a continuation segment from the restarted
-transmitter extends the packet left open before the restart.
+after reset or after the tunnel is turned on sets the current session and the
+expected sequence number. A later frame starts a new session when its session
+number differs from the current one or when it has RESTART set. Every open
+packet is then ended with EEP and counted before the frame's records are
+applied, and the expected number is taken as zero. A frame whose number
+differs from the expected one is a gap. Every open packet is ended with EEP
+and counted before its records are applied, and the gap is counted once. A
+frame that starts a new session is therefore a gap only when its number is
+not zero. The frame's session becomes the current one, and the expected
+number is the frame's number plus one. Bits 7:1 of byte H+1 are ignored.
+Because every frame carries its session, a restart is seen even when the
+first frames of the new session are lost.
 
 A data record belongs to the reassembly context of its source port. A first
 segment ends an open packet of that source with EEP, then starts a new packet.
@@ -686,8 +703,8 @@ and addresses that spill at an input spill here too. A packet whose
 destinations include port 26 is spilled. A unicast packet to port *p* is
 queued for output *p*. Group-adaptive and distribution packets are queued
 for input 26 with their route. A continuation segment with no open packet is
-discarded and counted. A time-code record is given to the time-code unit at
-commit.
+discarded and counted. The time-code record of a good frame is given to the
+time-code unit at its commit.
 
 The buffer holds 1,024 cells of 64 bytes. Each record's data starts a new
 cell. A queue may start a packet once its first segment is committed and
@@ -715,9 +732,9 @@ which can be up to 64 beats after its arrival, so turning the tunnel off
 takes effect between frames. A frame that fails the filter is counted as
 ignored even when it is marked bad, and a frame that ends before its Ethernet
 header is complete is ignored. A frame is also malformed if a data record has
-source port 0 or above ``N_LINKS``\ +1, or a length above 256. Only the last
-time-code record of a frame is delivered, at its commit. Receive events of a
-frame are counted after its commit, one a cycle and event.
+source port 0 or above ``N_LINKS``\ +1 or a length above 256, or if the
+frame holds more than one time-code record. Receive events of a frame are
+counted after its commit, one a cycle and event.
 
 The receive stream of the throughput target offers about 110% of what the
 links can carry when counted in link characters. The buffer then fills in
@@ -870,6 +887,11 @@ Tunnel registers
      - RO
      - [15:0] sequence number of the next frame the transmitter builds,
        [31:16] expected receive sequence number
+   * - 0x0A8
+     - TUN_SESSION
+     - RW
+     - [15:0] SESSION, transmit session number (0), [31:16] current receive
+       session, read-only (0)
 
 Bit 47 of an address is the first bit of its first byte on the wire, so
 ``0x020000000001`` is sent as ``02:00:00:00:00:01``.

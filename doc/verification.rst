@@ -94,18 +94,23 @@ builds one Verilator model and runs one or more cocotb tests in it.
        map, short packets, backpressure
    * - ``dv/units/csr/test_csr.py``
      - reset values and access types from the register header, unmapped
-       addresses, clamping, pulses, counters with simultaneous events and
+       addresses, clamping, pulses (including the session number write),
+       counters with simultaneous events and
        read or clear collisions, interrupts, table windows
    * - ``dv/units/tun_tx/test_tun_tx.py``
      - single packets of 1 to 17 characters, empty packets and late end
        markers, interleaved sources with MAC backpressure, maximum frame
        sizes, time-code records, VLAN, tunnel off mid-packet, reset
-       mid-frame, RESTART flag, 1, 4 and 24 saturated lanes
+       mid-frame, RESTART flag and session numbers over turn-ons, session
+       register writes while off, while running and in the start cycle, 1,
+       4 and 24 saturated lanes
    * - ``dv/units/tun_rx/test_tun_rx.py``
      - good, bad, malformed and ignored frames, VLAN, gaps and wrap, tunnel
        off and on, queue limit, buffer full, cell reuse over a long random
-       run, minimum records at the worst burst, reader timeout, RESTART flag,
-       allowed mask, the Murphi counterexample
+       run, minimum records at the worst burst, reader timeout, session
+       changes and the RESTART flag with rollback, session after the tunnel
+       is turned on, one and two time-code records a frame, allowed mask,
+       the Murphi counterexample (a restart whose first frame is lost)
    * - ``dv/model/tests``
      - self-tests of the reference model
 
@@ -210,13 +215,24 @@ weakness found by probing or reasoning, with its reason.
 
    * - Issue
      - Reason
-   * - A remote restart whose first frame is lost, followed by losses that
-       exactly cover the receiver's expected sequence number, lets a
-       continuation join a packet left open before the restart.
-     - The RESTART flag travels only in the first frame, and the
-       transmitter keeps no state across a restart that could mark later
-       frames. Found by the Murphi message model, reproduced by the tun_rx
-       unit case ``restart_hidden_by_loss``.
+   * - After a reset of the far end without a write of ``TUN_SESSION``,
+       its first session number is 1 again. If the receiver was in session
+       1 and the first frame, the one with RESTART, is lost as well, a
+       continuation can still join a packet left open before the reset.
+     - No state survives a reset in hardware, so the specification makes
+       the write after reset a software rule. The Murphi message model
+       assumes it.
+   * - A session number repeats after 65,536 turn-ons of the far end
+       without a frame received in between.
+     - The field is 16 bits wide.
+   * - A new session counts no event of its own. Only the packets it ends
+       and, when its first frame seen is not number 0, a gap are counted.
+       ``TUN_SESSION`` shows the current receive session.
+     - No counter was added.
+   * - The top-level tunnel tests (``dv/top/test_tunnel.py`` and the tunnel
+       cases of ``test_top.py``) fail until the reference model builds and
+       checks version 2 frames with session numbers.
+     - The frame format changed in the RTL first.
    * - On a fail-open port, a grant decided while unsynchronized can take
        effect in the first synchronized cycle, in a slot that does not allow
        the port. Turning scheduling or the guard on has the same one-cycle
@@ -235,8 +251,6 @@ weakness found by probing or reasoning, with its reason.
    * - No layout, gate-level test or coverage target.
      - ``make pnr`` and ``make coverage`` are not built. At 358,192 cells
        the layout must run unit by unit.
-   * - Only the last time-code record of a received frame is delivered.
-     - The receiver holds one time-code per frame until the commit.
    * - A frame from a MAC that breaks the beat contract loses beats in the
        receive FIFO and is rolled back as bad.
      - The FIFO absorbs only the contracted bursts.

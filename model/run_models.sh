@@ -21,18 +21,19 @@ check() {
 cp "$root/model/tun_link.m" "$build/tun_link.m"
 check tun_link
 
-# a lost restart frame hides the restart; the run must end in that counterexample
-sed 's/^  RESTART_LOSS: false;/  RESTART_LOSS: true;/' "$root/model/tun_link.m" > "$build/tun_link_loss.m"
-grep -q '^  RESTART_LOSS: true;' "$build/tun_link_loss.m" || { echo "tun_link_loss: model not changed"; exit 1; }
-rumur --threads 2 --deadlock-detection stuck --output "$build/tun_link_loss.c" "$build/tun_link_loss.m"
-cc -O2 -mcx16 -o "$build/tun_link_loss" "$build/tun_link_loss.c" -lpthread
+# without the session compare, a lost restart frame hides the restart; the
+# run must end in that counterexample
+sed 's/^  SESSION_CHECK: true;/  SESSION_CHECK: false;/' "$root/model/tun_link.m" > "$build/tun_link_flag_only.m"
+grep -q '^  SESSION_CHECK: false;' "$build/tun_link_flag_only.m" || { echo "tun_link_flag_only: model not changed"; exit 1; }
+rumur --threads 2 --deadlock-detection stuck --output "$build/tun_link_flag_only.c" "$build/tun_link_flag_only.m"
+cc -O2 -mcx16 -o "$build/tun_link_flag_only" "$build/tun_link_flag_only.c" -lpthread
 status=0
-timeout 300 "$build/tun_link_loss" > "$build/tun_link_loss.log" 2>&1 || status=$?
-if [ "$status" -ne 1 ] || ! grep -q "Assertion failed: .*unexpected continuation" "$build/tun_link_loss.log"; then
-  echo "tun_link_loss: the known counterexample was not found, see $build/tun_link_loss.log"
+timeout 300 "$build/tun_link_flag_only" > "$build/tun_link_flag_only.log" 2>&1 || status=$?
+if [ "$status" -ne 1 ] || ! grep -q "Assertion failed: .*unexpected continuation" "$build/tun_link_flag_only.log"; then
+  echo "tun_link_flag_only: the counterexample without the session compare was not found, see $build/tun_link_flag_only.log"
   exit 1
 fi
-echo "tun_link_loss: known counterexample found (restart frame lost), $(grep 'states,' "$build/tun_link_loss.log")"
+echo "tun_link_flag_only: counterexample found without the session compare (restart frame lost), $(grep 'states,' "$build/tun_link_flag_only.log")"
 
 sed 's/^  NQ: 2;/  NQ: 1;/' "$root/model/tun_buffer.m" > "$build/tun_buffer_q1.m"
 check tun_buffer_q1

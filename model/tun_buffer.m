@@ -259,14 +259,14 @@ startstate
   clear_record();
 end;
 
--- frame start, with or without a sequence gap
-ruleset gap: boolean do
+-- frame start, with or without a sweep for a sequence gap or a new session
+ruleset sweep_open: boolean do
   rule "frame start"
     !in_frame
   ==>
   begin
     in_frame := true;
-    if gap then
+    if sweep_open then
       sweep();
     end;
   end;

@@ -16,7 +16,8 @@ type
   seg_t: 0..NSEG-1;
   pkt_t: 0..NPKT-1;
   seq_t: 0..SEQ_MOD-1;
-  session_t: 0..SESS_MOD-1;
+  -- only equality of session numbers matters
+  session_t: scalarset(SESS_MOD);
   ctx_state_t: enum { IDLE, OPEN, DROP };
 
   record_t: record
@@ -194,6 +195,7 @@ begin
   end;
 end;
 
+ruleset first_session: session_t do
 startstate
   for s: src_t do
     tx[s].pkt := 0;
@@ -210,7 +212,7 @@ startstate
     undefine out[s].done_pkt;
   end;
   tx_seq := 0;
-  tx_session := 0;
+  tx_session := first_session;
   tx_restart := true;
   lost_run := 0;
   clear_frame();
@@ -218,6 +220,7 @@ startstate
   seq_valid := false;
   undefine expected;
   undefine session;
+end;
 end;
 
 -- transmitter: add the next segment of a source to the frame being built
@@ -253,9 +256,8 @@ begin
 end;
 
 -- the remote tunnel restarts in a new session: its sequence restarts and its
--- staged packets are lost. Only equality of session numbers matters, and a
--- new session never repeats the receiver's current one, as the 16-bit number
--- and the software rule after reset ensure.
+-- staged packets are lost. A new session never repeats the receiver's
+-- current one, as the 16-bit number and the software rule after reset ensure.
 ruleset len: 1..NSEG; next_session: session_t do
   rule "remote restart"
     REMOTE_RESTART & !frame_full & frame_count = 0 & (!seq_valid | next_session != session)

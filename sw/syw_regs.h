@@ -47,6 +47,7 @@
 #define SYW_FLUSH             0x09Cu
 #define SYW_TUN_FREE          0x0A0u
 #define SYW_TUN_SEQ           0x0A4u
+#define SYW_TUN_SESSION       0x0A8u
 
 /* per-port blocks, port p from 1 */
 #define SYW_PORT_BASE(p)      (0x400u + 0x20u * ((p) - 1u))

@@ -186,14 +186,14 @@ class Bench:
             "link_running": 0, "synced": 0, "slot_index": 0, "dts_current": 0,
             "early_flag": 0, "late_flag": 0, "time_value": 0, "time_flags": 0,
             "tunnel_running": 0, "tun_free_cells": 0, "tun_tx_sequence": 0,
-            "tun_rx_sequence": 0, "swap_pending": 0,
+            "tun_rx_sequence": 0, "tun_tx_session": 0, "tun_rx_session": 0, "swap_pending": 0,
         }
         self.rt_table = {}
         self.rt_delay = lambda: 0
         self.rt_ack_at = None
         self.rt_ack_cycles = []
         self.rt_req_cycles = 0
-        self.pulses = {"sch_write": 0, "pid_write": 0, "swap_req": 0, "cfg_dts_write": 0}
+        self.pulses = {"sch_write": 0, "pid_write": 0, "swap_req": 0, "cfg_dts_write": 0, "tun_session_write": 0}
         self.hooks = []
         self.rng = random.Random(11)
 
@@ -394,7 +394,7 @@ def check_global_outputs(tb, regs):
 
 
 def unmapped_addresses():
-    addrs = [0x020, 0x024, 0x03C, 0x060, 0x07C, 0x0A8, 0x0FC, 0x100, 0x3FC,
+    addrs = [0x020, 0x024, 0x03C, 0x060, 0x07C, 0x0AC, 0x0FC, 0x100, 0x3FC,
              R["SYW_PORT_BASE"](NP + 1), 0x7FC, R["SYW_PCNT_BASE"](NP + 1), 0x9FC,
              R["SYW_GCNT"](R["SYW_GCNT_COUNT"]), 0xAFC, 0xB00, 0xFFC,
              R["SYW_ROUTE"](256), 0x1FFC, R["SYW_SCHED_MASK"](64), 0x2FFC,
@@ -452,6 +452,7 @@ async def status_inputs(dut):
             "time_value": rng.randrange(64), "time_flags": rng.randrange(4),
             "tunnel_running": rng.randrange(2), "tun_free_cells": rng.randrange(2048),
             "tun_tx_sequence": rng.getrandbits(16), "tun_rx_sequence": rng.getrandbits(16),
+            "tun_tx_session": rng.getrandbits(16), "tun_rx_session": rng.getrandbits(16),
             "swap_pending": rng.randrange(2),
         }
         tb.status.update(st)
@@ -471,11 +472,12 @@ async def status_inputs(dut):
             "SYW_DTS_CUR_FRAC": st["dts_current"] & 0xFF,
             "SYW_TUN_FREE": st["tun_free_cells"],
             "SYW_TUN_SEQ": st["tun_rx_sequence"] << 16 | st["tun_tx_sequence"],
+            "SYW_TUN_SESSION": st["tun_rx_session"] << 16 | st["tun_tx_session"],
             "SYW_ID": R["SYW_ID_VALUE"],
             "SYW_PARAMS": N_LINKS | NP << 8,
         }
         for name, value in expected.items():
-            if name != "SYW_SWAP":
+            if name not in ("SYW_SWAP", "SYW_TUN_SESSION"):
                 await tb.write(R[name], rng.getrandbits(32))
             assert await tb.read(R[name]) == value, name
     assert tb.pulses["swap_req"] == 0
@@ -635,6 +637,28 @@ async def pulses(dut):
     assert swaps == [writes[1] + 1], (writes, swaps)
     assert dts == [writes[2] + 1], (writes, dts)
     assert tb.cfg("cfg_dts") == 5000 << 8
+
+
+@cocotb.test()
+async def session_write(dut):
+    """A write to TUN_SESSION gives one pulse with bits 15:0 in the cycle after it completes, and the
+    read shows the session inputs."""
+    tb = Bench(dut)
+    await tb.start()
+    seen = []
+    tb.hooks.append(lambda s, ev: seen.append(
+        (s["cycle"], s["complete"] and s["pwrite"], int(tb.dut.tun_session_write.value),
+         int(tb.dut.tun_session_value.value))))
+    tb.status.update({"tun_tx_session": 0x1357, "tun_rx_session": 0x2468})
+    await tb.write(R["SYW_TUN_SESSION"], 0xABCD1234)
+    await tb.idle(2)
+    await tb.write(R["SYW_TUN_SEQ"], 0x5555)
+    await tb.idle(2)
+    writes = [c for c, w, _, _ in seen if w]
+    pulses = [(c, value) for c, _, pulse, value in seen if pulse]
+    assert pulses == [(writes[0] + 1, 0x1234)], (writes, pulses)
+    assert await tb.read(R["SYW_TUN_SESSION"]) == 0x2468 << 16 | 0x1357
+    assert tb.pulses["tun_session_write"] == 1
 
 
 @cocotb.test()
