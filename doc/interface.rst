@@ -632,8 +632,9 @@ A time-code given to the tunnel (see Time-codes) is sent as a time-code record
 in the next frame. A frame carries at most one time-code record, and a newer
 code that is waiting for a frame replaces an older one.
 
-Frames are sent in sessions. A session starts when the tunnel is turned on.
-The transmitter then sets ``TUN_SESSION.SESSION`` to its value plus one
+Frames are sent in sessions. A session starts when the tunnel is turned on,
+or, when it is turned on again before the transmitter has finished turning
+off, when that finishes. The transmitter then sets ``TUN_SESSION.SESSION`` to its value plus one
 (modulo 65,536), and every frame of the session carries the new value,
 including frames that are finished after the tunnel is turned off. The
 sequence number is zero in the first frame of a session and increases by one

@@ -41,11 +41,12 @@ ports is in the interface specification.
      - transport scheduler into port 25, protocol map from output 25
    * - ``syw_tun_tx``
      - 1
-     - staging, records, frames built whole in a frame buffer, sequence,
-       flush
+     - staging, records, frames built whole in a frame buffer, sequence
+       and session numbers, flush
    * - ``syw_tun_rx``
      - 1
-     - filter, parser, sequence check, reassembly buffer, queues, readers
+     - filter, parser, sequence and session check, reassembly buffer,
+       queues, readers
    * - ``syw_csr``
      - 1
      - APB slave, registers, table windows, counters, interrupts

@@ -4,7 +4,7 @@ const
   NSRC: 2;
   NSEG: 2;
   NPKT: 3;
-  SEQ_MOD: 4;
+  SEQ_MOD: 3;
   MAX_RECS: 2;
   SESS_MOD: 2;
   REMOTE_RESTART: true;

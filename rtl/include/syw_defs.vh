@@ -78,7 +78,6 @@
 `define SYW_VID_W 12
 `define SYW_TUN_CELL_W 10
 `define SYW_TUN_VERSION 8'h02
-`define SYW_TUN_SESSION_W 16
 `define SYW_TUN_SEG_W 56
 `define SYW_TUN_DESC_W 54
 `define SYW_REC_DATA 2'b01

@@ -39,9 +39,10 @@ the testbench is cocotb on Verilator against a Python reference model.
 - Local node with four 32-bit AXI4-Stream streams each way, scheduling off,
   whole-slot or priority sharing, and a 256-entry protocol-identifier map.
 - Ethernet tunnel: per-source staging, records packed into frames with an
-  optional 802.1Q tag and a 16-bit sequence number; reassembly into a 64 KiB
-  cell buffer with 26 queues, cut-through, sequence-gap handling and
-  bad-frame rollback.
+  optional 802.1Q tag, a 16-bit sequence number and a session number that
+  changes at every restart; reassembly into a 64 KiB cell buffer with 26
+  queues, cut-through, sequence-gap and restart handling and bad-frame
+  rollback.
 - APB register map with counters and interrupts; register header in
   `sw/syw_regs.h`.
 
