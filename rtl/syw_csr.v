@@ -53,6 +53,8 @@ module syw_csr #(
     output wire [         `SYW_FRAME_LEN_W-1:0] cfg_max_frame,
     output wire [             `SYW_FLUSH_W-1:0] cfg_flush_timeout,
     output wire [`SYW_QLIMIT_W*(N_LINKS+2)-1:0] cfg_queue_limit,
+    output wire                                 tun_session_write,
+    output wire [                         15:0] tun_session_value,
 
     // routing table window
     output wire                   rt_req,
@@ -92,6 +94,8 @@ module syw_csr #(
     input wire [  `SYW_TUN_CELL_W:0] tun_free_cells,
     input wire [               15:0] tun_tx_sequence,
     input wire [               15:0] tun_rx_sequence,
+    input wire [               15:0] tun_tx_session,
+    input wire [               15:0] tun_rx_session,
 
     // events
     input wire [ `SYW_EV_IN_W*(N_LINKS+1)-1:0] evt_in,
@@ -113,7 +117,7 @@ module syw_csr #(
   localparam [5:0] W_DTS_INT = 6'd16;
   localparam [5:0] W_LN_PRIO = 6'd23;
   localparam [5:0] W_MAC_LOCAL_LO = 6'd32;
-  localparam [5:0] W_TUN_SEQ = 6'd41;
+  localparam [5:0] W_TUN_SESSION = 6'd42;
 
   // last port block offset, index paddr[4:2]
   localparam [2:0] OFF_QUEUE_LIMIT = 3'd6;
@@ -155,7 +159,7 @@ module syw_csr #(
     if (aligned) begin
       if (paddr[15:8] == 8'h00) begin
         decode_misc = paddr[7:2] <= W_SWAP || (paddr[7:2] >= W_DTS_INT && paddr[7:2] <= W_LN_PRIO)
-            || (paddr[7:2] >= W_MAC_LOCAL_LO && paddr[7:2] <= W_TUN_SEQ);
+            || (paddr[7:2] >= W_MAC_LOCAL_LO && paddr[7:2] <= W_TUN_SESSION);
       end
       if (paddr[15:10] == PORT_BASE[15:10]) begin
         decode_port = paddr[9:5] < NP && paddr[4:2] <= OFF_QUEUE_LIMIT;
@@ -346,6 +350,10 @@ module syw_csr #(
       .tun_free_cells(tun_free_cells),
       .tun_tx_sequence(tun_tx_sequence),
       .tun_rx_sequence(tun_rx_sequence),
+      .tun_tx_session(tun_tx_session),
+      .tun_rx_session(tun_rx_session),
+      .tun_session_write(tun_session_write),
+      .tun_session_value(tun_session_value),
       .evt_in(evt_in),
       .evt_guard(evt_guard),
       .evt_out(evt_out),

@@ -50,6 +50,10 @@ module syw_csr_global #(
     input wire [  `SYW_TUN_CELL_W:0] tun_free_cells,
     input wire [               15:0] tun_tx_sequence,
     input wire [               15:0] tun_rx_sequence,
+    input wire [               15:0] tun_tx_session,
+    input wire [               15:0] tun_rx_session,
+    output wire                      tun_session_write,
+    output wire [              15:0] tun_session_value,
 
     // interrupts
     input  wire [ `SYW_EV_IN_W*(N_LINKS+1)-1:0] evt_in,
@@ -95,6 +99,7 @@ module syw_csr_global #(
   localparam [5:0] W_FLUSH = 6'd39;
   localparam [5:0] W_TUN_FREE = 6'd40;
   localparam [5:0] W_TUN_SEQ = 6'd41;
+  localparam [5:0] W_TUN_SESSION = 6'd42;
 
   // reset values and limits
   localparam [31:0] ID_VALUE = 32'h5359_5701;
@@ -125,6 +130,9 @@ module syw_csr_global #(
   reg swap_req_reg;
   reg swap_req_next;
   reg swap_pending_reg;
+  reg session_write_reg;
+  reg session_write_next;
+  reg [15:0] session_value_reg;
   reg dts_write_reg;
   reg dts_write_next;
   reg [`SYW_DTS_W-1:0] dts_reg;
@@ -235,6 +243,7 @@ module syw_csr_global #(
     ethertype_next = ethertype_reg;
     max_frame_next = max_frame_reg;
     flush_next = flush_reg;
+    session_write_next = 1'b0;
 
     if (write) begin
       case (word)
@@ -242,6 +251,7 @@ module syw_csr_global #(
         W_IRQ_STATUS: irq_status_next = irq_status_reg & ~pwdata[15:0];
         W_IRQ_ENABLE: irq_enable_next = pwdata[15:0];
         W_SWAP: swap_req_next = pwdata[0];
+        W_TUN_SESSION: session_write_next = 1'b1;
         W_DTS_INT: begin
           dts_next = dts_clamped;
           dts_frac_next = dts_clamped[`SYW_DTS_FRAC_W-1:0];
@@ -328,6 +338,7 @@ module syw_csr_global #(
       W_FLUSH: read_data[`SYW_FLUSH_W-1:0] = flush_reg;
       W_TUN_FREE: read_data[`SYW_TUN_CELL_W:0] = tun_free_cells;
       W_TUN_SEQ: read_data = {tun_rx_sequence, tun_tx_sequence};
+      W_TUN_SESSION: read_data = {tun_rx_session, tun_tx_session};
       default: ;
     endcase
   end
@@ -339,6 +350,7 @@ module syw_csr_global #(
       irq_enable_reg <= 16'd0;
       swap_req_reg <= 1'b0;
       swap_pending_reg <= 1'b0;
+      session_write_reg <= 1'b0;
       dts_write_reg <= 1'b0;
       dts_reg <= DTS_RESET;
       dts_frac_reg <= {`SYW_DTS_FRAC_W{1'b0}};
@@ -360,6 +372,7 @@ module syw_csr_global #(
       irq_enable_reg <= irq_enable_next;
       swap_req_reg <= swap_req_next;
       swap_pending_reg <= swap_pending;
+      session_write_reg <= session_write_next;
       dts_write_reg <= dts_write_next;
       dts_reg <= dts_next;
       dts_frac_reg <= dts_frac_next;
@@ -375,6 +388,12 @@ module syw_csr_global #(
       max_frame_reg <= max_frame_next;
       flush_reg <= flush_next;
       irq_reg <= irq_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (session_write_next) begin
+      session_value_reg <= pwdata[15:0];
     end
   end
 
@@ -399,5 +418,7 @@ module syw_csr_global #(
   assign cfg_ethertype = ethertype_reg;
   assign cfg_max_frame = max_frame_reg;
   assign cfg_flush_timeout = flush_reg;
+  assign tun_session_write = session_write_reg;
+  assign tun_session_value = session_value_reg;
 
 endmodule
