@@ -28,6 +28,8 @@ rtl/syw_tun_rx_parse.v
 rtl/syw_tun_rx_write.v
 rtl/syw_tun_rx_state.v
 rtl/syw_tun_rx_reader.v
+rtl/syw_tun_rx_desc_port.v
+rtl/syw_tun_rx_data_port.v
 rtl/syw_tun_rx.v
 rtl/syw_csr_count.v
 rtl/syw_csr.v

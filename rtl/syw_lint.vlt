@@ -42,6 +42,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx.v" -match "*'out_running'*"
 
 // only the reader of queue 26 presents a destination mask
 lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx.v" -match "*'out_mask'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx_reader.v" -match "*'d_mask'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx_reader.v" -match "*'d_multi'*"
 
 // reserved record header bits and the keep bits of whole words are not read
 lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx_write.v" -match "*'header'*"

@@ -89,9 +89,9 @@ module syw_tun_rx #(
   wire                         cells_commit;
   wire                         cells_rollback;
   wire [                 CW:0] free_total;
-  reg                          release_valid;
-  reg  [               CW-1:0] release_cell;
-  reg  [                  4:0] release_queue;
+  wire                         release_valid;
+  wire [               CW-1:0] release_cell;
+  wire [                  4:0] release_queue;
 
   // rams
   wire                         data_we;
@@ -328,14 +328,31 @@ module syw_tun_rx #(
 
   assign free_cells = free_total;
 
-  // readers share one descriptor read and one data read a cycle
+  // readers share one descriptor read, one release and one data read a cycle
   wire [            N_Q-1:0] desc_req;
+  wire [            N_Q-1:0] desc_release;
+  wire [         CW*N_Q-1:0] desc_release_cell;
   wire [            N_Q-1:0] desc_read;
-  wire [         CW*N_Q-1:0] desc_cell;
-  wire [            N_Q-1:0] desc_free;
-  wire [         CW*N_Q-1:0] free_cell;
-  wire [            N_Q-1:0] data_req;
-  wire [     (CW+1)*N_Q-1:0] data_addr;
+  wire [         CW*N_Q-1:0] desc_read_cell;
+  wire [            N_Q-1:0] desc_check;
+  wire [          5*N_Q-1:0] desc_src;
+  wire [            N_Q-1:0] desc_grant;
+  wire [            N_Q-1:0] desc_done;
+  wire                       desc_ok;
+  wire                       desc_ren;
+  wire [             CW-1:0] desc_raddr;
+  wire [            N_Q-1:0] fetch_req;
+  wire [     (CW+1)*N_Q-1:0] fetch_word;
+  wire [          2*N_Q-1:0] fetch_lane;
+  wire [            N_Q-1:0] fetch_offset;
+  wire [          4*N_Q-1:0] fetch_count;
+  wire [          4*N_Q-1:0] fetch_tail;
+  wire [            N_Q-1:0] fetch_grant;
+  wire [            N_Q-1:0] fill;
+  wire [               63:0] fill_data;
+  wire [               15:0] fill_enable;
+  wire                       data_read;
+  wire [               CW:0] data_raddr;
   wire [            N_Q-1:0] out_req;
   wire [        N_Q*N_Q-1:0] out_mask;
   wire [            N_Q-1:0] out_multi;
@@ -345,39 +362,51 @@ module syw_tun_rx #(
   wire [            N_Q-1:0] lane_ready;
   wire [            N_Q-1:0] ev_timeout;
 
-  wire [            N_Q-1:0] desc_grant;
-  wire [                4:0] desc_index;
-  wire                       desc_any;
-  wire [            N_Q-1:0] data_grant;
-  wire [                4:0] data_index;
-  wire                       data_any;
-
-  syw_tun_rx_pick #(
-      .N(N_Q)
-  ) u_desc_pick (
+  syw_tun_rx_desc_port #(
+      .N    (N_Q),
+      .N_SRC(N_SRC)
+  ) u_desc_port (
       .clk(clk),
       .rst_n(rst_n),
-      .req(desc_req),
-      .enable(1'b1),
-      .grant(desc_grant),
-      .index(desc_index),
-      .any(desc_any)
+      .desc_req(desc_req),
+      .desc_release(desc_release),
+      .desc_release_cell(desc_release_cell),
+      .desc_read(desc_read),
+      .desc_read_cell(desc_read_cell),
+      .desc_check(desc_check),
+      .desc_src(desc_src),
+      .desc_grant(desc_grant),
+      .ctx_open(ctx_open),
+      .ctx_res(ctx_res),
+      .ram_ren(desc_ren),
+      .ram_raddr(desc_raddr),
+      .release_valid(release_valid),
+      .release_cell(release_cell),
+      .release_queue(release_queue),
+      .desc_done(desc_done),
+      .desc_ok(desc_ok)
   );
 
-  // the writer has the data ram first
-  syw_tun_rx_pick #(
+  syw_tun_rx_data_port #(
       .N(N_Q)
-  ) u_data_pick (
+  ) u_data_port (
       .clk(clk),
       .rst_n(rst_n),
-      .req(data_req),
-      .enable(!data_we),
-      .grant(data_grant),
-      .index(data_index),
-      .any(data_any)
+      .fetch_req(fetch_req),
+      .fetch_word(fetch_word),
+      .fetch_lane(fetch_lane),
+      .fetch_offset(fetch_offset),
+      .fetch_count(fetch_count),
+      .fetch_tail(fetch_tail),
+      .fetch_grant(fetch_grant),
+      .write_busy(data_we),
+      .read_en(data_read),
+      .read_addr(data_raddr),
+      .read_data(data_rdata),
+      .fill(fill),
+      .fill_data(fill_data),
+      .fill_enable(fill_enable)
   );
-
-  wire data_read = data_any && !data_we;
 
   syw_ram_1rw #(
       .WORDS (2 << CW),
@@ -387,7 +416,7 @@ module syw_tun_rx #(
       .clk(clk),
       .ce(data_we || data_read),
       .we(data_we),
-      .addr(data_we ? data_waddr : data_addr[(CW+1)*data_index+:CW+1]),
+      .addr(data_we ? data_waddr : data_raddr),
       .wdata(data_wdata),
       .rdata(data_rdata)
   );
@@ -398,20 +427,14 @@ module syw_tun_rx #(
       .ADDR_W(CW)
   ) u_desc_ram (
       .clk  (clk),
-      .ren  (desc_any && desc_read[desc_index]),
-      .raddr(desc_cell[CW*desc_index+:CW]),
+      .ren  (desc_ren),
+      .raddr(desc_raddr),
       .rdata(desc_rdata),
       .wen  (desc_we),
       .waddr(desc_waddr),
       .wdata(desc_wdata),
       .wmask({DESC_W{1'b1}})
   );
-
-  always @(*) begin
-    release_valid = desc_any && desc_free[desc_index];
-    release_cell  = free_cell[CW*desc_index+:CW];
-    release_queue = desc_index;
-  end
 
   // head-of-line timer steps
   reg [`SYW_HOL_UNIT_LOG2-1:0] hol_prescale_reg;
@@ -429,25 +452,34 @@ module syw_tun_rx #(
     for (q = 0; q < N_Q; q = q + 1) begin : g_reader
       syw_tun_rx_reader #(
           .N_LINKS(N_LINKS),
-          .DESC_W (DESC_W)
+          .DESC_W (DESC_W),
+          .ROUTED (q == N_Q - 1)
       ) u_reader (
           .clk(clk),
           .rst_n(rst_n),
           .init_done(init_done),
           .queue_res(queue_res[CW*q+:CW]),
-          .ctx_open(ctx_open),
-          .ctx_res(ctx_res),
           .desc_req(desc_req[q]),
+          .desc_release(desc_release[q]),
+          .desc_release_cell(desc_release_cell[CW*q+:CW]),
           .desc_read(desc_read[q]),
-          .desc_cell(desc_cell[CW*q+:CW]),
-          .desc_free(desc_free[q]),
-          .free_cell(free_cell[CW*q+:CW]),
+          .desc_read_cell(desc_read_cell[CW*q+:CW]),
+          .desc_check(desc_check[q]),
+          .desc_src(desc_src[5*q+:5]),
           .desc_grant(desc_grant[q]),
+          .desc_done(desc_done[q]),
+          .desc_ok(desc_ok),
           .desc_rdata(desc_rdata),
-          .data_req(data_req[q]),
-          .data_addr(data_addr[(CW+1)*q+:CW+1]),
-          .data_grant(data_grant[q]),
-          .data_rdata(data_rdata),
+          .fetch_req(fetch_req[q]),
+          .fetch_word(fetch_word[(CW+1)*q+:CW+1]),
+          .fetch_lane(fetch_lane[2*q+:2]),
+          .fetch_offset(fetch_offset[q]),
+          .fetch_count(fetch_count[4*q+:4]),
+          .fetch_tail(fetch_tail[4*q+:4]),
+          .fetch_grant(fetch_grant[q]),
+          .fill(fill[q]),
+          .fill_data(fill_data),
+          .fill_enable(fill_enable),
           .out_req(out_req[q]),
           .out_mask(out_mask[N_Q*q+:N_Q]),
           .out_multi(out_multi[q]),

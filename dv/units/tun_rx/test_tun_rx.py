@@ -18,6 +18,8 @@ SOURCES = [
     RTL / "syw_tun_rx_write.v",
     RTL / "syw_tun_rx_state.v",
     RTL / "syw_tun_rx_reader.v",
+    RTL / "syw_tun_rx_desc_port.v",
+    RTL / "syw_tun_rx_data_port.v",
     RTL / "syw_tun_rx.v",
     RTL / "checkers" / "syw_tun_rx_check.sv",
 ]
