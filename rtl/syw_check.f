@@ -10,3 +10,4 @@ rtl/checkers/syw_csr_check.sv
 rtl/checkers/syw_tcode_check.sv
 rtl/checkers/syw_lnode_check.sv
 rtl/checkers/syw_tun_rx_check.sv
+rtl/checkers/syw_tun_rx_reader_check.sv

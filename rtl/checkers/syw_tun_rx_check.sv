@@ -20,7 +20,12 @@ module syw_tun_rx_check #(
     input wire item_ready,
     input wire ctx_we,
     input wire q_res_we,
-    input wire q_add_we
+    input wire q_add_we,
+    input wire data_we,
+    input wire release_valid,
+    input wire [9:0] release_cell,
+    input wire read_slot_valid,
+    input wire [10:0] read_slot_word
 );
 
   property ready_out_of_reset;
@@ -79,6 +84,41 @@ module syw_tun_rx_check #(
   a_writer_idle :
   assert property (writer_idle);
 
+  // readers free only cells that are taken
+  property release_owned;
+    @(posedge clk) disable iff (!rst_n) release_valid |-> !free_map[release_cell];
+  endproperty
+  a_release_owned :
+  assert property (release_owned);
+
+  // a waiting read keeps its word while the writer has the cell ram
+  property read_slot_held;
+    @(posedge clk) disable iff (!rst_n) read_slot_valid && data_we |=> read_slot_valid && $stable(
+        read_slot_word
+    );
+  endproperty
+  a_read_slot_held :
+  assert property (read_slot_held);
+
+  // The readers' wait bound assumes at most n/2 + 1 cell writes in any n
+  // cycles: the level rises in a write cycle and falls in an idle one.
+  reg [2:0] write_level_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_level_reg <= 3'd0;
+    end else if (data_we) begin
+      write_level_reg <= write_level_reg == 3'd7 ? 3'd7 : write_level_reg + 3'd1;
+    end else if (write_level_reg != 3'd0) begin
+      write_level_reg <= write_level_reg - 3'd1;
+    end
+  end
+
+  property write_density;
+    @(posedge clk) disable iff (!rst_n) write_level_reg <= 3'd2;
+  endproperty
+  a_write_density :
+  assert property (write_density);
+
 endmodule
 
 bind syw_tun_rx syw_tun_rx_check #(
@@ -103,5 +143,10 @@ bind syw_tun_rx syw_tun_rx_check #(
     .item_ready(u_write.s_item_ready),
     .ctx_we(u_write.ctx_we),
     .q_res_we(u_write.q_res_we),
-    .q_add_we(u_write.q_add_we)
+    .q_add_we(u_write.q_add_we),
+    .data_we(u_write.data_we),
+    .release_valid(release_valid),
+    .release_cell(release_cell),
+    .read_slot_valid(u_data_port.slot_valid_reg),
+    .read_slot_word(u_data_port.slot_word_reg)
 );

@@ -22,6 +22,7 @@ SOURCES = [
     RTL / "syw_tun_rx_data_port.v",
     RTL / "syw_tun_rx.v",
     RTL / "checkers" / "syw_tun_rx_check.sv",
+    RTL / "checkers" / "syw_tun_rx_reader_check.sv",
 ]
 
 
