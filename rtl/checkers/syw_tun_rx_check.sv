@@ -13,8 +13,11 @@ module syw_tun_rx_check #(
     input wire m_in_valid,
     input wire [8:0] m_in_data,
     input wire m_in_ready,
-    input wire [1023:0] free_map,
-    input wire [1023:0] frame_mask,
+    input wire [9:0] take_cell0,
+    input wire [9:0] take_cell1,
+    input wire [1:0] take_count,
+    input wire cells_commit,
+    input wire cells_rollback,
     input wire [10:0] free_total,
     input wire running,
     input wire item_ready,
@@ -64,12 +67,58 @@ module syw_tun_rx_check #(
     end
   endgenerate
 
-  // a cell taken by the open frame is never free
-  property cell_owned;
-    @(posedge clk) disable iff (!rst_n) (free_map & frame_mask) == 1024'd0;
+  // Shadow of the free cells and of the open frame's cells, kept here
+  // because the cell list does not hold a map.
+  reg [1023:0] shadow_free_reg;
+  reg [1023:0] shadow_frame_reg;
+  reg [1023:0] shadow_free_next;
+  reg [1023:0] shadow_frame_next;
+  always @(*) begin
+    shadow_free_next  = shadow_free_reg;
+    shadow_frame_next = shadow_frame_reg;
+    if (take_count != 2'd0) begin
+      shadow_free_next[take_cell0]  = 1'b0;
+      shadow_frame_next[take_cell0] = 1'b1;
+    end
+    if (take_count == 2'd2) begin
+      shadow_free_next[take_cell1]  = 1'b0;
+      shadow_frame_next[take_cell1] = 1'b1;
+    end
+    if (release_valid) begin
+      shadow_free_next[release_cell] = 1'b1;
+    end
+    if (cells_rollback) begin
+      shadow_free_next = shadow_free_next | shadow_frame_reg;
+    end
+    if (cells_commit || cells_rollback) begin
+      shadow_frame_next = 1024'd0;
+    end
+  end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_free_reg  <= {1024{1'b1}};
+      shadow_frame_reg <= 1024'd0;
+    end else begin
+      shadow_free_reg  <= shadow_free_next;
+      shadow_frame_reg <= shadow_frame_next;
+    end
+  end
+
+  property take_free;
+    @(posedge clk) disable iff (!rst_n)
+      take_count != 2'd0 |-> shadow_free_reg[take_cell0] &&
+        (take_count != 2'd2 || shadow_free_reg[take_cell1] && take_cell1 != take_cell0);
   endproperty
-  a_cell_owned :
-  assert property (cell_owned);
+  a_take_free :
+  assert property (take_free);
+
+  property free_counted;
+    @(posedge clk) disable iff (!rst_n) {21'd0, free_total} == $countones(
+        shadow_free_reg
+    );
+  endproperty
+  a_free_counted :
+  assert property (free_counted);
 
   property free_bounded;
     @(posedge clk) disable iff (!rst_n) free_total <= 11'd1024;
@@ -84,9 +133,10 @@ module syw_tun_rx_check #(
   a_writer_idle :
   assert property (writer_idle);
 
-  // readers free only cells that are taken
+  // readers free only cells that are taken and committed
   property release_owned;
-    @(posedge clk) disable iff (!rst_n) release_valid |-> !free_map[release_cell];
+    @(posedge clk) disable iff (!rst_n)
+      release_valid |-> !shadow_free_reg[release_cell] && !shadow_frame_reg[release_cell];
   endproperty
   a_release_owned :
   assert property (release_owned);
@@ -136,8 +186,11 @@ bind syw_tun_rx syw_tun_rx_check #(
     .m_in_valid(m_in_valid),
     .m_in_data(m_in_data),
     .m_in_ready(m_in_ready),
-    .free_map(u_cells.free_map_reg),
-    .frame_mask(u_cells.frame_mask_reg),
+    .take_cell0(take_cell0),
+    .take_cell1(take_cell1),
+    .take_count(take_count),
+    .cells_commit(cells_commit),
+    .cells_rollback(cells_rollback),
     .free_total(free_cells),
     .running(u_state.running),
     .item_ready(u_write.s_item_ready),
