@@ -7,7 +7,8 @@ and resets in mid-operation, and the recomputed budgets. A second reading of
 the plan against the requirements added the cases marked R. Each row gives
 the failing case, its severity, the fix now in the specification, and the
 test or run that covers it. Row R7 was found later by the Murphi model of the
-tunnel protocol.
+tunnel protocol. Rows B1 to B3 come from the review of the shared read path
+of the tunnel receive queues.
 
 .. list-table::
    :header-rows: 1
@@ -168,3 +169,30 @@ tunnel protocol.
        open and is listed as a known issue.
      - tun_rx unit ``restart_flag`` and ``restart_hidden_by_loss``,
        ``test_tunnel.py::test_remote_restart``, Murphi message model
+   * - B1
+     - A cell whose last chunk holds one or two bytes fills one of two fixed
+       8-byte reader slots, so the successor's first chunk is requested with
+       only those bytes and the output stage left, about 42 cycles against a
+       59-cycle worst-case fetch wait, and the transmitter idles.
+     - medium
+     - Each reader keeps a 16-byte ring instead of two slots. A fetch carries
+       its byte count and ring position, and the next one is requested once
+       the ring has room, so at least 8 bytes are held at every request.
+     - tun_rx unit ``segmented_and_interleaved`` and ``cells_reused``,
+       ``test_tunnel.py::test_receive_target`` and
+       ``test_interleaved_long_packets``, reader checker
+   * - B2
+     - A reader that releases the last cell of a packet only together with
+       the next packet's head read keeps that cell while no packet follows,
+       so an idle receiver reports one free cell too few.
+     - low
+     - A pending release is requested on its own in every reader state.
+     - tun_rx unit ``cells_reused`` (free cells of an idle receiver), tun_rx
+       checker ``a_free_counted``
+   * - B3
+     - A check that the writer never writes the cell RAM three cycles in a
+       row passes patterns that break the readers' wait bound.
+     - low
+     - The checker keeps a level that rises in a write cycle and falls in an
+       idle one and asserts that it stays at 2 or below.
+     - tun_rx checker ``a_write_density`` in every tun_rx and tunnel test

@@ -210,3 +210,62 @@ RAM wrappers
 ``syw_ram_1rw`` and ``syw_ram_1r1w`` give read data in the cycle after the
 read only. A user that needs the data later keeps its own copy, because the
 platform macros do not hold their output.
+
+Tunnel receive buffer
+---------------------
+
+``syw_tun_rx`` stores cells of 64 bytes as two 256-bit words of a one-port
+RAM (word ``{cell, half}``) and their descriptors in a RAM with separate read
+and write ports. Free cells form a list in a register file of 1,024 cell
+numbers. The list is read at one position and written at another, both
+counted modulo 2,048. Until the write position first wraps, a position below
+1,024 names its own cell and is not read, so the list needs no fill after
+reset. A rollback returns the read position to its value at the last commit,
+which returns every cell the frame took. The cells of a rolled-back frame
+are still stored there, because the free cells and the frame's cells
+together never exceed 1,024.
+
+Each queue reader keeps the state of its packet and a ring of 16 bytes. It
+fetches at most 8 bytes at a time (a chunk) as soon as the ring has room for
+the chunk. Fetches run through the cell and go on into its successor once the
+successor's descriptor is in. The readers share the cell RAM and the descriptor RAM through
+two round-robin ports.
+
+.. list-table:: Data port
+   :header-rows: 1
+
+   * - Cycle
+     - Action
+   * - *t*
+     - A reader's registered fetch (word, chunk, byte count, ring position)
+       is picked into the read slot when the slot is empty or issues.
+   * - *t* + 1
+     - The slot reads the cell RAM unless the writer writes in that cycle,
+       in which case it waits. The writer never waits.
+   * - *t* + 2
+     - The chunk is selected from the word, a deleted address byte is
+       dropped, and the bytes are rotated to the reader's ring position.
+   * - *t* + 3
+     - The reader writes the enabled ring bytes.
+
+A descriptor request carries a release (the cell the reader has left), a read,
+or both. A read of a cell's successor is checked against the committed
+reassembly context of the packet's source. It is refused while the successor
+is still the reserve of an open packet, and the reader asks again. Granted
+requests are picked in cycle *t*, the check, the RAM read and the release to
+the free list happen in *t* + 1, and the descriptor reaches the reader in
+*t* + 2. A reader moves to the successor once every byte of its cell has been
+accepted and the successor's descriptor is in, and releases the cell it left
+with its next grant. After the end marker it releases the packet's last cell
+and waits for the next packet's first cell. A reader spilled by the
+head-of-line timeout does not fetch data. It walks and releases the cells of
+the packet by descriptor.
+
+The writer writes the cell RAM at most *n*/2 + 1 times in any *n* cycles,
+because a write takes at least one 32-bit item and every record has a header
+item that writes nothing. A fetch therefore issues within 56 cycles of its
+request and is in the ring 3 cycles later. A reader asks for the next chunk
+while it still holds at least 8 bytes, which last 85 cycles at 400 Mbit/s.
+A transmitter can fall idle only where the cells are shorter than the fetch
+and descriptor latency, which is the case for cells of fewer than about 11
+bytes, for example a packet sent as many 1-byte segments.

@@ -269,6 +269,18 @@ async def good_frames(dut):
 
 
 @cocotb.test()
+async def single_packet_released(dut):
+    """After one delivered packet and nothing behind it, the queue holds only its reserve cell."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    bench.send(frame(0, [data_record(1, True, True, payload(rng, 3, 40))]))
+    await bench.settle()
+    bench.check()
+    assert int(dut.free_cells.value) == 1024 - N_Q
+
+
+@cocotb.test()
 async def segmented_and_interleaved(dut):
     """Packets of up to 2,000 bytes cut into segments, sources interleaved in one frame."""
     bench = Bench(dut)
