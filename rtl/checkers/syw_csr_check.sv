@@ -39,7 +39,7 @@ module syw_csr_check #(
   wire route_window = paddr[15:10] == 6'b000100 && paddr[9:2] >= 8'd32;
   wire schedule_window = paddr[15:9] == 7'b0010000;
   wire map_window = paddr[15:10] == 6'b001100;
-  wire port_count = paddr[15:9] == 7'b0000100 && paddr[8:2] < 4 * NP;
+  wire port_count = paddr[15:9] == 7'b0000100 && {25'd0, paddr[8:2]} < 4 * NP;
   wire global_count = paddr[15:8] == 8'h0A && paddr[7:2] < 6'd35;
   wire count_read = aligned && !pwrite && (port_count || global_count);
   wire window = aligned && (route_window || schedule_window || map_window);
@@ -131,14 +131,14 @@ module syw_csr_check #(
       for (int w = 0; w < COUNT_WORDS; w++) drain_age[w] <= 8'd0;
     end else begin
       for (int w = 0; w < COUNT_WORDS; w++) begin
-        drain_age[w] <= count_word == w ? 8'd0 : drain_age[w] + 8'd1;
+        drain_age[w] <= 32'(count_word) == w ? 8'd0 : drain_age[w] + 8'd1;
       end
     end
   end
 
   always_comb begin
     drain_late = 1'b0;
-    for (int w = 0; w < COUNT_WORDS; w++) drain_late |= drain_age[w] >= DRAIN_GAP;
+    for (int w = 0; w < COUNT_WORDS; w++) drain_late |= 32'(drain_age[w]) >= DRAIN_GAP;
   end
 
   a_count_drain_gap :
@@ -191,7 +191,7 @@ bind syw_csr syw_csr_check #(
     .irq_status(u_global.irq_status_reg),
     .irq_enable(u_global.irq_enable_reg),
     .count_request(u_count.request),
-    .count_word(u_count.selected_word),
+    .count_word(7'(u_count.selected_word)),
     .count_wrap(u_count.pending_wrap),
     .sch_read(sch_read)
 );

@@ -119,12 +119,6 @@ module syw_lnode_check (
 
   // port 25 grants in an allowed slot, judged by the mode of two cycles
   // before the grant and the published row and sync state of the grant cycle
-  logic reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk) begin
-    if (!rst_n) reset_seen <= 1'b1;
-  end
-
   logic [1:0] history;
   logic [1:0] sched_pipe;
   logic [1:0] share_pipe;
