@@ -14,6 +14,10 @@ def run_sched(module, n_links=4, seed=1, testcase=None):
     sywrun.run_top(f"sched{n_links}_{module}", module, HERE, n_links, seed=seed, testcase=testcase)
 
 
+def run_shared(module, testcase=None):
+    sywrun.run_top("top4", module, HERE, 4, testcase=testcase)
+
+
 def test_slot_timing():
     run_sched("sched_timing")
 
@@ -32,3 +36,16 @@ def test_local_node():
 
 def test_mode_changes():
     run_sched("sched_modes")
+
+
+# guard invariant at the crossbar entry around mode and sync changes
+def test_sync_rise_race():
+    run_shared("sched_races", "test_sync_rise_race")
+
+
+def test_scheduling_on_race():
+    run_shared("sched_races", "test_scheduling_on_race")
+
+
+def test_guard_on_race():
+    run_shared("sched_races", "test_guard_on_race")

@@ -1,0 +1,10 @@
+import pytest
+
+from known_failing import KNOWN_FAILING
+
+
+def pytest_collection_modifyitems(config, items):
+    for item in items:
+        name = f"{item.path.name}::{item.name}"
+        if name in KNOWN_FAILING:
+            item.add_marker(pytest.mark.xfail(reason=KNOWN_FAILING[name], strict=False))
