@@ -211,3 +211,61 @@ async def test_range_rule(dut):
     await to_cycle(tb, end)
     errors += compare_with_model(tb, watch, model, first, end, "range rule")
     finish(tb, errors)
+
+
+@cocotb.test()
+async def test_swap_in_last_slot(dut):
+    """Swap requests at the start, the middle and near the end of the last
+    published slot of an epoch. The new bank must be published from the next
+    slot 0, with the last slot still showing the old one."""
+    tb, sb, rng = await setup(dut, seed=105)
+    watch = SlotWatch(dut)
+    apb = ApbWatch(dut)
+    errors = []
+    bank = [[0x01, 0x02, 0x03, 0x04], [0x11, 0x12, 0x13, 0x14]]
+    slot = 1024
+    epoch = slot * len(bank[0])
+    await configure_slots(tb, slot, len(bank[0]), k=2)
+    await write_rows(tb, bank[0])
+    await tb.write(REGS.SWAP, 1)
+    await tb.set_ctrl(master=True)
+    await tb.clocks(100)
+    await write_rows(tb, bank[1])
+    await to_cycle(tb, tb.cycle + 5)
+    call = tb.cycle
+    await tb.write(REGS.TOL, 16)
+    latency = apb.last_write(REGS.TOL) - call
+    active = 0
+    ports = (1 << (tb.n + 1)) - 1
+
+    for into in (1, 500, 1000):
+        await tb.write(REGS.IRQ_STATUS, 0xFFFFFFFF)
+        last = watch.epoch_starts[-1] + 3 * slot
+        while last + into - latency - 20 < tb.cycle:
+            last += epoch
+        effect = await timed_write(tb, apb, REGS.SWAP, 1, last + into, latency)
+        pending = None
+        if into < 900:
+            pending = await tb.read(REGS.SWAP) & 1
+        await to_cycle(tb, last + slot + 50)
+        status = await tb.read(REGS.STATUS)
+        irq = await tb.read(REGS.IRQ_STATUS)
+        new = 1 - active
+        before = [(c, k, row & ports) for c, k, row in watch.slot_starts if c <= effect][-1:]
+        after = [(c, k, row & ports) for c, k, row in watch.slot_starts if c > effect][:1]
+        report(tb, f"swap requested {effect - last} cycles into the last published slot",
+               {"slot": before, "next": after, "pending": pending})
+        if before != [(last, 3, bank[active][3])]:
+            errors.append(f"swap at +{into}: request in {effect}, published slot {before}, "
+                          f"expected slot 3 of the old bank from {last}")
+        if after != [(last + slot, 0, bank[new][0])]:
+            errors.append(f"swap at +{into}: next published slot {after}, expected slot 0 of the "
+                          f"new bank at {last + slot}")
+        if pending is not None and pending != 1:
+            errors.append(f"swap at +{into}: SWAP reads {pending} before the epoch start")
+        if status & REGS.STATUS_SWAP_PENDING:
+            errors.append(f"swap at +{into}: SWAP_PENDING still set after the epoch start")
+        if not irq & REGS.IRQ_SWAP_DONE:
+            errors.append(f"swap at +{into}: IRQ_STATUS swap done bit not set")
+        active = new
+    finish(tb, errors)

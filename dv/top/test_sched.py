@@ -23,11 +23,11 @@ def test_slot_timing():
 
 
 def test_time_code_corners():
-    run_sched("sched_codes")
+    run_sched("sched_codes", testcase=["test_forwarding_loops", "test_swap_timing", "test_range_rule"])
 
 
 def test_guard():
-    run_sched("sched_guard")
+    run_sched("sched_guard", testcase=["test_guard_invariant", "test_leads_at_slot_end"])
 
 
 def test_local_node():
@@ -49,3 +49,16 @@ def test_scheduling_on_race():
 
 def test_guard_on_race():
     run_shared("sched_races", "test_guard_on_race")
+
+
+# corner cases of the requirements
+def test_code_at_last_slot_expiry():
+    run_sched("sched_codes", testcase="test_code_at_expiry")
+
+
+def test_third_irrelevant_code_in_flight():
+    run_sched("sched_guard", testcase="test_sync_loss_in_flight")
+
+
+def test_swap_in_last_slot():
+    run_sched("sched_codes", testcase="test_swap_in_last_slot")

@@ -17,7 +17,12 @@ def run_top(module, n_links, seed=1, testcase=None):
 
 
 def test_routing():
-    run_top("top_routing", 4)
+    run_top("top_routing", 4, testcase=[
+        "test_spill_reasons", "test_header_deletion", "test_group_adaptive", "test_distribution"])
+
+
+def test_distribution_member_disconnect():
+    run_top("top_routing", 4, testcase="test_distribution_disconnect")
 
 
 def test_random_traffic():
