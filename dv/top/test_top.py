@@ -38,7 +38,11 @@ def test_all_ports():
 
 
 def test_reset():
-    run_top("top_reset", 4)
+    run_top("top_reset", 4, testcase="test_reset_mid_traffic")
+
+
+def test_reset_scheduled_tunnel_busy():
+    run_top("top_reset", 4, testcase="test_reset_scheduled_tunnel_busy")
 
 
 def test_latency():

@@ -53,6 +53,10 @@ def test_queue_limit():
     run_tunnel("tunnel_corner", 4, "test_queue_limit")
 
 
+def test_refused_segment_followers():
+    run_tunnel("tunnel_corner", 4, "test_refused_segment_followers")
+
+
 def test_short_packets():
     run_tunnel("tunnel_corner", 4, "test_short_packets")
 

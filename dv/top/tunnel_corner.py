@@ -613,3 +613,57 @@ async def test_stopped_link(dut):
         errors.append(f"links 2 and 3: {len(extra)} packets sent while they were stopped")
     errors += await idle_free_errors(tb)
     finish(tb, errors)
+
+
+@cocotb.test()
+async def test_refused_segment_followers(dut):
+    """A later segment refused by its queue limit, followed by more segments
+    of the same packet that would fit. The packet leaves with its first
+    segment and an EEP, the followers are discarded, and the packet is
+    counted once, as ended with EEP. A new packet of the same source then
+    passes."""
+    tb, sb, rng = await setup(dut, seed=110)
+    errors = []
+    if not await tunnel_on(tb):
+        errors.append("STATUS.TUNNEL_RUNNING not set")
+    for link in range(1, tb.n + 1):
+        await tb.set_route(39 + link, [link])
+    await tb.write(REGS.PORT_QUEUE_LIMIT(3), 3)
+    tb.links.set_running(3, False)
+    await ClockCycles(tb.dut.clk, 20)
+    remote = Remote(tb)
+
+    # queue 3 holds its reserve cell, the first segment's cell and the open
+    # packet's reserve, so the two-cell middle segment is refused
+    refused = packet(rng, 42, 64 + 128 + 64 + 40)
+    head, middle, follower, tail = segments(4, refused, [64, 192, 256], eep=False)
+    other = packet(rng, 41, 50)
+    await remote.send([head])
+    await remote.send([middle])
+    await ClockCycles(tb.dut.clk, 300)
+    free_after_refusal = await tb.read(REGS.TUN_FREE)
+    await remote.send([follower, whole(1, other)])
+    await remote.send([tail])
+    await ClockCycles(tb.dut.clk, 300)
+    tb.links.set_running(3, True)
+    await tb.idle(timeout=40000, quiet=400)
+    after = packet(rng, 42, 40)
+    await remote.send([whole(4, after)])
+    await tb.idle(timeout=40000, quiet=400)
+
+    compare_link(tb, 3, [(list(refused[:64]), EEP), (list(after), EOP)], errors, "followers")
+    compare_link(tb, 2, [(list(other), EOP)], errors, "other queue")
+    for chars, end, _ in link_packets(tb, 3):
+        if len(chars) > 64 and chars[:64] == list(refused[:64]):
+            errors.append(f"link 3: {len(chars)} characters, data after the refusal was joined")
+    counters = await tb.global_counters()
+    tb.log.info(f"TUN_FREE after the refusal {free_after_refusal}; "
+                + ", ".join(f"{n} {v}" for n, v in counters.items() if n.startswith("RX_")))
+    want = {"RX_FRAME": 5, "RX_EEP_END": 1}
+    for name, value in counters.items():
+        if name.startswith("RX_") and value != want.get(name, 0):
+            errors.append(f"counter {name}: {value}, expected {want.get(name, 0)}")
+    errors += await port26_errors(tb, counters)
+    errors += await idle_free_errors(tb)
+    errors += await irq_errors(tb, REGS.IRQ_TUN_RX_DROP, "refused segment")
+    finish(tb, errors)
