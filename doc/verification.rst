@@ -119,19 +119,26 @@ builds one Verilator model and runs one or more cocotb tests in it.
      - spill reasons, header deletion, group-adaptive, distribution and a
        disconnect on one member; random traffic against the model with link
        errors, stops and backpressure (two seeds); all 24 ports; reset in
-       mid-traffic with an access on every interface in the first cycle;
-       latency; time-code forwarding and master mode; local node one stream
+       mid-traffic with an access on every interface in the first cycle,
+       once more with scheduling on, guarded ports and the tunnel busy both
+       ways, a time-code in the first cycle and the tunnel used again after
+       it; latency; time-code forwarding and master mode; local node one stream
        each way; tunnel one packet per frame each way
    * - ``dv/top/test_sched.py``
      - slot timing target; time-code at the last slot's expiry, loops, swap
        timing, range rule; guard invariant under random guarded traffic,
        leading characters at slot ends, third irrelevant code mid-packet on
        fail-open and fail-closed ports; in-slot idle target and protocol
-       slots of the local node; mode changes in mid-traffic
+       slots of the local node; mode changes in mid-traffic; swap requested
+       early, midway and late in the last published slot; the guard invariant
+       at the crossbar entry (the grant pulse) for waiting requests released
+       4 cycles before to 4 cycles after synchronization is gained on
+       fail-open ports, scheduling is turned on and a guard is turned on
    * - ``dv/top/test_tunnel.py``
      - transmit target with 24, 4 and 1 links; receive target; minimum
        records at the worst burst; 24 interleaved 4,096-character packets;
-       lost and bad frames mid-packet; queue limit; single packets of 1 to
+       lost and bad frames mid-packet; queue limit; segments that follow a
+       refused later segment; single packets of 1 to
        17 characters; empty packets; tunnel off and on on both sides;
        stopped links; remote restart; resynchronization after a lost
        time-code
@@ -152,15 +159,23 @@ Cover points
    * - output link stop mid-packet (drain)
      - ``test_top.py::test_random_traffic_seed2``, xbar unit
    * - disconnect on one destination of a distribution packet
-     - ``test_top.py::test_routing``
+     - ``test_top.py::test_distribution_member_disconnect``
    * - reset in mid-traffic, access in the first cycle
-     - ``test_top.py::test_reset``
+     - ``test_top.py::test_reset``,
+       ``test_top.py::test_reset_scheduled_tunnel_busy``
    * - time-code in the cycle the last slot expires
-     - ``test_sched.py::test_time_code_corners``, slot unit
+     - ``test_sched.py::test_code_at_last_slot_expiry``, slot unit
    * - third irrelevant code while a guarded packet is mid-flight
-     - ``test_sched.py::test_guard``
-   * - swap requested in the last slot and in an epoch-start cycle
+     - ``test_sched.py::test_third_irrelevant_code_in_flight``
+   * - swap requested in the last slot
+     - ``test_sched.py::test_swap_in_last_slot``, slot unit
+   * - swap requested in and around an epoch-start cycle
      - ``test_sched.py::test_time_code_corners``, slot unit
+   * - guard invariant at the crossbar entry when synchronization is
+       gained, scheduling is turned on or a guard is turned on
+     - ``test_sched.py::test_sync_rise_race``,
+       ``test_sched.py::test_scheduling_on_race``,
+       ``test_sched.py::test_guard_on_race``
    * - early, late, irrelevant, resynchronization, range rejection
      - slot unit and ``test_slot_model.py``
    * - lost frame in the middle of a segmented packet
@@ -169,6 +184,8 @@ Cover points
      - ``test_tunnel.py::test_bad_frame``
    * - full queue drops a whole packet
      - ``test_tunnel.py::test_queue_limit``
+   * - segments after a refused later segment are discarded
+     - ``test_tunnel.py::test_refused_segment_followers``
    * - every receive cell reused
      - tun_rx unit ``cells_reused``
 
@@ -223,7 +240,15 @@ weakness found by probing or reasoning, with its reason.
        race.
      - The start window of the decision cycle was open. The specification
        states the exception, and the guard checker asserts only grants
-       decided and taking effect under the slot rules.
+       decided and taking effect under the slot rules. The top-level tests
+       ``test_sync_rise_race``, ``test_scheduling_on_race`` and
+       ``test_guard_on_race`` check the requirement without the exception
+       and fail at offset 0 on every port they guard. They run as expected
+       failures from the list in ``dv/top/known_failing.py``.
+   * - A later segment refused because the receive buffer has no free cell
+       is not tested at the top level. Only the queue-limit refusal is.
+     - Filling the buffer takes about 65 KB of frames, and the test was not
+       written.
    * - The crossbar's worst setup slack before placement is 4.6 ps
        (``make synth``), on the path from the slot engine's closing flag
        through the guard's start window and the port request into the
@@ -246,9 +271,6 @@ weakness found by probing or reasoning, with its reason.
        the slot unit bench, which advances the engine's epoch counter by a
        deposit instead of simulating about 86 million cycles.
      - Simulation time.
-   * - Segments that follow a refused later segment of the same packet are
-       not tested.
-     - Not yet written.
    * - Random traffic runs on two fixed seeds at the top level.
      - CI time.
    * - Top-level random traffic with seeds 5, 10, 11 and 12 stops at time 0
