@@ -138,7 +138,8 @@ builds one Verilator model and runs one or more cocotb tests in it.
      - transmit target with 24, 4 and 1 links; receive target; minimum
        records at the worst burst; 24 interleaved 4,096-character packets;
        lost and bad frames mid-packet; queue limit; segments that follow a
-       refused later segment; single packets of 1 to
+       later segment refused by its queue limit or for want of free cells;
+       single packets of 1 to
        17 characters; empty packets; tunnel off and on on both sides;
        stopped links; remote restart; resynchronization after a lost
        time-code
@@ -185,7 +186,8 @@ Cover points
    * - full queue drops a whole packet
      - ``test_tunnel.py::test_queue_limit``
    * - segments after a refused later segment are discarded
-     - ``test_tunnel.py::test_refused_segment_followers``
+     - ``test_tunnel.py::test_refused_segment_followers``,
+       ``test_tunnel.py::test_refused_segment_followers_no_cell``
    * - every receive cell reused
      - tun_rx unit ``cells_reused``
 
@@ -245,10 +247,6 @@ weakness found by probing or reasoning, with its reason.
        ``test_guard_on_race`` check the requirement without the exception
        and fail at offset 0 on every port they guard. They run as expected
        failures from the list in ``dv/top/known_failing.py``.
-   * - A later segment refused because the receive buffer has no free cell
-       is not tested at the top level. Only the queue-limit refusal is.
-     - Filling the buffer takes about 65 KB of frames, and the test was not
-       written.
    * - The crossbar's worst setup slack before placement is 4.6 ps
        (``make synth``), on the path from the slot engine's closing flag
        through the guard's start window and the port request into the

@@ -57,6 +57,10 @@ def test_refused_segment_followers():
     run_tunnel("tunnel_corner", 4, "test_refused_segment_followers")
 
 
+def test_refused_segment_followers_no_cell():
+    run_tunnel("tunnel_corner", 4, "test_refused_segment_followers_no_cell")
+
+
 def test_short_packets():
     run_tunnel("tunnel_corner", 4, "test_short_packets")
 

@@ -667,3 +667,81 @@ async def test_refused_segment_followers(dut):
     errors += await idle_free_errors(tb)
     errors += await irq_errors(tb, REGS.IRQ_TUN_RX_DROP, "refused segment")
     finish(tb, errors)
+
+
+async def fill_free(tb, remote, rng, target, queues):
+    """Whole packets into stopped queues until TUN_FREE reads `target`. A
+    whole packet takes the queue's reserve cell for its first data cell and
+    one new cell for each further data cell and for the queue's next reserve,
+    so a 256-byte packet takes 4 free cells and a 64-byte one takes 1."""
+    free = await tb.read(REGS.TUN_FREE)
+    turn = 0
+    while free > target:
+        big = min((free - target) // 4, 5)
+        size = 256 if big else 64
+        count = big if big else min(free - target, 20)
+        records = []
+        for _ in range(count):
+            queue = queues[turn % len(queues)]
+            turn += 1
+            records.append(whole(queue, packet(rng, 39 + queue, size)))
+        await remote.send(records)
+        await ClockCycles(tb.dut.clk, 100)
+        now = await tb.read(REGS.TUN_FREE)
+        taken = count * (4 if big else 1)
+        if now != free - taken:
+            return now, f"TUN_FREE {now} after {count} packets of {size} bytes, expected {free - taken}"
+        free = now
+    return free, None
+
+
+@cocotb.test()
+async def test_refused_segment_followers_no_cell(dut):
+    """As above, but the later segment is refused because the buffer has too
+    few free cells. Queues 1 to 3 are filled until five cells are free, the
+    first segment of a packet for queue 4 takes two (its cell and the open
+    packet's reserve, plus the queue's next reserve in place of the one it
+    used), and its four-cell middle segment then finds three."""
+    tb, sb, rng = await setup(dut, seed=111)
+    errors = []
+    if not await tunnel_on(tb):
+        errors.append("STATUS.TUNNEL_RUNNING not set")
+    for link in range(1, tb.n + 1):
+        await tb.set_route(39 + link, [link])
+        await tb.write(REGS.PORT_QUEUE_LIMIT(link), 1024)
+        tb.links.set_running(link, False)
+    await ClockCycles(tb.dut.clk, 20)
+    remote = Remote(tb)
+    free, problem = await fill_free(tb, remote, rng, 5, [1, 2, 3])
+    if problem:
+        errors.append(problem)
+    await tb.clear_counters()
+
+    refused = packet(rng, 43, 64 + 256 + 64 + 40)
+    head, middle, follower, tail = segments(5, refused, [64, 320, 384])
+    await remote.send([head])
+    await ClockCycles(tb.dut.clk, 100)
+    after_head = await tb.read(REGS.TUN_FREE)
+    if after_head != free - 2:
+        errors.append(f"TUN_FREE {after_head} after the first segment, expected {free - 2}")
+    await remote.send([middle])
+    await remote.send([follower])
+    await remote.send([tail])
+    await ClockCycles(tb.dut.clk, 300)
+    tb.links.set_running(4, True)
+    await tb.idle(timeout=40000, quiet=400)
+    after = packet(rng, 43, 40)
+    await remote.send([whole(5, after)])
+    await tb.idle(timeout=40000, quiet=400)
+
+    compare_link(tb, 4, [(list(refused[:64]), EEP), (list(after), EOP)], errors, "no cell")
+    counters = await tb.global_counters()
+    tb.log.info(f"TUN_FREE {free} before the packet, {after_head} after its first segment; "
+                + ", ".join(f"{n} {v}" for n, v in counters.items() if n.startswith("RX_")))
+    want = {"RX_FRAME": 5, "RX_EEP_END": 1}
+    for name, value in counters.items():
+        if name.startswith("RX_") and value != want.get(name, 0):
+            errors.append(f"counter {name}: {value}, expected {want.get(name, 0)}")
+    errors += await port26_errors(tb, counters)
+    errors += await irq_errors(tb, REGS.IRQ_TUN_RX_DROP, "refused segment")
+    finish(tb, errors)
