@@ -13,7 +13,6 @@ DTS = 1024
 SOURCES = (1, 2)
 DESTINATION = {1: 3, 2: 4}
 OFFSETS = range(-4, 5)
-SPAN = 4
 
 
 class GrantWatch:
