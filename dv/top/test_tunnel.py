@@ -85,6 +85,19 @@ def test_stopped_link():
     run_tunnel("tunnel_corner", 4, "test_stopped_link")
 
 
+# sessions and time-code records
+def test_restart_first_frame_lost():
+    run_tunnel("tunnel_session", 4, "test_restart_first_frame_lost")
+
+
+def test_session_register():
+    run_tunnel("tunnel_session", 4, "test_session_register")
+
+
+def test_time_code_records():
+    run_tunnel("tunnel_session", 4, "test_time_code_records")
+
+
 # slot engine resynchronization through an out-of-sequence code
 def test_resync_after_lost_code():
     run_tunnel("tunnel_sync", 4, "test_resync_after_lost_code")

@@ -84,7 +84,7 @@ async def reset_in_traffic(tb, sb, rng, errors, mac_cut=False, code_link=None):
     sb.expected.clear()
     sb.reset_eeps.clear()
     sb.errors.clear()
-    sb.tunnel_checker.restart()
+    sb.tunnel_checker.reset()
     tb.router = type(tb.router)(tb.n)
     tb.tunnel = type(tb.tunnel)()
     tb.ctrl = 0
@@ -215,7 +215,7 @@ def cut_frame_errors(tb, sb):
                       f"tuser {user}, last byte {data[-1:].hex()}")
     else:
         sb.reset_eeps[tb.tunnel_port] = sb.reset_eeps.get(tb.tunnel_port, 0) + 1
-        sb.tunnel_checker.restart()
+        sb.tunnel_checker.reset()
     for data, user, _ in frames[1:]:
         sb.tunnel_checker.frame(data) if not user else errors.append(
             f"MAC transmit stream: second frame with tuser after the reset, {len(data)} bytes")

@@ -230,13 +230,13 @@ async def wait_frames(tb, count, timeout):
 
 def take_frames(tb, checker=None):
     """Frames the MAC model took since the last call, as (first beat cycle,
-    bytes). The aborted one-beat frame owed after reset restarts `checker`,
+    bytes). The aborted one-beat frame owed after reset resets `checker`,
     and every other frame is handed to it."""
     frames = []
     for data, user, frame in tb.mac_tx.frames():
         if user and len(data) == 1 and data[0] == 0:
             if checker is not None:
-                checker.restart()
+                checker.reset()
             continue
         if user and checker is not None:
             checker.errors.append(f"frame of {len(data)} bytes with tuser set")

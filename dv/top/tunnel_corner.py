@@ -23,18 +23,22 @@ class Remote:
     """Far end of the tunnel: numbers the frames it sends and keeps the
     receiver model up to date with every frame the block sees."""
 
-    def __init__(self, tb):
+    def __init__(self, tb, session=1):
         self.tb = tb
         self.model = TunnelReceiver(tb.tunnel, tb.router)
         self.model.set_on(True)
         self.sequence = 0
+        self.session = session
 
     async def send(self, records, bad=False, lost=False, restart=False):
+        """With `restart` the far end starts a new session: the next session
+        number, sequence zero and RESTART set."""
         config = self.tb.tunnel
         if restart:
             self.sequence = 0
+            self.session = (self.session + 1) & 0xFFFF
         frame = build_frame(config, self.sequence, records, dst=config.local, src=config.remote,
-                            restart=restart)
+                            restart=restart, session=self.session)
         self.sequence = (self.sequence + 1) & 0xFFFF
         if lost:
             return

@@ -6,7 +6,7 @@ from scapy.packet import Raw
 
 from .routing import EEP, EOP
 
-VERSION = 0x01
+VERSION = 0x02
 MIN_FRAME = 60
 SEGMENT_MAX = 256
 HEADER_BYTES = 8
@@ -84,6 +84,7 @@ class Frame:
     count: int = None
     length: int = 0
     restart: bool = False
+    session: int = 0
 
 
 class FrameError(Exception):
@@ -100,9 +101,9 @@ def encode_records(records):
 
 
 def build_frame(config, sequence, records, dst=None, src=None, ethertype=None,
-                vlan=None, version=VERSION, count=None, pad=True, restart=False):
+                vlan=None, version=VERSION, count=None, pad=True, restart=False, session=0):
     """Frame bytes as the tunnel sends them, FCS excluded. `restart` marks the
-    first frame after a reset or after the tunnel is turned on."""
+    first frame of a session, and every frame carries its `session` number."""
     dst = config.remote if dst is None else dst
     src = config.local if src is None else src
     ethertype = config.ethertype if ethertype is None else ethertype
@@ -110,7 +111,7 @@ def build_frame(config, sequence, records, dst=None, src=None, ethertype=None,
         vlan = config.tci
     header = struct.pack(
         ">BBHHH", version, FLAG_RESTART if restart else 0, sequence & 0xFFFF,
-        len(records) if count is None else count, 0,
+        len(records) if count is None else count, session & 0xFFFF,
     )
     payload = header + encode_records(records)
     ether = Ether(dst=mac_text(dst), src=mac_text(src))
@@ -143,17 +144,19 @@ def parse_header(data):
 
 def parse_frame(data, strict=False):
     """Decode a frame. With `strict`, also check what a transmitter must
-    produce: zero reserved fields, zero padding and the record count."""
+    produce: zero reserved flags, zero padding and the record count. A frame
+    with more than one time-code record is malformed either way."""
     frame, payload = parse_header(data)
     if len(payload) < HEADER_BYTES:
         raise FrameError("no tunnel header")
-    version, flags, sequence, count, reserved2 = struct.unpack(">BBHHH", payload[:8])
+    version, flags, sequence, count, session = struct.unpack(">BBHHH", payload[:8])
     frame.version, frame.sequence, frame.count = version, sequence, count
     frame.restart = bool(flags & FLAG_RESTART)
+    frame.session = session
     if version != VERSION:
         raise FrameError(f"version {version:#x}")
-    if strict and (flags & ~FLAG_RESTART or reserved2):
-        raise FrameError("reserved header field not zero")
+    if strict and flags & ~FLAG_RESTART:
+        raise FrameError("reserved flag bits not zero")
     offset = HEADER_BYTES
     while len(frame.records) < count:
         if offset + 4 > len(payload):
@@ -180,6 +183,8 @@ def parse_frame(data, strict=False):
         elif kind == REC_TCODE:
             if strict and word & 0x3FFFFF00:
                 raise FrameError(f"bad time-code record {word:#010x}")
+            if any(isinstance(r, TimeCodeRecord) for r in frame.records):
+                raise FrameError("second time-code record")
             frame.records.append(TimeCodeRecord(word & 0x3F, word >> 6 & 3))
         else:
             raise FrameError(f"record type {kind}")
@@ -193,9 +198,13 @@ def parse_frame(data, strict=False):
 
 class TunnelTxChecker:
     """Rebuilds the packets sent through the tunnel from the MAC's frames and
-    checks the transmit rules on every frame."""
+    checks the transmit rules on every frame.
 
-    def __init__(self, config, n_links):
+    `session_base` follows TUN_SESSION.SESSION: a session takes the next
+    number when it starts and writes it back. Call `restart` when the tunnel
+    is turned on again and `reset` after a reset of the block."""
+
+    def __init__(self, config, n_links, session_base=0):
         self.config = config
         self.n_links = n_links
         self.sequence = 0
@@ -205,11 +214,20 @@ class TunnelTxChecker:
         self.time_codes = []
         self.frames = 0
         self.errors = []
+        self.session_base = session_base & 0xFFFF
+        self.session = None
 
     def restart(self):
         self.sequence = 0
         self.first = True
         self.open = {}
+
+    def reset(self):
+        self.restart()
+        self.session_base = 0
+
+    def write_session(self, value):
+        self.session_base = value & 0xFFFF
 
     def _error(self, text):
         self.errors.append(f"frame {self.frames}: {text}")
@@ -236,6 +254,11 @@ class TunnelTxChecker:
             self._error(f"sequence {frame.sequence}, expected {self.sequence}")
         if frame.restart != self.first:
             self._error(f"restart flag {int(frame.restart)}, expected {int(self.first)}")
+        if self.first:
+            self.session = (self.session_base + 1) & 0xFFFF
+            self.session_base = self.session
+        if frame.session != self.session:
+            self._error(f"session {frame.session}, expected {self.session}")
         self.sequence = (frame.sequence + 1) & 0xFFFF
         self.first = False
         for record in frame.records:
@@ -275,14 +298,15 @@ class TunnelReceiver:
 
     Each good frame is applied at commit. Delivered packets are listed per
     queue (1 to 25 direct, 26 for group-adaptive and distribution) with the
-    characters that leave the router and their end marker. Queue limits and
-    cell exhaustion are modelled by cell counts only, without reader timing."""
+    characters that leave the router and their end marker. Queue limits,
+    cell exhaustion and reader timing are not modelled."""
 
     def __init__(self, config, router):
         self.config = config
         self.router = router
         self.on = False
         self.expected = None
+        self.session = 0
         self.contexts = {}
         self.queues = {p: [] for p in range(1, router.ports + 1)}
         self.time_codes = []
@@ -339,12 +363,17 @@ class TunnelReceiver:
             self._count("bad")
             return "bad"
         self._count("good")
-        gap = self.expected is not None and frame.sequence != self.expected
+        new_session = self.expected is not None and (
+            frame.session != self.session or frame.restart
+        )
+        reference = 0 if new_session else self.expected
+        gap = self.expected is not None and frame.sequence != reference
         if gap:
             self._count("gap")
-        if gap or frame.restart:
+        if gap or new_session:
             for source in list(self.contexts):
                 self._end_eep(source)
+        self.session = frame.session
         self.expected = (frame.sequence + 1) & 0xFFFF
         for record in frame.records:
             if isinstance(record, TimeCodeRecord):

@@ -1,6 +1,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 
 from sywmodel import (  # noqa: E402
@@ -19,6 +21,7 @@ from sywmodel import (  # noqa: E402
 )
 from sywmodel.routing import EEP, EOP  # noqa: E402
 from sywmodel.slot import FRACTION, SlotEngine, run  # noqa: E402
+from sywmodel.tunnel import FrameError  # noqa: E402
 
 
 def test_register_header():
@@ -120,51 +123,121 @@ def test_frame_round_trip():
     config = TunnelConfig(vlan_en=True, tci=0x6123)
     records = [DataRecord(3, bytes(range(13)), first=True, last=False), TimeCodeRecord(9, 1),
                DataRecord(3, b"", first=False, last=True, eep=True)]
-    data = build_frame(config, 7, records)
+    data = build_frame(config, 7, records, session=0x1235)
+    assert data[18:20] == bytes([0x02, 0x00]) and data[24:26] == bytes([0x12, 0x35])
     frame = parse_frame(data, strict=True)
     assert frame.vlan == 0x6123 and frame.sequence == 7 and frame.count == 3
+    assert frame.session == 0x1235
     checker = TunnelTxChecker(TunnelConfig(vlan_en=True, tci=0x6123), 4)
     checker.sequence = 7
     checker.first = False
+    checker.session = 0x1235
     checker.frame(data)
     assert not checker.errors
     assert checker.packets[0][:3] == (3, list(range(13)), EEP)
 
 
-def test_restart_flag():
+def test_two_time_code_records():
+    config = TunnelConfig()
+    records = [TimeCodeRecord(1), DataRecord(2, bytes([3, 1])), TimeCodeRecord(2)]
+    data = build_frame(config, 0, records, dst=config.local)
+    with pytest.raises(FrameError):
+        parse_frame(data)
+    receiver = TunnelReceiver(config, Router(4))
+    receiver.set_on(True)
+    assert receiver.frame(data) == "bad"
+    assert receiver.time_codes == [] and receiver.queues[3] == []
+    assert receiver.expected is None
+    one = build_frame(config, 0, records[:2], dst=config.local)
+    assert receiver.frame(one) == "good" and receiver.time_codes == [(1, 0)]
+
+
+def test_restart_flag_and_session():
     config = TunnelConfig()
     records = [DataRecord(2, bytes([3, 1]))]
-    data = build_frame(config, 0, records, restart=True)
+    data = build_frame(config, 0, records, restart=True, session=1)
     assert data[15] == 0x01
     assert parse_frame(data, strict=True).restart
     assert not parse_frame(build_frame(config, 0, records), strict=True).restart
     checker = TunnelTxChecker(config, 4)
     checker.frame(data)
-    checker.frame(build_frame(config, 1, records))
+    checker.frame(build_frame(config, 1, records, session=1))
     assert not checker.errors
-    checker.frame(build_frame(config, 2, records, restart=True))
+    checker.frame(build_frame(config, 2, records, restart=True, session=1))
     checker.restart()
-    checker.frame(build_frame(config, 0, records))
+    checker.frame(build_frame(config, 0, records, session=2))
     assert len(checker.errors) == 2
+    checker.frame(build_frame(config, 1, records, session=3))
+    assert len(checker.errors) == 3
+
+    # a written SESSION is the base of the next session, a reset clears it
+    checker = TunnelTxChecker(config, 4)
+    checker.write_session(0x1234)
+    checker.frame(build_frame(config, 0, records, restart=True, session=0x1235))
+    checker.reset()
+    checker.frame(build_frame(config, 0, records, restart=True, session=1))
+    checker.restart()
+    checker.write_session(0xFFFF)
+    checker.frame(build_frame(config, 0, records, restart=True, session=0))
+    assert not checker.errors
 
 
-def test_receive_restart():
+def test_receive_session():
     router = Router(4)
     config = TunnelConfig()
     receiver = TunnelReceiver(config, router)
     receiver.set_on(True)
     opening = DataRecord(2, bytes([3, 1, 2]), first=True, last=False)
     tail = DataRecord(2, bytes([7]), first=False, last=True)
-    assert receiver.frame(build_frame(config, 65535, [opening], dst=config.local)) == "good"
-    # the restarted remote's first frame carries the number the receiver expects
-    assert receiver.frame(build_frame(config, 0, [tail], dst=config.local, restart=True)) == "good"
+
+    def send(sequence, session, records, restart=False, bad=False):
+        data = build_frame(config, sequence, records, dst=config.local, restart=restart,
+                           session=session)
+        return receiver.frame(data, bad=bad)
+
+    # the first frame takes any session and number
+    assert send(65535, 1, [opening]) == "good"
+    assert receiver.session == 1 and receiver.expected == 0
+
+    # a new session with RESTART and number 0: the open packet ends, no gap
+    assert send(0, 2, [tail], restart=True) == "good"
     assert receiver.counts.get("gap", 0) == 0
     assert receiver.counts["eep_end"] == 1 and receiver.counts["orphan"] == 1
     assert receiver.queues[3] == [([1, 2], EEP, receiver.queues[3][0][2])]
-    assert receiver.frame(build_frame(config, 1, [opening], dst=config.local)) == "good"
-    assert receiver.frame(build_frame(config, 0, [tail], dst=config.local, restart=True)) == "good"
-    assert receiver.counts["gap"] == 1 and receiver.counts["eep_end"] == 2
-    assert receiver.expected == 1
+
+    # a new session without RESTART, number 0: the same
+    assert send(1, 2, [opening]) == "good"
+    assert send(0, 3, [tail]) == "good"
+    assert receiver.counts.get("gap", 0) == 0 and receiver.counts["eep_end"] == 2
+    assert receiver.counts["orphan"] == 2
+
+    # first frame of the new session lost, and the losses end exactly at the
+    # number the receiver expects: the session tells, and the gap is counted
+    assert send(1, 3, [opening]) == "good"
+    assert receiver.expected == 2
+    assert send(2, 4, [tail]) == "good"
+    assert receiver.counts["gap"] == 1 and receiver.counts["eep_end"] == 3
+    assert receiver.counts["orphan"] == 3
+    assert all(len(chars) == 2 for chars, _, _ in receiver.queues[3])
+
+    # RESTART in the same session starts a new one too
+    assert send(3, 4, [opening]) == "good"
+    assert send(0, 4, [tail], restart=True) == "good"
+    assert receiver.counts["eep_end"] == 4 and receiver.counts["gap"] == 1
+
+    # a bad frame of a new session changes nothing
+    assert send(1, 4, [opening]) == "good"
+    assert send(0, 9, [tail], bad=True) == "bad"
+    assert receiver.session == 4 and receiver.expected == 2
+    assert send(2, 4, [tail]) == "good"
+    assert receiver.queues[3][-1][:2] == ([1, 2, 7], EOP)
+
+    # turning the tunnel off keeps the session, the next frame is taken as it is
+    receiver.set_on(False)
+    assert receiver.session == 4
+    receiver.set_on(True)
+    assert send(7, 5, [opening]) == "good"
+    assert receiver.counts["eep_end"] == 4 and receiver.counts["gap"] == 1
 
 
 def test_receive_gap_and_orphan():

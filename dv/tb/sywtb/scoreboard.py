@@ -140,7 +140,7 @@ class Scoreboard:
             if user:
                 if len(data) == 1 and data[0] == 0:
                     self.reset_eeps[tb.tunnel_port] = self.reset_eeps.get(tb.tunnel_port, 0) + 1
-                    self.tunnel_checker.restart()
+                    self.tunnel_checker.reset()
                 else:
                     self.errors.append(f"MAC: frame of {len(data)} bytes with tuser set")
                 continue
