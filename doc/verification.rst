@@ -141,7 +141,9 @@ builds one Verilator model and runs one or more cocotb tests in it.
        later segment refused by its queue limit or for want of free cells;
        single packets of 1 to
        17 characters; empty packets; tunnel off and on on both sides;
-       stopped links; remote restart; resynchronization after a lost
+       stopped links; remote restart; first frame of a new session lost,
+       with the losses ending at the expected number; the session register;
+       a frame with two time-code records; resynchronization after a lost
        time-code
 
 Cover points
@@ -181,6 +183,8 @@ Cover points
      - slot unit and ``test_slot_model.py``
    * - lost frame in the middle of a segmented packet
      - ``test_tunnel.py::test_lost_frame``
+   * - first frame of a new far-end session lost
+     - ``test_tunnel.py::test_restart_first_frame_lost``
    * - bad frame in the middle of a segmented packet
      - ``test_tunnel.py::test_bad_frame``
    * - full queue drops a whole packet
@@ -235,7 +239,12 @@ weakness found by probing or reasoning, with its reason.
      - The RESTART flag travels only in the first frame, and the
        transmitter keeps no state across a restart that could mark later
        frames. Found by the Murphi message model, reproduced by the tun_rx
-       unit case ``restart_hidden_by_loss``.
+       unit case ``restart_hidden_by_loss``. The session number in every
+       frame closes it. The reference model and the top-level tests already
+       use that frame format (version 2), so every top-level test that sends
+       or receives tunnel frames fails on a design that still sends
+       version 1. These tests run as expected failures from the list in
+       ``dv/top/known_failing.py`` until the design carries the session.
    * - On a fail-open port, a grant decided while unsynchronized can take
        effect in the first synchronized cycle, in a slot that does not allow
        the port. Turning scheduling or the guard on has the same one-cycle
@@ -258,8 +267,12 @@ weakness found by probing or reasoning, with its reason.
    * - No layout, gate-level test or coverage target.
      - ``make pnr`` and ``make coverage`` are not built. At 358,192 cells
        the layout must run unit by unit.
-   * - Only the last time-code record of a received frame is delivered.
-     - The receiver holds one time-code per frame until the commit.
+   * - The design delivers only the last time-code record of a received
+       frame, where a frame with more than one is to be malformed and
+       rolled back. ``test_tunnel.py::test_time_code_records`` checks the
+       rule and is listed as failing.
+     - The receiver holds one time-code per frame until the commit, and a
+       transmitter never sends more.
    * - A frame from a MAC that breaks the beat contract loses beats in the
        receive FIFO and is rolled back as bad.
      - The FIFO absorbs only the contracted bursts.
