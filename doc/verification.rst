@@ -138,19 +138,32 @@ builds one Verilator model and runs one or more cocotb tests in it.
        errors, stops and backpressure (six seeds); all 24 ports; reset in
        mid-traffic with an access on every interface in the first cycle;
        latency; time-code forwarding and master mode; local node one stream
+       errors, stops and backpressure (two seeds); all 24 ports; reset in
+       mid-traffic with an access on every interface in the first cycle,
+       once more with scheduling on, guarded ports and the tunnel busy both
+       ways, a time-code in the first cycle and the tunnel used again after
+       it; latency; time-code forwarding and master mode; local node one stream
        each way; tunnel one packet per frame each way
    * - ``dv/top/test_sched.py``
      - slot timing target; time-code at the last slot's expiry, loops, swap
        timing, range rule; guard invariant under random guarded traffic,
        leading characters at slot ends, third irrelevant code mid-packet on
        fail-open and fail-closed ports; in-slot idle target and protocol
-       slots of the local node; mode changes in mid-traffic
+       slots of the local node; mode changes in mid-traffic; swap requested
+       early, midway and late in the last published slot; the guard invariant
+       at the crossbar entry (the grant pulse) for waiting requests released
+       4 cycles before to 4 cycles after synchronization is gained on
+       fail-open ports, scheduling is turned on and a guard is turned on
    * - ``dv/top/test_tunnel.py``
      - transmit target with 24, 4 and 1 links; receive target; minimum
        records at the worst burst; 24 interleaved 4,096-character packets;
-       lost and bad frames mid-packet; queue limit; single packets of 1 to
+       lost and bad frames mid-packet; queue limit; segments that follow a
+       later segment refused by its queue limit or for want of free cells;
+       single packets of 1 to
        17 characters; empty packets; tunnel off and on on both sides;
-       stopped links; remote restart; resynchronization after a lost
+       stopped links; remote restart; first frame of a new session lost,
+       with the losses ending at the expected number; the session register;
+       a frame with two time-code records; resynchronization after a lost
        time-code
 
 Cover points
@@ -204,7 +217,24 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
      - ``c_swap_last_slot``: a swap request while synchronized in slot
        C_TS - 1; ``c_swap_epoch_start``: a swap request in an internal epoch
        start cycle
+   * - disconnect on one destination of a distribution packet
+     - ``test_top.py::test_distribution_member_disconnect``
+   * - reset in mid-traffic, access in the first cycle
+     - ``test_top.py::test_reset``,
+       ``test_top.py::test_reset_scheduled_tunnel_busy``
+   * - time-code in the cycle the last slot expires
+     - ``test_sched.py::test_code_at_last_slot_expiry``, slot unit
+   * - third irrelevant code while a guarded packet is mid-flight
+     - ``test_sched.py::test_third_irrelevant_code_in_flight``
+   * - swap requested in the last slot
+     - ``test_sched.py::test_swap_in_last_slot``, slot unit
+   * - swap requested in and around an epoch-start cycle
      - ``test_sched.py::test_time_code_corners``, slot unit
+   * - guard invariant at the crossbar entry when synchronization is
+       gained, scheduling is turned on or a guard is turned on
+     - ``test_sched.py::test_sync_rise_race``,
+       ``test_sched.py::test_scheduling_on_race``,
+       ``test_sched.py::test_guard_on_race``
    * - early, late, irrelevant, resynchronization, range rejection
      - ``c_code_early``, ``c_code_late``, ``c_code_irrelevant``,
        ``c_code_third_irrelevant``, ``c_code_resync``, ``c_range_reject``:
@@ -214,6 +244,8 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
      - ``c_lost_frame_mid_packet``: a frame with a sequence gap while a
        source context holds a committed open packet
      - ``test_tunnel.py::test_lost_frame``
+   * - first frame of a new far-end session lost
+     - ``test_tunnel.py::test_restart_first_frame_lost``
    * - bad frame in the middle of a segmented packet
      - ``c_bad_frame_mid_packet``: a rollback while a source context holds a
        committed open packet
@@ -221,6 +253,9 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
    * - full queue drops a whole packet
      - ``c_queue_full_drop``: the receiver's queue drop event
      - ``test_tunnel.py::test_queue_limit``
+   * - segments after a refused later segment are discarded
+     - ``test_tunnel.py::test_refused_segment_followers``,
+       ``test_tunnel.py::test_refused_segment_followers_no_cell``
    * - every receive cell reused
      - ``c_every_cell_reused``: each of the 1,024 cells has been taken from
        the free map twice
@@ -280,6 +315,29 @@ weakness found by probing or reasoning, with its reason.
        and, when its first frame seen is not number 0, a gap are counted.
        ``TUN_SESSION`` shows the current receive session.
      - No counter was added.
+   * - A remote restart whose first frame is lost, followed by losses that
+       exactly cover the receiver's expected sequence number, lets a
+       continuation join a packet left open before the restart.
+     - The RESTART flag travels only in the first frame, and the
+       transmitter keeps no state across a restart that could mark later
+       frames. Found by the Murphi message model, reproduced by the tun_rx
+       unit case ``restart_hidden_by_loss``. The session number in every
+       frame closes it. The reference model and the top-level tests already
+       use that frame format (version 2), so every top-level test that sends
+       or receives tunnel frames fails on a design that still sends
+       version 1. These tests run as expected failures from the list in
+       ``dv/top/known_failing.py`` until the design carries the session.
+   * - On a fail-open port, a grant decided while unsynchronized can take
+       effect in the first synchronized cycle, in a slot that does not allow
+       the port. Turning scheduling or the guard on has the same one-cycle
+       race.
+     - The start window of the decision cycle was open. The specification
+       states the exception, and the guard checker asserts only grants
+       decided and taking effect under the slot rules. The top-level tests
+       ``test_sync_rise_race``, ``test_scheduling_on_race`` and
+       ``test_guard_on_race`` check the requirement without the exception
+       and fail at offset 0 on every port they guard. They run as expected
+       failures from the list in ``dv/top/known_failing.py``.
    * - The crossbar's worst setup slack before placement is 4.6 ps
        (``make synth``), on the path from the slot engine's closing flag
        through the guard's start window and the port request into the
@@ -299,6 +357,15 @@ weakness found by probing or reasoning, with its reason.
    * - No layout or gate-level test.
      - ``make pnr`` is not built. At 358,192 cells the layout must run unit
        by unit.
+   * - No layout, gate-level test or coverage target.
+     - ``make pnr`` and ``make coverage`` are not built. At 358,192 cells
+       the layout must run unit by unit.
+   * - The design delivers only the last time-code record of a received
+       frame, where a frame with more than one is to be malformed and
+       rolled back. ``test_tunnel.py::test_time_code_records`` checks the
+       rule and is listed as failing.
+     - The receiver holds one time-code per frame until the commit, and a
+       transmitter never sends more.
    * - A frame from a MAC that breaks the beat contract loses beats in the
        receive FIFO and is rolled back as bad.
      - The FIFO absorbs only the contracted bursts.
@@ -313,6 +380,7 @@ weakness found by probing or reasoning, with its reason.
      - Not yet written.
    * - Random traffic runs on six fixed seeds at the top level (1, 2, 5, 10,
        11 and 12).
+   * - Random traffic runs on two fixed seeds at the top level.
      - CI time.
    * - Mutants M005, M016, M029 and M030 of the tunnel receiver survive
        their test.

@@ -14,16 +14,20 @@ def run_sched(module, n_links=4, seed=1, testcase=None):
     sywrun.run_top(f"sched{n_links}_{module}", module, HERE, n_links, seed=seed, testcase=testcase)
 
 
+def run_shared(module, testcase=None):
+    sywrun.run_top("top4", module, HERE, 4, testcase=testcase)
+
+
 def test_slot_timing():
     run_sched("sched_timing")
 
 
 def test_time_code_corners():
-    run_sched("sched_codes")
+    run_sched("sched_codes", testcase=["test_forwarding_loops", "test_swap_timing", "test_range_rule"])
 
 
 def test_guard():
-    run_sched("sched_guard")
+    run_sched("sched_guard", testcase=["test_guard_invariant", "test_leads_at_slot_end"])
 
 
 def test_local_node():
@@ -32,3 +36,29 @@ def test_local_node():
 
 def test_mode_changes():
     run_sched("sched_modes")
+
+
+# guard invariant at the crossbar entry around mode and sync changes
+def test_sync_rise_race():
+    run_shared("sched_races", "test_sync_rise_race")
+
+
+def test_scheduling_on_race():
+    run_shared("sched_races", "test_scheduling_on_race")
+
+
+def test_guard_on_race():
+    run_shared("sched_races", "test_guard_on_race")
+
+
+# corner cases of the requirements
+def test_code_at_last_slot_expiry():
+    run_sched("sched_codes", testcase="test_code_at_expiry")
+
+
+def test_third_irrelevant_code_in_flight():
+    run_sched("sched_guard", testcase="test_sync_loss_in_flight")
+
+
+def test_swap_in_last_slot():
+    run_sched("sched_codes", testcase="test_swap_in_last_slot")

@@ -17,7 +17,12 @@ def run_top(module, n_links, seed=1, testcase=None):
 
 
 def test_routing():
-    run_top("top_routing", 4)
+    run_top("top_routing", 4, testcase=[
+        "test_spill_reasons", "test_header_deletion", "test_group_adaptive", "test_distribution"])
+
+
+def test_distribution_member_disconnect():
+    run_top("top_routing", 4, testcase="test_distribution_disconnect")
 
 
 def test_random_traffic():
@@ -50,7 +55,11 @@ def test_all_ports():
 
 
 def test_reset():
-    run_top("top_reset", 4)
+    run_top("top_reset", 4, testcase="test_reset_mid_traffic")
+
+
+def test_reset_scheduled_tunnel_busy():
+    run_top("top_reset", 4, testcase="test_reset_scheduled_tunnel_busy")
 
 
 def test_latency():

@@ -53,6 +53,14 @@ def test_queue_limit():
     run_tunnel("tunnel_corner", 4, "test_queue_limit")
 
 
+def test_refused_segment_followers():
+    run_tunnel("tunnel_corner", 4, "test_refused_segment_followers")
+
+
+def test_refused_segment_followers_no_cell():
+    run_tunnel("tunnel_corner", 4, "test_refused_segment_followers_no_cell")
+
+
 def test_short_packets():
     run_tunnel("tunnel_corner", 4, "test_short_packets")
 
@@ -75,6 +83,19 @@ def test_transmit_off_on():
 
 def test_stopped_link():
     run_tunnel("tunnel_corner", 4, "test_stopped_link")
+
+
+# sessions and time-code records
+def test_restart_first_frame_lost():
+    run_tunnel("tunnel_session", 4, "test_restart_first_frame_lost")
+
+
+def test_session_register():
+    run_tunnel("tunnel_session", 4, "test_session_register")
+
+
+def test_time_code_records():
+    run_tunnel("tunnel_session", 4, "test_time_code_records")
 
 
 # slot engine resynchronization through an out-of-sequence code
