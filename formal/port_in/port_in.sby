@@ -1,0 +1,22 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 20
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+
+[script]
+read_slang -I . syw_defs.vh syw_fifo.v syw_port_in.v syw_port_in_formal.sv --top syw_port_in_formal
+prep -top syw_port_in_formal
+
+[files]
+../../rtl/include/syw_defs.vh
+../../rtl/syw_fifo.v
+../../rtl/syw_port_in.v
+syw_port_in_formal.sv
