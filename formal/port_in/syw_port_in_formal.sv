@@ -155,9 +155,12 @@ module syw_port_in_formal (
     end
   end
 
+  wire watch_at_head;
+
   // one watched entry of the expected stream, chosen freely
   logic armed;
   logic written;
+  logic gone;
   logic [COUNT_W-1:0] watch_index;
   logic [ENTRY_W-1:0] watch_entry;
   wire take_first = watch && !watch_second && generated != 2'd0;
@@ -167,6 +170,7 @@ module syw_port_in_formal (
     if (!rst_n) begin
       armed <= 1'b0;
       written <= 1'b0;
+      gone <= 1'b0;
       watch_index <= '0;
       watch_entry <= '0;
     end else begin
@@ -176,6 +180,7 @@ module syw_port_in_formal (
         watch_entry <= take_second || !close_now ? char_entry : EEP_ENTRY;
       end
       if (armed && fifo_push && write_count == watch_index) written <= 1'b1;
+      if (watch_at_head) gone <= 1'b1;
     end
   end
 
@@ -202,7 +207,7 @@ module syw_port_in_formal (
   assert property (@(posedge clk) !rst_n || gen_count - write_count == u_port.g_fifo.held_valid_reg + u_port.g_fifo.eep_pending_reg);
 
   // read stream: the written stream, in order
-  wire watch_at_head = armed && written && fifo_pop && read_count == watch_index;
+  assign watch_at_head = armed && written && !gone && fifo_pop && read_count == watch_index;
   a_read_order :
   assert property (@(posedge clk) !rst_n || !watch_at_head || head_entry == watch_entry);
 
