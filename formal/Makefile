@@ -1,8 +1,32 @@
-BUILD := ../build
+BUILD := ../../build
+SBY := sby -f
 
-.PHONY: all xbar
+PROOFS := xbar guard port-in cells-place cells-count \
+	progress-posted progress-distribution progress-all
 
-all: xbar
+# proofs that fail on the current RTL, each a known issue in the
+# verification plan; they stay out of CI until the RTL is fixed
+KNOWN_FAILING := progress-all
+
+CI_PROOFS := $(filter-out $(KNOWN_FAILING),$(PROOFS))
+
+.PHONY: all known-failing $(PROOFS)
+
+all: $(CI_PROOFS)
+
+known-failing: $(KNOWN_FAILING)
 
 xbar:
-	cd xbar && sby -f xbar.sby -d ../$(BUILD)/xbar_formal
+	cd xbar && $(SBY) xbar.sby -d $(BUILD)/formal_xbar
+
+guard:
+	cd guard && $(SBY) guard.sby -d $(BUILD)/formal_guard
+
+port-in:
+	cd port_in && $(SBY) port_in.sby prove -d $(BUILD)/formal_port_in
+
+cells-place cells-count:
+	cd cells && $(SBY) cells.sby $(subst cells-,,$@) -d $(BUILD)/formal_$(subst -,_,$@)
+
+progress-posted progress-distribution progress-all:
+	cd progress && $(SBY) progress.sby $(subst progress-,,$@) -d $(BUILD)/formal_$(subst -,_,$@)

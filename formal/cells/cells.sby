@@ -1,3 +1,5 @@
+# unbounded proofs: place by k-induction (depth is the induction length),
+# count by abc pdr
 [tasks]
 place
 count
@@ -11,8 +13,8 @@ place: smtbmc yices
 count: abc pdr
 
 [script]
-read_slang -I . syw_defs.vh syw_tun_rx_cells.v syw_tun_rx_cells_formal.sv --top syw_tun_rx_cells_formal
-count: chparam -set COUNTS 1 syw_tun_rx_cells_formal
+place: read_slang -I . syw_defs.vh syw_tun_rx_cells.v syw_tun_rx_cells_formal.sv --top syw_tun_rx_cells_formal
+count: read_slang -I . syw_defs.vh syw_tun_rx_cells.v syw_tun_rx_cells_formal.sv --top syw_tun_rx_cells_formal -G COUNTS=1
 prep -top syw_tun_rx_cells_formal
 
 [files]

@@ -165,6 +165,13 @@ module syw_port_in_formal (
   logic [ENTRY_W-1:0] watch_entry;
   wire take_first = watch && !watch_second && generated != 2'd0;
   wire take_second = watch && watch_second && generated == 2'd2;
+  wire arm_now = !armed && (take_first || take_second);
+
+  // the entry may be written in the cycle it is chosen
+  wire watching = armed || arm_now;
+  wire [COUNT_W-1:0] index_now = armed ? watch_index : gen_count + take_second;
+  wire [ENTRY_W-1:0] entry_now = armed ? watch_entry : (take_second || !close_now ? char_entry : EEP_ENTRY);
+  wire write_now = watching && !written && fifo_push && write_count == index_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,12 +181,10 @@ module syw_port_in_formal (
       watch_index <= '0;
       watch_entry <= '0;
     end else begin
-      if (!armed && (take_first || take_second)) begin
-        armed <= 1'b1;
-        watch_index <= gen_count + take_second;
-        watch_entry <= take_second || !close_now ? char_entry : EEP_ENTRY;
-      end
-      if (armed && fifo_push && write_count == watch_index) written <= 1'b1;
+      armed <= watching;
+      watch_index <= index_now;
+      watch_entry <= entry_now;
+      if (write_now) written <= 1'b1;
       if (watch_at_head) gone <= 1'b1;
     end
   end
@@ -200,16 +205,22 @@ module syw_port_in_formal (
   wire sent = m_valid && m_ready;
   wire deleted = fifo_pop && !sent && u_port.header_now && u_port.delete_reg;
 
+  // the verdict field counts only on a leading character
+  function automatic logic same_entry(input logic [ENTRY_W-1:0] seen, input logic [ENTRY_W-1:0] expected);
+    same_entry = seen[ENTRY_W-1] == expected[ENTRY_W-1] && seen[CW-1:0] == expected[CW-1:0] &&
+        (!expected[ENTRY_W-1] || seen[CW+:2] == expected[CW+:2]);
+  endfunction
+
   // written stream: the expected stream, in order, nothing added
   a_write_order :
-  assert property (@(posedge clk) !rst_n || !armed || written || !fifo_push || write_count != watch_index || push_entry == watch_entry);
+  assert property (@(posedge clk) !rst_n || !write_now || same_entry(push_entry, entry_now));
   a_write_bound :
   assert property (@(posedge clk) !rst_n || gen_count - write_count == u_port.g_fifo.held_valid_reg + u_port.g_fifo.eep_pending_reg);
 
   // read stream: the written stream, in order
   assign watch_at_head = armed && written && !gone && fifo_pop && read_count == watch_index;
   a_read_order :
-  assert property (@(posedge clk) !rst_n || !watch_at_head || head_entry == watch_entry);
+  assert property (@(posedge clk) !rst_n || !watch_at_head || same_entry(head_entry, watch_entry));
 
   // fate of the watched entry when it leaves the fifo
   wire must_send = granted_now && !head_cut && !(watch_entry[ENTRY_W-1] && u_port.delete_reg);

@@ -68,6 +68,36 @@ module syw_guard_check #(
   assert property (@(posedge clk) disable iff (!checking)
     lead_valid && !guard_en |-> lead_verdict == 2'd0);
 
+  // properties proved in formal/guard
+  // the proof assumes the schedule contract and a grant that answers an open
+  // window, so both are conditions here, which keeps free unit stimulus legal
+  logic [1:0] formal_history;
+  logic [1:0] formal_ahead_d1;
+  logic [1:0] formal_ahead_d2;
+  logic [2:0] formal_mode_d1;
+  logic [2:0] formal_mode_d2;
+  logic       formal_window_d1;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      formal_history <= 2'd0;
+      formal_mode_d1 <= 3'd0;
+      formal_mode_d2 <= 3'd0;
+    end else begin
+      if (formal_history != 2'd2) formal_history <= formal_history + 2'd1;
+      formal_mode_d1 <= {cfg_sched_en, cfg_guard_en, cfg_fail_open};
+      formal_mode_d2 <= formal_mode_d1;
+    end
+    formal_ahead_d1 <= {synced_ahead, next_allow};
+    formal_ahead_d2 <= formal_ahead_d1;
+    formal_window_d1 <= start_ok;
+  end
+  wire formal_contract = formal_history == 2'd2 && {synced, row_allow} == formal_ahead_d2 && formal_window_d1;
+  wire formal_rules = formal_mode_d2[2] && formal_mode_d2[1];
+
+  a_formal_grant_in_slot :
+  assert property (@(posedge clk) disable iff (!checking)
+    pkt_grant && formal_contract && formal_rules |-> (synced ? row_allow : formal_mode_d2[0]));
+
 endmodule
 
 bind syw_guard syw_guard_check #(

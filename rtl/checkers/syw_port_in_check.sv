@@ -108,6 +108,109 @@ module syw_port_in_check #(
   a_one_spill :
   assert property (@(posedge clk) disable iff (!checking) $onehot0(evt[`SYW_EV_IN_SPILL_WINDOW:0]));
 
+  // properties proved in formal/port_in
+  // the proof follows one freely chosen entry of the expected fifo stream.
+  // here the next entry is watched as soon as the last one has left, and the
+  // fifo hooks are reached upward because only link ports have a fifo.
+  if (HAS_FIFO != 0) begin : g_formal
+    localparam int ENTRY_W = 1 + `SYW_VERDICT_W + `SYW_CHAR_W;
+    localparam logic [ENTRY_W-1:0] EEP_ENTRY = {1'b0, `SYW_VERDICT_PASS, `SYW_CHAR_EEP};
+
+    wire fifo_push = g_fifo.u_fifo.push;
+    wire fifo_pop = g_fifo.u_fifo.pop;
+    wire [ENTRY_W-1:0] push_entry = g_fifo.fifo_s_data;
+    wire [ENTRY_W-1:0] head_entry = g_fifo.fifo_m_data;
+    wire [1:0] pending = {1'b0, g_fifo.held_valid_reg} + {1'b0, g_fifo.eep_pending_reg};
+    wire header_deleting = syw_port_in.header_now && syw_port_in.delete_reg;
+    wire [`SYW_VERDICT_W-1:0] verdict_in = syw_port_in.lead_verdict;
+    wire cut_out = syw_port_in.pkt_cut;
+
+    wire close_now = open_packet && (link_error || !link_running);
+    wire keep_now = accepted && !discard_now && (open_now || !marker);
+    wire [ENTRY_W-1:0] char_entry = {!open_now, verdict_in, s_data};
+    wire [1:0] generated = {1'b0, close_now} + {1'b0, keep_now};
+
+    logic [3:0] gen_count;
+    logic [3:0] write_count;
+    logic [3:0] read_count;
+    logic armed;
+    logic written;
+    logic [3:0] watch_index;
+    logic [ENTRY_W-1:0] watch_entry;
+    logic head_granted;
+    logic head_cut;
+    logic out_open;
+
+    wire arm_now = !armed && generated != 2'd0;
+    wire watching = armed || arm_now;
+    wire [3:0] index_now = armed ? watch_index : gen_count;
+    wire [ENTRY_W-1:0] entry_now = armed ? watch_entry : (close_now ? EEP_ENTRY : char_entry);
+    wire write_now = watching && !written && fifo_push && write_count == index_now;
+    wire at_head = armed && written && fifo_pop && read_count == watch_index;
+    wire sent = m_valid && m_ready;
+    wire granted_now = head_granted || pkt_grant;
+    wire must_send = granted_now && !head_cut && !(watch_entry[ENTRY_W-1] && syw_port_in.delete_reg);
+    wire head_marker = head_entry[MARKER];
+
+    function automatic logic same_entry(input logic [ENTRY_W-1:0] seen, input logic [ENTRY_W-1:0] expected);
+      same_entry = seen[ENTRY_W-1] == expected[ENTRY_W-1] && seen[MARKER:0] == expected[MARKER:0] &&
+          (!expected[ENTRY_W-1] || seen[`SYW_CHAR_W+:`SYW_VERDICT_W] == expected[`SYW_CHAR_W+:`SYW_VERDICT_W]);
+    endfunction
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        gen_count <= 4'd0;
+        write_count <= 4'd0;
+        read_count <= 4'd0;
+        armed <= 1'b0;
+        written <= 1'b0;
+        watch_index <= 4'd0;
+        watch_entry <= {ENTRY_W{1'b0}};
+        head_granted <= 1'b0;
+        head_cut <= 1'b0;
+        out_open <= 1'b0;
+      end else begin
+        gen_count <= gen_count + {2'd0, generated};
+        write_count <= write_count + {3'd0, fifo_push};
+        read_count <= read_count + {3'd0, fifo_pop};
+        armed <= watching && !at_head;
+        written <= (written || write_now) && !at_head;
+        watch_index <= index_now;
+        watch_entry <= entry_now;
+        if (fifo_pop && head_marker) begin
+          head_granted <= 1'b0;
+          head_cut <= 1'b0;
+        end else begin
+          head_granted <= granted_now;
+          head_cut <= head_cut || cut_out;
+        end
+        out_open <= (out_open || pkt_grant) && !(sent && m_data[MARKER]);
+      end
+    end
+
+    a_formal_write_bound :
+    assert property (@(posedge clk) disable iff (!checking) gen_count - write_count == {2'd0, pending});
+    a_formal_write_order :
+    assert property (@(posedge clk) disable iff (!checking) !write_now || same_entry(push_entry, entry_now));
+    a_formal_read_order :
+    assert property (@(posedge clk) disable iff (!checking) !at_head || same_entry(head_entry, watch_entry));
+    a_formal_sent_whole :
+    assert property (@(posedge clk) disable iff (!checking)
+      !at_head || !must_send || (sent && m_data == watch_entry[MARKER:0]));
+    a_formal_dropped_whole :
+    assert property (@(posedge clk) disable iff (!checking) !at_head || must_send || !sent);
+    a_formal_header_deleted :
+    assert property (@(posedge clk) disable iff (!checking)
+      !at_head || !granted_now || !watch_entry[ENTRY_W-1] || !syw_port_in.delete_reg || (header_deleting && !sent));
+    a_formal_out_in_packet :
+    assert property (@(posedge clk) disable iff (!checking) !m_valid || out_open || pkt_grant);
+    a_formal_grant_after_end :
+    assert property (@(posedge clk) disable iff (!checking) !pkt_grant || !out_open);
+    a_formal_out_from_head :
+    assert property (@(posedge clk) disable iff (!checking)
+      !sent || cut_out || (fifo_pop && m_data == head_entry[MARKER:0]));
+  end
+
 endmodule
 
 bind syw_port_in syw_port_in_check #(
