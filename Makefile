@@ -8,7 +8,7 @@ LINT_SIZES := 24 4
 
 export TMPDIR := /tmp
 
-.PHONY: lint lint-verilator lint-slang test test-units test-top elab formal model synth mutants clean
+.PHONY: lint lint-verilator lint-slang test test-units test-top elab formal model synth pnr gate mutants clean
 
 lint: lint-verilator lint-slang
 
@@ -51,6 +51,12 @@ model:
 
 synth:
 	$(MAKE) -C syn
+
+pnr:
+	$(MAKE) -C syn/pnr pnr
+
+gate:
+	$(MAKE) -C dv/gate
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --ci

@@ -1,0 +1,42 @@
+SHELL := bash
+.SHELLFLAGS := -eo pipefail -c
+
+PNR_DIR := $(abspath .)
+ROOT := $(abspath ../..)
+UNIT ?= syw_route
+N_LINKS ?= 24
+NUM_CORES ?= 4
+WORK_HOME := $(ROOT)/build/pnr
+NICKNAME := $(UNIT)_n$(N_LINKS)
+RESULTS := $(WORK_HOME)/results/asap7/$(NICKNAME)/base
+REPORTS := $(WORK_HOME)/reports/asap7/$(NICKNAME)/base
+ORFS = $(MAKE) --no-print-directory -C $(WORK_HOME) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(PNR_DIR)/config.mk WORK_HOME=$(WORK_HOME) UNIT=$(UNIT) \
+  N_LINKS=$(N_LINKS) NUM_CORES=$(NUM_CORES)
+
+export TMPDIR := /tmp
+
+.PHONY: pnr table clean
+
+pnr:
+	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
+	@command -v openroad > /dev/null || { echo "openroad not found"; exit 1; }
+	mkdir -p $(WORK_HOME) $(RESULTS)
+	@# the flow tracks neither its configuration nor the floorplan settings
+	if [ $(PNR_DIR)/config.mk -nt $(RESULTS)/1_synth.odb -o \
+	     $(PNR_DIR)/constraint.sdc -nt $(RESULTS)/1_synth.odb ]; then \
+	  $(ORFS) clean_all; fi
+	$(ORFS) print-CORE_UTILIZATION print-PLACE_DENSITY print-CORE_ASPECT_RATIO \
+	  > $(RESULTS)/floorplan.new
+	if ! cmp -s $(RESULTS)/floorplan.new $(RESULTS)/floorplan.txt; then \
+	  $(ORFS) clean_floorplan; mv $(RESULTS)/floorplan.new $(RESULTS)/floorplan.txt; fi
+	$(ORFS) finish
+	$(ORFS) run RUN_SCRIPT=$(PNR_DIR)/unit_report.tcl RUN_LOG_NAME_STEM=7_unit_report
+	python3 $(PNR_DIR)/table.py $(REPORTS) | tee $(REPORTS)/table.txt
+
+table:
+	python3 $(PNR_DIR)/table.py $(sort $(wildcard $(WORK_HOME)/reports/asap7/*/base))
+
+clean:
+	rm -rf $(WORK_HOME)
