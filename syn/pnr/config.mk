@@ -38,16 +38,14 @@ export ADDITIONAL_LIBS = $(foreach macro,$(SYW_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
-# floorplan, per unit where the default does not fit
-UTILIZATION ?= $(or $(UTILIZATION_$(UNIT)),40)
-DENSITY ?= $(or $(DENSITY_$(UNIT)),0.60)
-ASPECT ?= $(or $(ASPECT_$(UNIT)),1)
+# floorplan, per unit in floorplan.mk
+include $(SYW_ROOT)/syn/pnr/floorplan.mk
 export CORE_UTILIZATION = $(UTILIZATION)
 export PLACE_DENSITY = $(DENSITY)
 export CORE_ASPECT_RATIO = $(ASPECT)
 export CORE_MARGIN = 2
 
-# hold buffers go in at every corner, so leave a little margin for the
-# difference between the global route estimate and the extracted wires
+# repair aims a little past zero to cover the gap between the global
+# route estimate and the extracted wires
 export HOLD_SLACK_MARGIN = 5
 export SETUP_SLACK_MARGIN = 5

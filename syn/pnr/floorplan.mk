@@ -1,0 +1,3 @@
+UTILIZATION ?= $(or $(UTILIZATION_$(UNIT)),40)
+DENSITY ?= $(or $(DENSITY_$(UNIT)),0.60)
+ASPECT ?= $(or $(ASPECT_$(UNIT)),1)
