@@ -62,6 +62,8 @@ make lint test elab formal mutants
 | `make formal` | SymbiYosys proof of crossbar ownership at four ports, about 10 seconds |
 | `make model` | Murphi models of the tunnel protocol, installs `rumur` (not in CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA at the slow corner, about 25 minutes (not in CI) |
+| `make pnr UNIT=<unit>` | ASAP7 layout of one unit of `syw_top` to the final routed design, timed at the slow and fast corners, see `syn/README.md` (not in CI) |
+| `make gate` | the reduced-size netlist of `make -C syn synth N_LINKS=4` in Icarus with the ASAP7 cell models: one cocotb test through a link, the local node and the tunnel, and a reset from unknown state (not in CI) |
 
 Python packages are listed in `requirements.txt`. `.ci/run` installs them in
 a virtual environment under `build/` and runs the test command.

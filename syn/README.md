@@ -61,3 +61,62 @@ The netlist is timed before placement, with an ideal clock and without wire
 parasitics, and only at the slow corner. Hold is therefore checked at the slow
 corner only, and setup slack will shrink once wires are added. The near
 critical paths are the ones to watch.
+
+# Layout
+
+The block is too large to be laid out in one piece on this flow (about
+30,000 cells route in an hour, and 60,000 cells need 18 GB), so every unit
+of `syw_top` that holds logic is laid out as a block of its own, with its
+ports as pins. The per-link units are laid out once, for link 1, with the
+parameters that `syw_top` passes to it (`syw_port_in` with `PORT` = 1 and
+`HAS_FIFO` = 1, `syw_guard` with `PORT` = 1). A unit is laid out at full
+size (`N_LINKS` = 24) unless it is still above about 45,000 cells there, in
+which case it is laid out at `N_LINKS` = 4 and listed below with its reason.
+
+`make pnr UNIT=syw_route` runs the OpenROAD flow on the asap7 platform
+from synthesis to the final report, with `syn/pnr/config.mk` and
+`syn/pnr/constraint.sdc`, and writes only below `build/pnr`. `N_LINKS` and
+`NUM_CORES` (default 4) can be given on the command line. The RAM macros, the
+slang front end and the corners are those of synthesis, except that each
+unit is flattened. A change to the configuration or the constraints starts
+the unit over, and a change to its floorplan settings starts it over from
+the floorplan.
+
+After the flow, `syn/pnr/unit_report.tcl` reads the final design and its
+extracted parasitics and reports the cells, the area, the setup and hold
+slack at both corners and the unrouted nets. `syn/pnr/table.py` adds the
+router's violation count and prints one row per unit. `make -C syn/pnr
+table` prints the rows of every unit laid out so far. The target fails when
+a report or a line of it is missing or cannot be parsed, and when a unit has
+negative slack, a router violation or an unrouted net.
+
+## Layout constraints
+
+The clock and the port budgets are those of synthesis (see Constraints
+above), applied to every port of the unit except `clk`. The reset `rst_n`
+is timed like any other input. The flow buffers its fanout during
+placement, before the clock tree is built, and every figure below is taken
+after routing. There is no timing exception.
+
+Timing is repaired for setup and hold at both corners, slow (WC, 0.63 V,
+100 C) and fast (BC, 0.77 V, 25 C), with a margin of 5 ps. The final figures
+use the wires extracted by OpenRCX.
+
+## Floorplan
+
+The core is sized from the cell area at 40 % utilization with an aspect
+ratio of 1, and global placement aims at a density of 0.60. A unit that does
+not close with these values gets its own values in `syn/pnr/floorplan.mk`,
+and they can also be given on the command line (`UTILIZATION`, `DENSITY`,
+`ASPECT`).
+
+## Layout reports
+
+| File in `build/pnr/reports/asap7/<unit>_n<N_LINKS>/base` | Contents |
+| --- | --- |
+| `7_unit_report.txt` | cells, area, setup and hold slack per corner, unrouted nets |
+| `7_unit_paths.txt` | the worst setup and hold path at each corner |
+| `5_route_drc.rpt` | the detailed router's violations |
+| `table.txt` | the row printed by `make pnr` |
+| `6_finish.rpt` and the other flow reports | the flow's own reports of each step |
+
