@@ -56,7 +56,7 @@ pnr:
 	$(MAKE) -C syn/pnr pnr
 
 gate:
-	$(MAKE) -C dv/gate
+	$(MAKE) -k -C dv/gate gate
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --ci

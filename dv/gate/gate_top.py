@@ -1,11 +1,38 @@
 import cocotb
+from cocotb.triggers import Timer
 
 from common import finish, setup, spill_checks
 from sywmodel import REGS, DataRecord, build_frame
 
 
+INPUTS = [
+    "rst_n", "s_link_valid", "s_link_data", "m_link_ready", "link_running", "link_error",
+    "tc_rx_tick", "tc_rx_value", "tc_rx_flags", "m_mac_axis_tready",
+    "s_apb_psel", "s_apb_penable", "s_apb_pwrite", "s_apb_paddr", "s_apb_pwdata", "s_apb_pstrb",
+    "s_apb_pprot",
+]
+INPUTS += [f"s_mac_axis_{name}" for name in ("tdata", "tkeep", "tvalid", "tlast", "tuser")]
+for stream in range(4):
+    INPUTS += [f"s_ln{stream}_axis_{name}" for name in ("tdata", "tkeep", "tvalid", "tlast", "tuser")]
+    INPUTS.append(f"m_ln{stream}_axis_tready")
+
+
 @cocotb.test()
 async def test_link_node_tunnel(dut):
+    # Icarus starts undriven inputs at z and the link model samples rst_n in
+    # its first step, so every input is driven low before the testbench starts
+    for name in INPUTS:
+        getattr(dut, name).value = 0
+    await Timer(1, unit="ps")
+
+    # the reset is synchronous, so the outputs stay unknown until a clock edge
+    # with rst_n low, and the stream models sample ready on their first edge
+    for _ in range(4):
+        dut.clk.value = 1
+        await Timer(1176, unit="ps")
+        dut.clk.value = 0
+        await Timer(1176, unit="ps")
+
     tb, sb, rng = await setup(dut, seed=81)
     errors = []
     local = tb.local_port

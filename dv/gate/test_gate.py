@@ -1,4 +1,5 @@
 import os
+import sys
 from pathlib import Path
 
 from cocotb_tools.check_results import get_results
@@ -10,6 +11,12 @@ DV = ROOT / "dv"
 N_LINKS = 4
 NETLIST = Path(os.environ.get(
     "SYW_NETLIST", ROOT / "build" / "syn" / "results" / "asap7" / f"syw_top_n{N_LINKS}" / "base" / "1_2_yosys.v"))
+
+
+# the runner hands this process's path to the simulator
+for path in (HERE, DV / "top", DV, DV / "model", DV / "tb"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
 
 
 def cell_models():
@@ -30,14 +37,13 @@ def test_link_node_tunnel():
         timescale=("1ns", "1ps"),
         always=True,
     )
-    path = os.pathsep.join(str(p) for p in (HERE, DV / "top", DV, DV / "model", DV / "tb"))
     results = runner.test(
         test_module="gate_top",
         hdl_toplevel="syw_top",
         test_dir=HERE,
         build_dir=build_dir,
         results_xml=str(build_dir / "gate_top.results.xml"),
-        extra_env={"PYTHONPATH": path, "SYW_N_LINKS": str(N_LINKS)},
+        extra_env={"SYW_N_LINKS": str(N_LINKS)},
     )
     total, failed = get_results(results)
     assert total > 0, "gate_top: no test ran"
