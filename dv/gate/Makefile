@@ -35,4 +35,4 @@ reset: netlist
 	grep -q '^PASS' $(BUILD)/reset.log
 
 top: netlist
-	SYW_NETLIST=$(NETLIST) $(PYTHON) -m pytest -q test_gate.py
+	SYW_NETLIST=$(NETLIST) $(PYTHON) -m pytest -q -s test_gate.py

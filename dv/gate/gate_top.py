@@ -1,5 +1,5 @@
 import cocotb
-from cocotb.triggers import Timer
+from cocotb.triggers import RisingEdge, Timer
 
 from common import finish, setup, spill_checks
 from sywmodel import REGS, DataRecord, build_frame
@@ -15,6 +15,28 @@ INPUTS += [f"s_mac_axis_{name}" for name in ("tdata", "tkeep", "tvalid", "tlast"
 for stream in range(4):
     INPUTS += [f"s_ln{stream}_axis_{name}" for name in ("tdata", "tkeep", "tvalid", "tlast", "tuser")]
     INPUTS.append(f"m_ln{stream}_axis_tready")
+
+CONTROLS = ["s_link_ready", "m_link_valid", "tc_tx_tick", "m_mac_axis_tvalid", "s_mac_axis_tready",
+            "s_apb_pready", "s_apb_pslverr", "irq"]
+CONTROLS += [f"s_ln{stream}_axis_tready" for stream in range(4)]
+CONTROLS += [f"m_ln{stream}_axis_tvalid" for stream in range(4)]
+LASTS = [("m_mac_axis_tlast", "m_mac_axis_tvalid")]
+LASTS += [(f"m_ln{stream}_axis_tlast", f"m_ln{stream}_axis_tvalid") for stream in range(4)]
+
+
+async def watch_unknown(dut, found):
+    """Records every cycle in which a control output is unknown, and tlast
+    while its stream is valid."""
+    cycle = 0
+    while True:
+        await RisingEdge(dut.clk)
+        cycle += 1
+        for name in CONTROLS:
+            if not getattr(dut, name).value.is_resolvable:
+                found.append(f"cycle {cycle}: {name} is {getattr(dut, name).value}")
+        for last, valid in LASTS:
+            if str(getattr(dut, valid).value) == "1" and not getattr(dut, last).value.is_resolvable:
+                found.append(f"cycle {cycle}: {last} is {getattr(dut, last).value} while {valid} is high")
 
 
 @cocotb.test()
@@ -34,6 +56,8 @@ async def test_link_node_tunnel(dut):
         await Timer(1176, unit="ps")
 
     tb, sb, rng = await setup(dut, seed=81)
+    unknown = []
+    cocotb.start_soon(watch_unknown(dut, unknown))
     errors = []
     local = tb.local_port
     tunnel = tb.tunnel_port
@@ -76,4 +100,5 @@ async def test_link_node_tunnel(dut):
     if summary["delivered"] != 9:
         errors.append(f"{summary['delivered']} packets delivered, expected 9")
     errors += await spill_checks(tb, summary)
+    errors += unknown[:20]
     finish(tb, errors)

@@ -43,7 +43,10 @@ def test_link_node_tunnel():
         test_dir=HERE,
         build_dir=build_dir,
         results_xml=str(build_dir / "gate_top.results.xml"),
-        extra_env={"SYW_N_LINKS": str(N_LINKS)},
+        # the model reads whole output buses, whose idle lanes are unknown in a
+        # netlist, so unknown bits read as random values and the control
+        # outputs are watched for unknowns by the test itself
+        extra_env={"SYW_N_LINKS": str(N_LINKS), "COCOTB_RESOLVE_X": "random"},
     )
     total, failed = get_results(results)
     assert total > 0, "gate_top: no test ran"
