@@ -9,7 +9,7 @@ COVERAGE_JOBS ?= 8
 
 export TMPDIR := /tmp
 
-.PHONY: lint lint-verilator lint-slang test test-units test-top coverage elab formal model synth mutants clean
+.PHONY: lint lint-verilator lint-slang test test-units test-top coverage elab formal model synth pnr gate mutants clean
 
 lint: lint-verilator lint-slang
 
@@ -61,6 +61,12 @@ model:
 
 synth:
 	$(MAKE) -C syn
+
+pnr:
+	$(MAKE) -C syn/pnr pnr
+
+gate:
+	$(MAKE) -k -C dv/gate gate
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --ci
