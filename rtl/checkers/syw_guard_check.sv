@@ -88,7 +88,7 @@ module syw_guard_check #(
   wire formal_rules = formal_mode_d2[2] && formal_mode_d2[1];
 
   a_formal_grant_in_slot :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (!rst_n)
     pkt_grant && formal_contract && formal_rules |-> (synced ? row_allow : formal_mode_d2[0]));
 
 endmodule
