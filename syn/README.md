@@ -71,6 +71,23 @@ register file macros to stay below that size.
 The schedule banks hold 3,584 bits, below the 4,096-bit limit under which a
 wrapper uses flops, so their wrapper instance sets `FLOP_LIMIT` to 0.
 
+Cells of the two units and their parts, measured by `make synth` at
+`N_LINKS` = 24:
+
+| Instance | Cells | Contents |
+| --- | --- | --- |
+| `u_csr` | 34,131 | APB decode, windows, read data |
+| `u_csr/u_port` | 18,941 | per-port registers |
+| `u_csr/u_count` | 12,993 | pre-counters, drain and read-modify-write, counter RAM |
+| `u_csr/u_global` | 1,738 | global and tunnel registers, interrupts |
+| `u_slot` | 6,980 | slot engine |
+| `u_slot/u_timer` | 4,185 | slot timer and corrections |
+| `u_slot/u_bank` | 2,031 | schedule register file and held rows |
+| `u_slot/u_div` | 440 | divider |
+
+A unit's figure includes its parts. The per-port registers are now the
+largest part of `u_csr`.
+
 ## Limits
 
 The netlist is timed before placement, with an ideal clock and without wire
