@@ -225,17 +225,19 @@ weakness found by probing or reasoning, with its reason.
      - The start window of the decision cycle was open. The specification
        states the exception, and the guard checker asserts only grants
        decided and taking effect under the slot rules.
-   * - The crossbar's worst setup slack before placement is 4.6 ps
-       (``make synth``), on the path from the slot engine's closing flag
-       through the guard's start window and the port request into the
+   * - The crossbar's worst setup slack before placement is -0.8 ps
+       (``make synth``), so the target fails, on the path from the slot
+       engine's slot counter through the internal epoch start, the row
+       select, the guard's start window and the port request into the
        output arbiters.
-     - Wire delays after placement will take this margin. The proposed fix
+     - The path runs through four units in one cycle, and its slack moves by
+       a few picoseconds with any change of the netlist. The proposed fix
        publishes the schedule one cycle later and drives the closing flag
        from registers; it moves the fixed time-code delay by one cycle and
        was not made.
    * - No layout, gate-level test or coverage target.
-     - ``make pnr`` and ``make coverage`` are not built. At 358,192 cells
-       the layout must run unit by unit.
+     - ``make pnr`` and ``make coverage`` are not built. At 310,377 cells
+       (``make synth``) the layout must run unit by unit.
    * - Only the last time-code record of a received frame is delivered.
      - The receiver holds one time-code per frame until the commit.
    * - A frame from a MAC that breaks the beat contract loses beats in the
