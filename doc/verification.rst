@@ -342,7 +342,8 @@ weakness found by probing or reasoning, with its reason.
        (``make synth``), on the path from the slot engine's closing flag
        through the guard's start window and the port request into the
        output arbiters.
-     - Wire delays after placement will take this margin. The proposed fix
+     - The path runs through four units in one cycle, and its slack moves by
+       a few picoseconds with any change of the netlist. The proposed fix
        publishes the schedule one cycle later and drives the closing flag
        from registers; it moves the fixed time-code delay by one cycle and
        was not made.
