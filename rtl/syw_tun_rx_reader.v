@@ -102,12 +102,6 @@ module syw_tun_rx_reader #(
   reg release_pending_next;
   reg [CW-1:0] release_cell_reg;
   reg [CW-1:0] release_cell_next;
-  reg desc_req_next;
-  reg desc_release_next;
-  reg [CW-1:0] desc_release_cell_next;
-  reg desc_read_next;
-  reg [CW-1:0] desc_read_cell_next;
-  reg desc_check_next;
   reg desc_wait_reg;
   reg desc_wait_next;
 
@@ -117,12 +111,7 @@ module syw_tun_rx_reader #(
   reg [3:0] ring_head_next;
   reg [4:0] held_reg;
   reg [4:0] held_next;
-  reg fetch_req_next;
-  reg [CW:0] fetch_word_next;
-  reg [1:0] fetch_lane_next;
-  reg fetch_offset_next;
-  reg [3:0] fetch_count_next;
-  reg [3:0] fetch_tail_next;
+  reg [3:0] fill_count_reg;
   reg fetch_wait_reg;
   reg fetch_wait_next;
   reg fetch_succ_reg;
@@ -144,7 +133,7 @@ module syw_tun_rx_reader #(
   // sending
   wire sending = state_reg == R_SEND;
   wire in_data = pos_reg < count_reg;
-  wire fetch_idle = !fetch_req && !fetch_wait_reg;
+  wire fetch_idle = !fetch_wait_reg;
   wire show = sending && !discard_reg && (in_data ? held_reg != 5'd0 : end_reg && !release_pending_reg);
   wire taken = show && m_ready;
   wire take_byte = taken && in_data;
@@ -210,9 +199,9 @@ module syw_tun_rx_reader #(
       pos_next = pos_reg + 7'd1;
       ring_head_next = ring_head_reg + 4'd1;
     end
-    held_next = held_reg - {4'd0, take_byte} + (fill ? {1'b0, fetch_count} : 5'd0);
+    held_next = held_reg - {4'd0, take_byte} + (fill ? {1'b0, fill_count_reg} : 5'd0);
 
-    if (fetch_start) begin
+    if (fetch_grant) begin
       fetch_succ_next = target_succ;
       fetch_pos_next  = target_pos + {3'd0, target_count};
     end
@@ -291,7 +280,7 @@ module syw_tun_rx_reader #(
           pos_next = 7'd0;
           succ_valid_next = 1'b0;
           fetch_succ_next = 1'b0;
-          if (!(fetch_start ? target_succ : fetch_succ_reg)) begin
+          if (!(fetch_grant ? target_succ : fetch_succ_reg)) begin
             fetch_pos_next = 7'd0;
           end
         end
@@ -310,57 +299,39 @@ module syw_tun_rx_reader #(
   wire head_ready = state_reg == R_HEAD && cell_reg != queue_res;
   wire succ_wanted = (state_reg == R_REQ || state_reg == R_LAST || sending) && !end_reg &&
       !succ_valid_reg;
-  wire desc_idle = !desc_req && !desc_wait_reg;
 
   always @(*) begin
-    desc_req_next = desc_req && !desc_grant;
-    desc_release_next = desc_release;
-    desc_release_cell_next = desc_release_cell;
-    desc_read_next = desc_read;
-    desc_read_cell_next = desc_read_cell;
-    desc_check_next = desc_check;
-    desc_wait_next = desc_wait_reg;
+    desc_req = !desc_wait_reg && (release_pending_reg || head_ready || succ_wanted);
+    desc_release = release_pending_reg;
+    desc_release_cell = release_cell_reg;
+    desc_read = head_ready || succ_wanted;
+    desc_read_cell = head_ready ? cell_reg : next_cell_reg;
+    desc_check = !head_ready;
 
+    desc_wait_next = desc_wait_reg;
     if (desc_grant) begin
       desc_wait_next = desc_read;
     end
     if (desc_done) begin
       desc_wait_next = 1'b0;
     end
-
-    if (desc_idle && (release_pending_reg || head_ready || succ_wanted)) begin
-      desc_req_next = 1'b1;
-      desc_release_next = release_pending_reg;
-      desc_release_cell_next = release_cell_reg;
-      desc_read_next = head_ready || succ_wanted;
-      desc_read_cell_next = head_ready ? cell_reg : next_cell_reg;
-      desc_check_next = !head_ready;
-    end
   end
 
   // fetch requests
   always @(*) begin
-    fetch_req_next = fetch_req && !fetch_grant;
-    fetch_word_next = fetch_word;
-    fetch_lane_next = fetch_lane;
-    fetch_offset_next = fetch_offset;
-    fetch_count_next = fetch_count;
-    fetch_tail_next = fetch_tail;
-    fetch_wait_next = fetch_wait_reg;
+    fetch_req = fetch_start;
+    fetch_word = {target_cell, target_pos[5]};
+    fetch_lane = target_pos[4:3];
+    fetch_offset = target_pos[0];
+    fetch_count = target_count;
+    fetch_tail = ring_head_reg + held_reg[3:0];
 
+    fetch_wait_next = fetch_wait_reg;
     if (fetch_grant) begin
       fetch_wait_next = 1'b1;
     end
     if (fill) begin
       fetch_wait_next = 1'b0;
-    end
-    if (fetch_start) begin
-      fetch_req_next = 1'b1;
-      fetch_word_next = {target_cell, target_pos[5]};
-      fetch_lane_next = target_pos[4:3];
-      fetch_offset_next = target_pos[0];
-      fetch_count_next = target_count;
-      fetch_tail_next = ring_head_reg + held_reg[3:0];
     end
   end
 
@@ -371,10 +342,8 @@ module syw_tun_rx_reader #(
       hol_reg <= {`SYW_HOL_W{1'b0}};
       succ_valid_reg <= 1'b0;
       release_pending_reg <= 1'b0;
-      desc_req <= 1'b0;
       desc_wait_reg <= 1'b0;
       held_reg <= 5'd0;
-      fetch_req <= 1'b0;
       fetch_wait_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
@@ -382,10 +351,8 @@ module syw_tun_rx_reader #(
       hol_reg <= hol_next;
       succ_valid_reg <= succ_valid_next;
       release_pending_reg <= release_pending_next;
-      desc_req <= desc_req_next;
       desc_wait_reg <= desc_wait_next;
       held_reg <= held_next;
-      fetch_req <= fetch_req_next;
       fetch_wait_reg <= fetch_wait_next;
     end
   end
@@ -404,19 +371,12 @@ module syw_tun_rx_reader #(
     succ_eep_reg <= succ_eep_next;
     succ_next_reg <= succ_next_next;
     release_cell_reg <= release_cell_next;
-    desc_release <= desc_release_next;
-    desc_release_cell <= desc_release_cell_next;
-    desc_read <= desc_read_next;
-    desc_read_cell <= desc_read_cell_next;
-    desc_check <= desc_check_next;
     ring_head_reg <= ring_head_next;
-    fetch_word <= fetch_word_next;
-    fetch_lane <= fetch_lane_next;
-    fetch_offset <= fetch_offset_next;
-    fetch_count <= fetch_count_next;
-    fetch_tail <= fetch_tail_next;
+    if (fetch_grant) begin
+      fill_count_reg <= target_count;
+    end
     fetch_succ_reg <= fetch_succ_next;
-    fetch_pos_reg <= fetch_pos_next;
+    fetch_pos_reg  <= fetch_pos_next;
   end
 
   // ring bytes written by the fill bus, byte b from chunk byte b mod 8

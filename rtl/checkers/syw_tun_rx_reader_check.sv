@@ -9,20 +9,18 @@ module syw_tun_rx_reader_check #(
     input wire fetch_wait,
     input wire fetch_grant,
     input wire fetch_succ,
-    input wire [10:0] fetch_word,
+    input wire fetch_half,
     input wire [1:0] fetch_lane,
     input wire fetch_offset,
     input wire [3:0] fetch_count,
-    input wire [3:0] fetch_tail,
+    input wire [3:0] fill_count,
     input wire fill,
     input wire desc_req,
     input wire desc_wait,
     input wire desc_grant,
     input wire desc_done,
-    input wire desc_release,
     input wire desc_read,
     input wire desc_check,
-    input wire [9:0] desc_read_cell,
     input wire [4:0] desc_src,
     input wire cell_done,
     input wire packet_done,
@@ -41,7 +39,8 @@ module syw_tun_rx_reader_check #(
 
   property fetch_fits;
     @(posedge clk) disable iff (!rst_n)
-      fetch_req || fetch_wait |-> {1'b0, held} + {2'd0, fetch_count} <= 6'd16;
+      (!fetch_req || {1'b0, held} + {2'd0, fetch_count} <= 6'd16) &&
+        (!fetch_wait || {1'b0, held} + {2'd0, fill_count} <= 6'd16);
   endproperty
   a_fetch_fits :
   assert property (fetch_fits);
@@ -55,18 +54,10 @@ module syw_tun_rx_reader_check #(
 
   // a deleted address byte is only ever the first byte of a cell
   property offset_first;
-    @(posedge clk) disable iff (!rst_n) fetch_req && fetch_offset |-> fetch_lane == 2'd0 && !fetch_word[0];
+    @(posedge clk) disable iff (!rst_n) fetch_req && fetch_offset |-> fetch_lane == 2'd0 && !fetch_half;
   endproperty
   a_offset_first :
   assert property (offset_first);
-
-  property fetch_held;
-    @(posedge clk) disable iff (!rst_n) fetch_req && !fetch_grant |=> fetch_req && $stable(
-        {fetch_word, fetch_lane, fetch_offset, fetch_count, fetch_tail}
-    );
-  endproperty
-  a_fetch_held :
-  assert property (fetch_held);
 
   property fill_expected;
     @(posedge clk) disable iff (!rst_n) fill |-> fetch_wait && !fetch_req;
@@ -74,15 +65,13 @@ module syw_tun_rx_reader_check #(
   a_fill_expected :
   assert property (fill_expected);
 
-  // descriptor port
-  property desc_held;
-    @(posedge clk) disable iff (!rst_n) desc_req && !desc_grant |=> desc_req && $stable(
-        {desc_release, desc_read, desc_check, desc_read_cell, desc_src}
-    );
+  property grant_requested;
+    @(posedge clk) disable iff (!rst_n) (!fetch_grant || fetch_req) && (!desc_grant || desc_req);
   endproperty
-  a_desc_held :
-  assert property (desc_held);
+  a_grant_requested :
+  assert property (grant_requested);
 
+  // descriptor port
   property done_expected;
     @(posedge clk) disable iff (!rst_n) desc_done |-> desc_wait && !desc_req;
   endproperty
@@ -99,7 +88,7 @@ module syw_tun_rx_reader_check #(
   // a cell is left only with its own fetches complete and no release owed
   property move_clean;
     @(posedge clk) disable iff (!rst_n)
-      cell_done || packet_done |-> !release_pending && (fetch_succ || !(fetch_req || fetch_wait));
+      cell_done || packet_done |-> !release_pending && (fetch_succ || !fetch_wait);
   endproperty
   a_move_clean :
   assert property (move_clean);
@@ -123,20 +112,18 @@ bind syw_tun_rx_reader syw_tun_rx_reader_check #(
     .fetch_wait(fetch_wait_reg),
     .fetch_grant(fetch_grant),
     .fetch_succ(fetch_succ_reg),
-    .fetch_word(fetch_word),
+    .fetch_half(fetch_word[0]),
     .fetch_lane(fetch_lane),
     .fetch_offset(fetch_offset),
     .fetch_count(fetch_count),
-    .fetch_tail(fetch_tail),
+    .fill_count(fill_count_reg),
     .fill(fill),
     .desc_req(desc_req),
     .desc_wait(desc_wait_reg),
     .desc_grant(desc_grant),
     .desc_done(desc_done),
-    .desc_release(desc_release),
     .desc_read(desc_read),
     .desc_check(desc_check),
-    .desc_read_cell(desc_read_cell),
     .desc_src(desc_src),
     .cell_done(cell_done),
     .packet_done(packet_done),
