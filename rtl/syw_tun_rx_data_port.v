@@ -28,30 +28,28 @@ module syw_tun_rx_data_port #(
 );
 
   localparam CW = `SYW_TUN_CELL_W;
+  localparam SLOT_W = 5 + CW + 1 + 2 + 1 + 4 + 4;
 
   wire [4:0] pick_index;
   wire pick_any;
 
-  reg slot_valid_reg;
-  reg [4:0] slot_queue_reg;
-  reg [CW:0] slot_word_reg;
-  reg [1:0] slot_lane_reg;
-  reg slot_offset_reg;
-  reg [3:0] slot_count_reg;
-  reg [3:0] slot_tail_reg;
+  // Two read slots in order. The writer only holds the slot at the head, so
+  // its write enable reaches the ram enable and the slot count but not the
+  // pick, the grants or the slot registers.
+  reg [SLOT_W-1:0] slot_reg[0:1];
+  reg slot_wr_reg;
+  reg slot_rd_reg;
+  reg [1:0] slot_count_reg;
 
   reg out_valid_reg;
-  reg [4:0] out_queue_reg;
-  reg [1:0] out_lane_reg;
-  reg out_offset_reg;
-  reg [3:0] out_count_reg;
-  reg [3:0] out_tail_reg;
+  reg [15:0] out_reg;
 
   reg fill_valid_reg;
   reg [4:0] fill_queue_reg;
 
-  wire issue = slot_valid_reg && !write_busy;
-  wire load = !slot_valid_reg || issue;
+  wire [SLOT_W-1:0] slot_head = slot_reg[slot_rd_reg];
+  wire issue = slot_count_reg != 2'd0 && !write_busy;
+  wire load = slot_count_reg != 2'd2;
 
   syw_tun_rx_pick #(
       .N(N)
@@ -65,48 +63,53 @@ module syw_tun_rx_data_port #(
       .any(pick_any)
   );
 
+  wire [SLOT_W-1:0] pick_slot = {
+    pick_index,
+    fetch_word[(CW+1)*pick_index+:CW+1],
+    fetch_lane[2*pick_index+:2],
+    fetch_offset[pick_index],
+    fetch_count[4*pick_index+:4],
+    fetch_tail[4*pick_index+:4]
+  };
+
   assign read_en   = issue;
-  assign read_addr = slot_word_reg;
+  assign read_addr = slot_head[SLOT_W-6-:CW+1];
 
   // chunk to ring position: drop a deleted address byte, rotate to the tail
-  wire [ 63:0] lane_data = read_data[64*out_lane_reg+:64];
-  wire [ 63:0] shifted = out_offset_reg ? {8'd0, lane_data[63:8]} : lane_data;
-  wire [127:0] rotated = {64'd0, shifted} << (8 * out_tail_reg[2:0]);
-  wire [ 15:0] count_mask = (16'd1 << out_count_reg) - 16'd1;
-  wire [ 31:0] enable_rotated = {16'd0, count_mask} << out_tail_reg;
+  wire [4:0] out_queue = out_reg[15:11];
+  wire [1:0] out_lane = out_reg[10:9];
+  wire out_offset = out_reg[8];
+  wire [3:0] out_count = out_reg[7:4];
+  wire [3:0] out_tail = out_reg[3:0];
+  wire [63:0] lane_data = read_data[64*out_lane+:64];
+  wire [63:0] shifted = out_offset ? {8'd0, lane_data[63:8]} : lane_data;
+  wire [127:0] rotated = {64'd0, shifted} << (8 * out_tail[2:0]);
+  wire [15:0] count_mask = (16'd1 << out_count) - 16'd1;
+  wire [31:0] enable_rotated = {16'd0, count_mask} << out_tail;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      slot_valid_reg <= 1'b0;
-      out_valid_reg  <= 1'b0;
+      slot_wr_reg <= 1'b0;
+      slot_rd_reg <= 1'b0;
+      slot_count_reg <= 2'd0;
+      out_valid_reg <= 1'b0;
       fill_valid_reg <= 1'b0;
     end else begin
-      if (load) begin
-        slot_valid_reg <= pick_any;
-      end
-      out_valid_reg  <= issue;
+      slot_wr_reg <= slot_wr_reg ^ pick_any;
+      slot_rd_reg <= slot_rd_reg ^ issue;
+      slot_count_reg <= slot_count_reg + {1'b0, pick_any} - {1'b0, issue};
+      out_valid_reg <= issue;
       fill_valid_reg <= out_valid_reg;
     end
   end
 
   always @(posedge clk) begin
-    if (load && pick_any) begin
-      slot_queue_reg  <= pick_index;
-      slot_word_reg   <= fetch_word[(CW+1)*pick_index+:CW+1];
-      slot_lane_reg   <= fetch_lane[2*pick_index+:2];
-      slot_offset_reg <= fetch_offset[pick_index];
-      slot_count_reg  <= fetch_count[4*pick_index+:4];
-      slot_tail_reg   <= fetch_tail[4*pick_index+:4];
+    if (pick_any) begin
+      slot_reg[slot_wr_reg] <= pick_slot;
     end
-    if (issue) begin
-      out_queue_reg  <= slot_queue_reg;
-      out_lane_reg   <= slot_lane_reg;
-      out_offset_reg <= slot_offset_reg;
-      out_count_reg  <= slot_count_reg;
-      out_tail_reg   <= slot_tail_reg;
-    end
+    out_reg <= {slot_head[SLOT_W-1-:5], slot_head[10:0]};
     if (out_valid_reg) begin
-      fill_queue_reg <= out_queue_reg;
+      fill_queue_reg <= out_queue;
       fill_data <= rotated[63:0] | rotated[127:64];
       fill_enable <= enable_rotated[15:0] | enable_rotated[31:16];
     end

@@ -27,8 +27,8 @@ module syw_tun_rx_check #(
     input wire data_we,
     input wire release_valid,
     input wire [9:0] release_cell,
-    input wire read_slot_valid,
-    input wire [10:0] read_slot_word
+    input wire read_en,
+    input wire [1:0] read_slots
 );
 
   property ready_out_of_reset;
@@ -141,14 +141,12 @@ module syw_tun_rx_check #(
   a_release_owned :
   assert property (release_owned);
 
-  // a waiting read keeps its word while the writer has the cell ram
-  property read_slot_held;
-    @(posedge clk) disable iff (!rst_n) read_slot_valid && data_we |=> read_slot_valid && $stable(
-        read_slot_word
-    );
+  // the writer never waits, and at most two reads wait for it
+  property read_yields;
+    @(posedge clk) disable iff (!rst_n) (!data_we || !read_en) && read_slots <= 2'd2;
   endproperty
-  a_read_slot_held :
-  assert property (read_slot_held);
+  a_read_yields :
+  assert property (read_yields);
 
   // The readers' wait bound assumes at most n/2 + 1 cell writes in any n
   // cycles: the level rises in a write cycle and falls in an idle one.
@@ -200,6 +198,6 @@ bind syw_tun_rx syw_tun_rx_check #(
     .data_we(u_write.data_we),
     .release_valid(release_valid),
     .release_cell(release_cell),
-    .read_slot_valid(u_data_port.slot_valid_reg),
-    .read_slot_word(u_data_port.slot_word_reg)
+    .read_en(u_data_port.read_en),
+    .read_slots(u_data_port.slot_count_reg)
 );
