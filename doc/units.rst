@@ -237,11 +237,11 @@ two round-robin ports.
    * - Cycle
      - Action
    * - *t*
-     - A reader's registered fetch (word, chunk, byte count, ring position)
-       is picked into the read slot when the slot is empty or issues.
+     - A reader's fetch (word, chunk, byte count, ring position) is picked
+       into one of two read slots while a slot is free.
    * - *t* + 1
-     - The slot reads the cell RAM unless the writer writes in that cycle,
-       in which case it waits. The writer never waits.
+     - The older slot reads the cell RAM unless the writer writes in that
+       cycle, in which case it waits. The writer never waits.
    * - *t* + 2
      - The chunk is selected from the word, a deleted address byte is
        dropped, and the bytes are rotated to the reader's ring position.
@@ -263,8 +263,9 @@ the packet by descriptor.
 
 The writer writes the cell RAM at most *n*/2 + 1 times in any *n* cycles,
 because a write takes at least one 32-bit item and every record has a header
-item that writes nothing. A fetch therefore issues within 56 cycles of its
-request and is in the ring 3 cycles later. A reader asks for the next chunk
+item that writes nothing. With two slots and 25 other readers ahead of it, a
+fetch therefore issues within 58 cycles of its request and is in the ring 3
+cycles later. A reader asks for the next chunk
 while it still holds at least 8 bytes, which last 85 cycles at 400 Mbit/s.
 A transmitter can fall idle only where the cells are shorter than the fetch
 and descriptor latency, which is the case for cells of fewer than about 11
