@@ -187,8 +187,8 @@ of the tunnel receive queues.
        so an idle receiver reports one free cell too few.
      - low
      - A pending release is requested on its own in every reader state.
-     - tun_rx unit ``cells_reused`` (free cells of an idle receiver), tun_rx
-       checker ``a_free_counted``
+     - tun_rx unit ``single_packet_released`` and ``cells_reused`` (free
+       cells of an idle receiver), tun_rx checker ``a_free_counted``
    * - B3
      - A check that the writer never writes the cell RAM three cycles in a
        row passes patterns that break the readers' wait bound.
