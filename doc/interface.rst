@@ -634,14 +634,15 @@ code that is waiting for a frame replaces an older one.
 
 Frames are sent in sessions. A session starts when the tunnel is turned on,
 or, when it is turned on again before the transmitter has finished turning
-off, when that finishes. The transmitter then sets ``TUN_SESSION.SESSION`` to its value plus one
-(modulo 65,536), and every frame of the session carries the new value,
-including frames that are finished after the tunnel is turned off. The
-sequence number is zero in the first frame of a session and increases by one
-a frame. The first frame of a session has RESTART set, and every later frame
-has it clear. A write to SESSION while the tunnel is on changes only the
-value read back and the number that the next session starts from. SESSION is
-zero after reset, so the first session after reset is 1.
+off, when that finishes. The transmitter then sets ``TUN_SESSION.SESSION``
+to its value plus one (modulo 65,536), and every frame of the session
+carries the new value, including frames that are finished after the tunnel
+is turned off. The sequence number is zero in the first frame of a session
+and increases by one a frame. The first frame of a session has RESTART set,
+and every later frame has it clear. A write to SESSION while the tunnel is
+on changes only the value read back and the number that the next session
+starts from. SESSION is zero after reset, so the first session after reset
+is 1.
 
 A session number must not repeat the one that the far end last received.
 Turning the tunnel off and on cannot repeat it, but a reset can. After a
