@@ -229,10 +229,13 @@ weakness found by probing or reasoning, with its reason.
        and, when its first frame seen is not number 0, a gap are counted.
        ``TUN_SESSION`` shows the current receive session.
      - No counter was added.
-   * - The top-level tunnel tests (``dv/top/test_tunnel.py`` and the tunnel
-       cases of ``test_top.py``) fail until the reference model builds and
-       checks version 2 frames with session numbers.
-     - The frame format changed in the RTL first.
+   * - 15 of the 16 cases of ``dv/top/test_tunnel.py`` fail, all but
+       ``test_resync_after_lost_code``. The reference model rejects the
+       version 2 frames that the transmitter sends, and the receiver rolls
+       back as malformed the version 1 frames that the model sends. The
+       tunnel cases of ``test_top.py`` were not run.
+     - The frame format changed in the RTL first. The reference model
+       follows in its own change.
    * - On a fail-open port, a grant decided while unsynchronized can take
        effect in the first synchronized cycle, in a slot that does not allow
        the port. Turning scheduling or the guard on has the same one-cycle
