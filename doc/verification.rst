@@ -260,10 +260,9 @@ weakness found by probing or reasoning, with its reason.
    * - The two-queue Murphi buffer model is checked to depth 16 only.
      - The unbounded run did not finish within five minutes.
    * - ``make model`` stops the message model at its five-minute limit when
-       the machine is heavily loaded. It needs about 100 s of processor time
-       on two threads.
-     - The limit is wall-clock time. Its figures in the model notes were
-       measured by running the same commands without the limit.
+       the machine is heavily loaded (twice at a load average of about 45 on
+       eight cores). It needs about 90 s on two threads.
+     - The limit is wall-clock time.
    * - The upper computed D_TS limit (42,925,000 cycles) is checked only in
        the slot unit bench, which advances the engine's epoch counter by a
        deposit instead of simulating about 86 million cycles.
