@@ -102,8 +102,9 @@ builds one Verilator model and runs one or more cocotb tests in it.
        markers, interleaved sources with MAC backpressure, maximum frame
        sizes, time-code records, VLAN, tunnel off mid-packet, reset
        mid-frame, RESTART flag and session numbers over turn-ons, session
-       register writes while off, while running and in the start cycle, 1,
-       4 and 24 saturated lanes
+       register writes while off, while running and in the start cycle,
+       frames of the old session waiting for the MAC when a new one starts,
+       1, 4 and 24 saturated lanes
    * - ``dv/units/tun_rx/test_tun_rx.py``
      - good, bad, malformed and ignored frames, VLAN, gaps and wrap, tunnel
        off and on, queue limit, buffer full, cell reuse over a long random

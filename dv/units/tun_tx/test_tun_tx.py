@@ -33,6 +33,7 @@ SMALL_CASES = [
     "saturated_four_links",
     "restart_flag",
     "session_register",
+    "session_of_waiting_frames",
 ]
 
 

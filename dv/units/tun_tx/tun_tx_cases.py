@@ -805,6 +805,34 @@ async def session_register(dut):
     assert not bench.frame_errors, bench.frame_errors[:3]
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def session_of_waiting_frames(dut):
+    """Frames built before a turn-off that still wait for the MAC after the next turn-on keep their
+    session, and the frames of the new session follow them."""
+    bench = Bench(dut)
+    await bench.start(tunnel_en=1, flush=256)
+    rng = random.Random(47)
+    await bench.cycles(10)
+    lane = bench.lanes[0]
+    bench.mac_mode = "stalled"
+    for _ in range(2):
+        lane.send(random_bytes(rng, 20))
+        await bench.wait_idle(200, 400)
+    assert not bench.frames
+    bench.configure(tunnel_en=0)
+    await bench.cycles(200)
+    bench.configure(tunnel_en=1)
+    await bench.cycles(20)
+    lane.send(random_bytes(rng, 20))
+    await bench.wait_idle(200, 400)
+    assert not bench.frames
+    bench.mac_mode = "always"
+    await bench.wait_frames(3, 2000)
+    got = [(frame.session, frame.sequence, frame.restart) for frame in bench.frames]
+    assert got == [(1, 0, True), (1, 1, False), (2, 0, True)], got
+    assert not bench.frame_errors, bench.frame_errors[:3]
+
+
 async def saturate(dut, links):
     bench = Bench(dut)
     await bench.start(tunnel_en=1)
