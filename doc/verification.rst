@@ -114,8 +114,9 @@ builds one Verilator model and runs one or more cocotb tests in it.
        markers, interleaved sources with MAC backpressure, maximum frame
        sizes, time-code records, VLAN, tunnel off mid-packet, reset
        mid-frame, RESTART flag and session numbers over turn-ons, session
-       register writes while off, while running and in the start cycle, 1,
-       4 and 24 saturated lanes
+       register writes while off, while running and in the start cycle,
+       frames of the old session waiting for the MAC when a new one starts,
+       1, 4 and 24 saturated lanes
    * - ``dv/units/tun_rx/test_tun_rx.py``
      - good, bad, malformed and ignored frames, VLAN, gaps and wrap, tunnel
        off and on, queue limit, buffer full, cell reuse over a long random
@@ -372,6 +373,10 @@ weakness found by probing or reasoning, with its reason.
      - The FIFO absorbs only the contracted bursts.
    * - The two-queue Murphi buffer model is checked to depth 16 only.
      - The unbounded run did not finish within five minutes.
+   * - ``make model`` stops the message model at its five-minute limit when
+       the machine is heavily loaded (twice at a load average of about 45 on
+       eight cores). It needs about 90 s on two threads.
+     - The limit is wall-clock time.
    * - The upper computed D_TS limit (42,925,000 cycles) is checked only in
        the slot unit bench, which advances the engine's epoch counter by a
        deposit instead of simulating about 86 million cycles.
