@@ -2,7 +2,7 @@ module syw_tun_rx_reader_check #(
     parameter N_LINKS = 24
 ) (
     input wire clk,
-    input wire rst_n,
+    input wire design_rst_n,
     input wire [2:0] state,
     input wire [4:0] held,
     input wire fetch_req,
@@ -26,6 +26,8 @@ module syw_tun_rx_reader_check #(
     input wire packet_done,
     input wire release_pending
 );
+
+  `include "syw_check_reset.svh"
 
   localparam [2:0] R_HEAD = 3'd1;
   localparam [4:0] LAST_SOURCE = N_LINKS[4:0] + 5'd1;
@@ -105,7 +107,7 @@ bind syw_tun_rx_reader syw_tun_rx_reader_check #(
     .N_LINKS(N_LINKS)
 ) u_check (
     .clk(clk),
-    .rst_n(rst_n),
+    .design_rst_n(rst_n),
     .state(state_reg),
     .held(held_reg),
     .fetch_req(fetch_req),
