@@ -210,6 +210,86 @@ module syw_xbar_check #(
       !dir_grant_q[o] || (dir_req_valid_qq[o] && !owner_before[NR-1]));
   end
 
+  // properties proved in formal/progress
+  // the bounds hold at N_LINKS = 2 with every output, lane and the tunnel
+  // running and ready, sources that never stall and packets of at most
+  // three characters. The checks run only while all of that has held since
+  // reset, so at other sizes and under backpressure they stay silent.
+  localparam int FORMAL_BOUND_POSTED = 64;
+  localparam int FORMAL_BOUND_DIST = 36;
+  localparam int FORMAL_CHARS = 3;
+
+  wire [NI-1:0] formal_multi = syw_xbar.in_req_multi;
+  wire formal_tunnel = syw_xbar.tunnel_running;
+  logic [NI-1:0][1:0] formal_sent;
+  logic [NO-1:0][1:0] formal_dir_sent;
+  logic [NI-1:0] formal_sending;
+  logic [NO-1:0] formal_dir_sending;
+  logic [NI-1:0][6:0] formal_wait;
+  logic [NO-1:0][6:0] formal_dir_wait;
+  logic formal_dist_seen;
+  logic formal_long;
+  logic formal_held;
+
+  always_comb begin
+    formal_long = 1'b0;
+    for (int i = 0; i < NI; i++) begin
+      if (formal_sending[i] && !s_in_valid[i]) formal_long = 1'b1;
+      if (s_in_valid[i] && s_in_ready[i] && formal_sent[i] == 2'(FORMAL_CHARS - 1) && !s_in_data[CW*i+CW-1])
+        formal_long = 1'b1;
+    end
+    for (int o = 0; o < NO; o++) begin
+      if (formal_dir_sending[o] && !s_dir_valid[o]) formal_long = 1'b1;
+      if (s_dir_valid[o] && s_dir_ready[o] && formal_dir_sent[o] == 2'(FORMAL_CHARS - 1) &&
+          !s_dir_data[CW*o+CW-1])
+        formal_long = 1'b1;
+    end
+  end
+  wire formal_env = N_LINKS == 2 && (&out_running) && (&m_out_ready) && (&m_lane_ready) && formal_tunnel &&
+      !formal_long;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NI; i++) begin
+      if (!rst_n || (s_in_valid[i] && s_in_ready[i] && s_in_data[CW*i+CW-1])) begin
+        formal_sending[i] <= 1'b0;
+        formal_sent[i] <= 2'd0;
+      end else begin
+        if (in_grant[i]) formal_sending[i] <= 1'b1;
+        if (s_in_valid[i] && s_in_ready[i]) formal_sent[i] <= formal_sent[i] + 2'd1;
+      end
+      if (!rst_n || !in_req_valid[i] || in_grant[i]) formal_wait[i] <= 7'd0;
+      else if (formal_wait[i] != 7'h7f) formal_wait[i] <= formal_wait[i] + 7'd1;
+    end
+    for (int o = 0; o < NO; o++) begin
+      if (!rst_n || (s_dir_valid[o] && s_dir_ready[o] && s_dir_data[CW*o+CW-1])) begin
+        formal_dir_sending[o] <= 1'b0;
+        formal_dir_sent[o] <= 2'd0;
+      end else begin
+        if (dir_grant[o]) formal_dir_sending[o] <= 1'b1;
+        if (s_dir_valid[o] && s_dir_ready[o]) formal_dir_sent[o] <= formal_dir_sent[o] + 2'd1;
+      end
+      if (!rst_n || !dir_req_valid[o] || dir_grant[o]) formal_dir_wait[o] <= 7'd0;
+      else if (formal_dir_wait[o] != 7'h7f) formal_dir_wait[o] <= formal_dir_wait[o] + 7'd1;
+    end
+    if (!rst_n) formal_dist_seen <= 1'b0;
+    else if (|(in_req_valid & formal_multi)) formal_dist_seen <= 1'b1;
+    formal_held <= !rst_n || (formal_held && formal_env);
+  end
+
+  for (genvar i = 0; i < NI; i++) begin : g_formal_progress
+    a_formal_posted_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+      !formal_held || formal_dist_seen || formal_wait[i] < 7'(FORMAL_BOUND_POSTED));
+    a_formal_dist_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+      !formal_held || !(in_req_valid[i] && formal_multi[i]) || formal_wait[i] < 7'(FORMAL_BOUND_DIST));
+  end
+  for (genvar o = 0; o < NO; o++) begin : g_formal_direct
+    a_formal_direct_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+      !formal_held || formal_dist_seen || formal_dir_wait[o] < 7'(FORMAL_BOUND_POSTED));
+  end
+
 endmodule
 
 bind syw_xbar syw_xbar_check #(
