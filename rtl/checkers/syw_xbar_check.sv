@@ -23,6 +23,7 @@ module syw_xbar_check #(
     input logic [        N_LINKS:0] m_lane_ready,
 
     input logic [(N_LINKS+1)*(N_LINKS+3)-1:0] owner,
+    input logic [(N_LINKS+1)*(N_LINKS+3)-1:0] offer_reg,
     input logic [                N_LINKS+1:0] busy_reg,
     input logic [                  N_LINKS:0] lane_own_reg,
     input logic [                  N_LINKS:0] lane_can_take,
@@ -59,6 +60,7 @@ module syw_xbar_check #(
   logic [NO-1:0] m_lane_ready_q, m_lane_ready_qq;
   logic [CW*NO-1:0] m_lane_data_q, m_lane_data_qq;
   logic [NO*NR-1:0] owner_q, owner_qq;
+  logic [NO*NR-1:0] offer_q;
   logic [NI-1:0] busy_q, busy_qq;
   logic [NO-1:0] lane_own_q;
   logic [NO-1:0] lane_can_take_q;
@@ -102,6 +104,7 @@ module syw_xbar_check #(
     m_lane_data_qq   <= m_lane_data_q;
     owner_q          <= owner;
     owner_qq         <= owner_q;
+    offer_q          <= offer_reg;
     busy_q           <= busy_reg;
     busy_qq          <= busy_q;
     lane_own_q       <= lane_own_reg;
@@ -191,6 +194,11 @@ module syw_xbar_check #(
     // ownership
     a_one_owner :
     assert property (@(posedge clk) disable iff (!checking) $onehot0(owner_now));
+    // an offer goes to one requester, from an output without owner
+    a_offer_free :
+    assert property (@(posedge clk) disable iff (!checking) $onehot0(
+        offer_q[NR*o+:NR]
+    ) && (!(|offer_q[NR*o+:NR]) || !(|owner_now)));
     a_owner_kept :
     assert property (@(posedge clk) disable iff (!checking)
       !((|owner_before) && !end_before) || owner_now == owner_before);
@@ -235,6 +243,7 @@ bind syw_xbar syw_xbar_check #(
     .m_lane_data(m_lane_data),
     .m_lane_ready(m_lane_ready),
     .owner(owner),
+    .offer_reg(offer_reg),
     .busy_reg(busy_reg),
     .lane_own_reg(lane_own_reg),
     .lane_can_take(lane_can_take),

@@ -52,8 +52,12 @@ critical when its slack is under 10 % of the period.
 
 The target fails when a tool fails, when a report section is missing or a
 line cannot be parsed, when the cells per unit do not add up to the Yosys
-total, when a unit with flops has no timed endpoint, or when the setup or
-hold slack is negative.
+total, when a unit with flops has no timed endpoint, when the setup or hold
+slack is negative, or when the worst setup slack of any unit is below 15 % of
+the period (353 ps). That margin is kept for the wire delays that placement
+adds. The summary prints each unit's worst slack, its spare slack above the
+margin and its count of near-critical endpoints, and names the units below
+the margin. The period is read from `constraint.sdc`.
 
 ## Limits
 
