@@ -225,4 +225,3 @@ queues.
      - The checker keeps a level that rises in a write cycle and falls in an
        idle one and asserts that it stays at 2 or below.
      - tun_rx checker ``a_write_density`` in every tun_rx and tunnel test
->>>>>>> tunrd
