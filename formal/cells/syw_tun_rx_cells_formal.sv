@@ -1,6 +1,4 @@
-module syw_tun_rx_cells_formal #(
-    parameter bit COUNTS = 1'b0
-) (
+module syw_tun_rx_cells_formal (
     input logic clk,
 
     input logic [1:0] take_count,
@@ -9,11 +7,11 @@ module syw_tun_rx_cells_formal #(
     input logic       commit_queue,
     input logic       release_valid,
     input logic       release_queue,
-    input logic [5:0] release_cell
+    input logic [2:0] release_cell
 );
 
-  localparam int CELLS = 64;
-  localparam int CELL_W = 6;
+  localparam int CELLS = 8;
+  localparam int CELL_W = 3;
   localparam int N_Q = 2;
 
   logic              rst_n;
@@ -59,8 +57,7 @@ module syw_tun_rx_cells_formal #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       frame_cells <= '0;
-      held[0] <= '0;
-      held[1] <= '0;
+      held <= '0;
     end else begin
       frame_cells <= (commit || rollback) ? '0 : frame_cells | taken_now;
       for (int q = 0; q < N_Q; q++) begin
@@ -84,58 +81,62 @@ module syw_tun_rx_cells_formal #(
     end
   end
 
-  function automatic logic [CELL_W:0] count_ones(input logic [CELLS-1:0] bits);
+  function automatic logic [CELL_W+1:0] count_ones(input logic [CELLS-1:0] bits);
     count_ones = '0;
     for (int c = 0; c < CELLS; c++) count_ones = count_ones + bits[c];
   endfunction
+
+  // free list: a position not yet written since reset names its own cell
+  wire [CELL_W:0] read_pos = u_cells.read_pos_reg;
+  wire [CELL_W:0] write_pos = u_cells.write_pos_reg;
+  wire [CELL_W:0] listed = write_pos - read_pos;
+  wire lapped = u_cells.write_lapped_reg;
+  logic [CELLS-1:0] in_list;
+  always_comb begin
+    in_list = '0;
+    for (int k = 0; k < CELLS; k++) begin
+      logic [CELL_W:0] position;
+      logic [CELL_W-1:0] entry;
+      position = read_pos + k[CELL_W:0];
+      entry = (!lapped && !position[CELL_W]) ? position[CELL_W-1:0] :
+          u_cells.u_list_ram.g_model.storage_reg[position[CELL_W-1:0]];
+      if (k < listed) in_list[entry] = 1'b1;
+    end
+  end
+
+  // fetched from the list, not yet in the prefetch queue
+  logic [CELLS-1:0] in_flight;
+  always_comb begin
+    in_flight = '0;
+    if (u_cells.fetch_valid_reg) in_flight[u_cells.push_cell] = 1'b1;
+  end
 
   // prefetched cells, in queue order
   wire [1:0] read_ptr = u_cells.prefetch_rd_reg;
   wire [2:0] prefetched = u_cells.prefetch_count_reg;
   logic [CELLS-1:0] in_prefetch;
-  logic [CELL_W-1:0] slot[4];
   always_comb begin
     in_prefetch = '0;
     for (int k = 0; k < 4; k++) begin
-      slot[k] = u_cells.prefetch_reg[read_ptr+k[1:0]];
-      if (k < prefetched) in_prefetch[slot[k]] = 1'b1;
+      if (k < prefetched) in_prefetch[u_cells.prefetch_reg[read_ptr+k[1:0]]] = 1'b1;
     end
   end
-
-  wire [CELLS-1:0] free_map = u_cells.free_map_reg;
-  wire [CELLS-1:0] frame_mask = u_cells.frame_mask_reg;
 
   // every cell is in exactly one place
   for (genvar c = 0; c < CELLS; c++) begin : g_cell
-    wire [4:0] places = {free_map[c], in_prefetch[c], frame_mask[c], held[0][c], held[1][c]};
+    wire [5:0] places = {in_list[c], in_flight[c], in_prefetch[c], frame_cells[c], held[0][c], held[1][c]};
     a_one_place :
     assert property (@(posedge clk) !rst_n || (places != 0 && (places & (places - 1'b1)) == 0));
-    a_frame_tracked :
-    assert property (@(posedge clk) !rst_n || frame_mask[c] == frame_cells[c]);
   end
 
-  // prefetched entries are distinct
-  for (genvar k = 0; k < 3; k++) begin : g_distinct
-    for (genvar l = k + 1; l < 3; l++) begin : g_pair
-      a_prefetch_distinct :
-      assert property (@(posedge clk) !rst_n || l >= prefetched || slot[k] != slot[l]);
-    end
-  end
-
-  // induction strengthening
-  a_prefetch_pointers :
-  assert property (@(posedge clk) !rst_n || u_cells.prefetch_wr_reg == read_ptr + prefetched[1:0]);
-  a_prefetch_bound :
-  assert property (@(posedge clk) !rst_n || {1'b0, prefetched} + {3'd0, u_cells.pick_valid_reg} <= 4'd3);
-
-  // counts match the maps
-  if (COUNTS) begin : g_counts
-    a_map_count :
-    assert property (@(posedge clk) !rst_n || u_cells.map_count_reg == count_ones(free_map));
-    a_frame_count :
-    assert property (@(posedge clk) !rst_n || u_cells.frame_count_reg == count_ones(frame_mask));
-    a_free_total :
-    assert property (@(posedge clk) !rst_n || free_total == count_ones(free_map) + prefetched);
-  end
+  // and only once: the places add up to the cell count, as does free_total
+  wire [CELL_W+1:0] outstanding = {2'd0, prefetched} + {4'd0, u_cells.fetch_valid_reg};
+  a_counted_once :
+  assert property (@(posedge clk) !rst_n || {1'b0, listed} + outstanding + count_ones(frame_cells) +
+      count_ones(held[0]) + count_ones(held[1]) == CELLS);
+  a_frame_region :
+  assert property (@(posedge clk) !rst_n || {1'b0, read_pos - u_cells.frame_pos_reg} == count_ones(frame_cells) + outstanding);
+  a_free_total :
+  assert property (@(posedge clk) !rst_n || {1'b0, free_total} == {1'b0, listed} + outstanding);
 
 endmodule

@@ -169,6 +169,41 @@ module syw_tun_rx_check #(
   a_write_density :
   assert property (write_density);
 
+  // properties proved in formal/cells
+  // the proof holds the queues and contexts as free users, and the shadow
+  // maps above stand in for them here
+  wire [10:0] formal_read_pos = u_cells.read_pos_reg;
+  wire [10:0] formal_frame_pos = u_cells.frame_pos_reg;
+  wire formal_fetching = u_cells.fetch_valid_reg;
+  wire [9:0] formal_fetch_cell = u_cells.push_cell;
+  wire [2:0] formal_prefetched = u_cells.prefetch_count_reg;
+  wire [1:0] formal_read_ptr = u_cells.prefetch_rd_reg;
+  wire [9:0] formal_slot0 = u_cells.prefetch_reg[formal_read_ptr];
+  wire [9:0] formal_slot1 = u_cells.prefetch_reg[formal_read_ptr+2'd1];
+  wire [9:0] formal_slot2 = u_cells.prefetch_reg[formal_read_ptr+2'd2];
+  wire [10:0] formal_outstanding = {8'd0, formal_prefetched} + {10'd0, formal_fetching};
+
+  a_formal_frame_region :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    formal_read_pos - formal_frame_pos == 11'($countones(shadow_frame_reg)) + formal_outstanding);
+  a_formal_prefetch_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (formal_prefetched < 3'd1 || shadow_free_reg[formal_slot0]) &&
+    (formal_prefetched < 3'd2 || shadow_free_reg[formal_slot1]) &&
+    (formal_prefetched < 3'd3 || shadow_free_reg[formal_slot2]) &&
+    (!formal_fetching || shadow_free_reg[formal_fetch_cell]));
+  a_formal_prefetch_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (formal_prefetched < 3'd2 || formal_slot0 != formal_slot1) &&
+    (formal_prefetched < 3'd3 || (formal_slot0 != formal_slot2 && formal_slot1 != formal_slot2)) &&
+    (!formal_fetching || ((formal_prefetched < 3'd1 || formal_fetch_cell != formal_slot0) &&
+        (formal_prefetched < 3'd2 || formal_fetch_cell != formal_slot1) &&
+        (formal_prefetched < 3'd3 || formal_fetch_cell != formal_slot2))));
+  a_formal_take_contract :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_count != 2'd3 && {1'b0, take_count} <= formal_prefetched && !(cells_rollback && take_count != 2'd0) &&
+      !(cells_commit && cells_rollback));
+
 endmodule
 
 bind syw_tun_rx syw_tun_rx_check #(
