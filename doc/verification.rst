@@ -37,8 +37,9 @@ Environment
        the guard invariant in every cycle at each link guard and at port 25,
        slot publication and lookahead rules, tunnel frame
        rules and cell ownership
-   * - ``formal/xbar``
-     - crossbar ownership proof at four ports
+   * - ``formal``
+     - SymbiYosys proofs: crossbar ownership and progress, the guard
+       invariant, the input port's character stream, receive cell ownership
    * - ``model``
      - Murphi models of the tunnel protocol and the receive buffer
 
@@ -184,13 +185,93 @@ Cover points
 Formal and model checking
 -------------------------
 
-``make formal`` proves at ``N_LINKS`` = 2 (four ports) by k-induction that an
-output never has two owners, that the owner is kept until its end marker,
-that a distribution grant takes exactly the running members in its grant
-cycle, that no input sends before its grant, that every grant had its request
-in the decision cycle and that a pending offer sits on an output without
-owner. The same properties run as
-concurrent assertions in the bound crossbar checker in every simulation.
+``make formal`` runs SymbiYosys proofs at small sizes. Each proof has its
+own folder under ``formal`` with a harness and an ``.sby`` file, and each
+proved property is also written as a concurrent assertion in the unit's bound
+checker, so every Verilator simulation runs it. A harness replaces the
+unit's neighbours by free inputs constrained only by their documented
+contract, listed below. An undecided or failing proof fails ``make formal``.
+A proof that fails on the current RTL stays in the tree and is left out of CI
+only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
+``make -C formal known-failing`` runs.
+
+.. list-table:: Proofs
+   :header-rows: 1
+   :widths: 14 40 26 20
+
+   * - Target
+     - Property
+     - Size and environment
+     - Engine and result
+   * - ``xbar``
+     - an output has at most one owner and keeps it until its end marker, a
+       distribution grant takes exactly its running members, no input sends
+       before its grant, every grant had its request in the decision cycle,
+       a pending offer sits on an output without owner
+     - ``N_LINKS`` = 2 (four inputs), every input free, sources hold valid
+       and data until taken
+     - k-induction, length 8, unbounded, passes
+   * - ``guard``
+     - no grant of a guarded port takes effect in a cycle whose published
+       row does not allow the port, or, while published unsynchronized, on
+       a fail-closed port, judged by the mode bits in force in that cycle
+     - ``syw_guard`` alone. Schedule and mode bits are free inputs. The only
+       schedule rule is that the lookahead (``synced_ahead``, next row)
+       equals what is published two cycles later. The mode in force is the
+       register value of two cycles earlier. A grant answers a request of
+       the previous cycle, which the port raises only with its start window
+       open.
+     - k-induction, length 6, unbounded, passes
+   * - ``port-in``
+     - the FIFO receives exactly the characters of the specification's
+       framing (reset discard, empty packets dropped, one EEP on an error
+       pulse or a stopped link, placed before a character accepted in that
+       cycle), in order, nothing added; the FIFO returns them in order; a
+       character of a granted packet leaves the port unless the packet was
+       cut or it is a deleted path address; a packet that is not granted
+       leaves nothing; characters leave only inside a grant, with one end
+       marker per grant and no grant before the previous end marker
+     - ``syw_port_in`` with a 4-entry FIFO, ``N_LINKS`` = 2. One entry of
+       the expected stream is chosen freely and followed through the port.
+       Codec, route responses, verdicts, start window and output readiness
+       are free. A grant answers the request of the previous cycle, and a
+       cut is raised only inside a granted packet.
+     - PORT_IN_RESULT
+   * - ``cells``
+     - every receive cell is in exactly one place (free list, fetch in
+       flight, prefetch queue, taken by the open frame, held by queue 0 or
+       queue 1) across take, commit, rollback and release, and the places
+       add up to the cell count, as does ``free_total``
+     - ``syw_tun_rx_cells`` (free list in a register file) with 4 cells.
+       The writer, the queues, the contexts and the readers are abstracted
+       as free inputs: at most two prefetched cells taken a cycle, never in
+       a rollback cycle, commit and rollback never together, a commit hands
+       the frame to a freely chosen queue, a release names a cell held by
+       the queue that releases it.
+     - k-induction, length 2, unbounded, passes
+   * - ``progress-posted``
+     - a unicast or group-adaptive request and a direct-lane request held
+       for 64 cycles has been granted
+     - ``syw_xbar`` at ``N_LINKS`` = 2, every output, lane and the tunnel
+       running and ready, sources that always have their next character,
+       packets of at most 3 characters, requests held with their mask until
+       the grant and raised only between packets, no distribution traffic
+     - POSTED_RESULT
+   * - ``progress-distribution``
+     - a distribution request held for 36 cycles has been granted
+     - as above, with every kind of traffic
+     - DIST_RESULT
+   * - ``progress-all``
+     - every request, of every kind, held for 64 cycles has been granted
+     - as above, with every kind of traffic
+     - abc pdr, fails (known issue)
+
+The crossbar and guard proofs run on the two-stage crossbar and the
+registered start window. The progress bounds are checked in simulation only
+where the proof's environment has held since reset (``N_LINKS`` = 2, nothing
+stalled), so the existing unit benches, which run at 4 and 24 links with
+backpressure, never enable them. The cell properties in the receive checker
+compare the allocator with the checker's shadow maps at the full 1,024 cells.
 
 ``make model`` runs the Murphi models of the tunnel (``model/README.rst``):
 the message model of records, frames, loss, bad frames and tunnel off and
@@ -244,6 +325,15 @@ weakness found by probing or reasoning, with its reason.
        publication delay as 2, which are now 5 and 3. With those two
        constants changed in a local copy, both entries pass. The constants
        sit in the top-level test files and are not yet changed.
+   * - A unicast, group-adaptive or direct-lane request at an output that
+       every waiting distribution packet includes is never granted while
+       distribution packets keep arriving (``progress-all``, in
+       ``KNOWN_FAILING``).
+     - After a distribution grant the reservation is free in the next cycle
+       and the next distribution packet reserves the output at once, so the
+       output is never open to other requesters. Found by the progress
+       proof at four ports, on the single-stage and on the two-stage
+       crossbar.
    * - No layout, gate-level test or coverage target.
      - ``make pnr`` and ``make coverage`` are not built. At 358,192 cells
        the layout must run unit by unit.

@@ -1,7 +1,7 @@
 BUILD := ../../build
 SBY := sby -f
 
-PROOFS := xbar guard port-in cells-place cells-count \
+PROOFS := xbar guard port-in cells \
 	progress-posted progress-distribution progress-all
 
 # proofs that fail on the current RTL, each a known issue in the
@@ -25,8 +25,8 @@ guard:
 port-in:
 	cd port_in && $(SBY) port_in.sby prove -d $(BUILD)/formal_port_in
 
-cells-place cells-count:
-	cd cells && $(SBY) cells.sby $(subst cells-,,$@) -d $(BUILD)/formal_$(subst -,_,$@)
+cells:
+	cd cells && $(SBY) cells.sby -d $(BUILD)/formal_cells
 
 progress-posted progress-distribution progress-all:
 	cd progress && $(SBY) progress.sby $(subst progress-,,$@) -d $(BUILD)/formal_$(subst -,_,$@)

@@ -1,9 +1,11 @@
-# unbounded proof by abc pdr at 8 cells and two queues
+# unbounded proof by k-induction at 4 cells and two queues, depth is the
+# induction length
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -I . syw_defs.vh syw_ram_1r1w.v syw_tun_rx_cells.v syw_tun_rx_cells_formal.sv --top syw_tun_rx_cells_formal

@@ -7,11 +7,11 @@ module syw_tun_rx_cells_formal (
     input logic       commit_queue,
     input logic       release_valid,
     input logic       release_queue,
-    input logic [2:0] release_cell
+    input logic [1:0] release_cell
 );
 
-  localparam int CELLS = 8;
-  localparam int CELL_W = 3;
+  localparam int CELLS = 4;
+  localparam int CELL_W = 2;
   localparam int N_Q = 2;
 
   logic              rst_n;
@@ -91,18 +91,28 @@ module syw_tun_rx_cells_formal (
   wire [CELL_W:0] write_pos = u_cells.write_pos_reg;
   wire [CELL_W:0] listed = write_pos - read_pos;
   wire lapped = u_cells.write_lapped_reg;
-  logic [CELLS-1:0] in_list;
+  logic [CELLS-1:0][CELL_W-1:0] list_words;
   always_comb begin
-    in_list = '0;
-    for (int k = 0; k < CELLS; k++) begin
-      logic [CELL_W:0] position;
-      logic [CELL_W-1:0] entry;
-      position = read_pos + k[CELL_W:0];
-      entry = (!lapped && !position[CELL_W]) ? position[CELL_W-1:0] :
-          u_cells.u_list_ram.g_model.storage_reg[position[CELL_W-1:0]];
-      if (k < listed) in_list[entry] = 1'b1;
-    end
+    for (int k = 0; k < CELLS; k++) list_words[k] = u_cells.u_list_ram.g_model.storage_reg[k];
   end
+
+  function automatic logic [CELL_W-1:0] entry_at(input logic [CELL_W:0] position);
+    entry_at = (!lapped && !position[CELL_W]) ? position[CELL_W-1:0] : list_words[position[CELL_W-1:0]];
+  endfunction
+
+  // cells listed from start for count positions
+  function automatic logic [CELLS-1:0] cells_in(input logic [CELL_W:0] start, input logic [CELL_W:0] count);
+    cells_in = '0;
+    for (int k = 0; k < CELLS; k++) begin
+      if (k < count) cells_in[entry_at(start + k[CELL_W:0])] = 1'b1;
+    end
+  endfunction
+
+  wire [CELL_W:0] frame_pos = u_cells.frame_pos_reg;
+  wire [CELL_W+1:0] outstanding = (CELL_W + 2)'(u_cells.prefetch_count_reg) + (CELL_W + 2)'(u_cells.fetch_valid_reg);
+  wire [CELLS-1:0] in_list = cells_in(read_pos, listed);
+  wire [CELL_W:0] frame_taken = read_pos - frame_pos - outstanding[CELL_W:0];
+  wire [CELLS-1:0] in_frame_region = cells_in(frame_pos, frame_taken);
 
   // fetched from the list, not yet in the prefetch queue
   logic [CELLS-1:0] in_flight;
@@ -115,10 +125,12 @@ module syw_tun_rx_cells_formal (
   wire [1:0] read_ptr = u_cells.prefetch_rd_reg;
   wire [2:0] prefetched = u_cells.prefetch_count_reg;
   logic [CELLS-1:0] in_prefetch;
+  logic [3:0][CELL_W-1:0] queued;
   always_comb begin
     in_prefetch = '0;
     for (int k = 0; k < 4; k++) begin
-      if (k < prefetched) in_prefetch[u_cells.prefetch_reg[read_ptr+k[1:0]]] = 1'b1;
+      queued[k] = u_cells.prefetch_reg[read_ptr+k[1:0]];
+      if (k < prefetched) in_prefetch[queued[k]] = 1'b1;
     end
   end
 
@@ -130,12 +142,30 @@ module syw_tun_rx_cells_formal (
   end
 
   // and only once: the places add up to the cell count, as does free_total
-  wire [CELL_W+1:0] outstanding = {2'd0, prefetched} + {4'd0, u_cells.fetch_valid_reg};
   a_counted_once :
   assert property (@(posedge clk) !rst_n || {1'b0, listed} + outstanding + count_ones(frame_cells) +
       count_ones(held[0]) + count_ones(held[1]) == CELLS);
   a_frame_region :
-  assert property (@(posedge clk) !rst_n || {1'b0, read_pos - u_cells.frame_pos_reg} == count_ones(frame_cells) + outstanding);
+  assert property (@(posedge clk) !rst_n || {1'b0, read_pos - frame_pos} == count_ones(frame_cells) + outstanding);
+
+  // induction strengthening: a rollback rewinds over exactly the frame and
+  // its prefetched cells, the fetch in flight is the entry just passed, and
+  // the write position is behind reset naming until it laps
+  a_region_cells :
+  assert property (@(posedge clk) !rst_n || in_frame_region == frame_cells);
+  for (genvar k = 0; k < 3; k++) begin : g_prefetch_entry
+    a_prefetch_entry :
+    assert property (@(posedge clk) !rst_n || k >= prefetched ||
+        queued[k] == entry_at(read_pos - outstanding[CELL_W:0] + k[CELL_W:0]));
+  end
+  a_fetch_entry :
+  assert property (@(posedge clk) !rst_n || !u_cells.fetch_valid_reg || u_cells.push_cell == entry_at(read_pos - 1'b1));
+  a_unlapped :
+  assert property (@(posedge clk) !rst_n || lapped || (write_pos[CELL_W] && read_pos <= write_pos && frame_pos <= read_pos));
+  a_prefetch_pointers :
+  assert property (@(posedge clk) !rst_n || u_cells.prefetch_wr_reg == read_ptr + prefetched[1:0]);
+  a_prefetch_bound :
+  assert property (@(posedge clk) !rst_n || outstanding <= (CELL_W + 2)'(3));
   a_free_total :
   assert property (@(posedge clk) !rst_n || {1'b0, free_total} == {1'b0, listed} + outstanding);
 

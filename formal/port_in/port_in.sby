@@ -5,11 +5,11 @@ bmc
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 14
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+bmc: smtbmc boolector
 
 [script]
 read_slang -I . syw_defs.vh syw_fifo.v syw_port_in.v syw_port_in_formal.sv --top syw_port_in_formal

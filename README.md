@@ -59,7 +59,7 @@ make lint test elab formal mutants
 | `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in parallel |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy and run against its test |
-| `make formal` | SymbiYosys proof of crossbar ownership at four ports, about 10 seconds |
+| `make formal` | SymbiYosys proofs at small sizes: crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership; `make -C formal known-failing` runs the proofs that fail on the current RTL |
 | `make model` | Murphi models of the tunnel protocol, installs `rumur` (not in CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA at the slow corner, about 25 minutes (not in CI) |
 
@@ -77,6 +77,10 @@ a virtual environment under `build/` and runs the test command.
 | tunnel transmit, 24 links, 100 us | nothing lost, each link within 1% of line rate | every packet once, lowest link at 1.0000 of line rate, MAC 89% busy | `make test`, `dv/top/test_tunnel.py::test_transmit_24_links` |
 | tunnel receive, 95% of link capacity | transmitters 98% busy from 10 to 100 us, no drop | lowest transmitter 100% busy, no drop, 803 cells free at 100 us | `make test`, `dv/top/test_tunnel.py::test_receive_target` |
 | crossbar ownership at four ports | proved | unbounded k-induction proof passes | `make formal` |
+| guard invariant at the grant cycle | proved | unbounded k-induction proof passes | `make formal` |
+| input port stream, 4-entry FIFO | proved | PORT_IN_README | `make formal` |
+| receive cell ownership, 4 cells, two queues | proved | unbounded k-induction proof passes | `make formal` |
+| crossbar progress at four ports | progress within a bound | PROGRESS_README | `make formal`, `make -C formal known-failing` |
 | synthesis at 425 MHz, slow corner, before placement | no negative slack | setup met, worst slack 4.6 ps (crossbar); hold met, worst slack 2.6 ps; see `syn/README.md` | `make synth` |
 | cell count, `N_LINKS` = 24 | | 358,956 cells and 32 RAM macros | `make synth` |
 
