@@ -236,7 +236,7 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
        Codec, route responses, verdicts, start window and output readiness
        are free. A grant answers the request of the previous cycle, and a
        cut is raised only inside a granted packet.
-     - PORT_IN_RESULT
+     - BMC, depth 14 cycles from reset, bounded, passes
    * - ``cells``
      - every receive cell is in exactly one place (free list, fetch in
        flight, prefetch queue, taken by the open frame, held by queue 0 or
@@ -251,23 +251,28 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
      - k-induction, length 2, unbounded, passes
    * - ``progress-posted``
      - a unicast or group-adaptive request and a direct-lane request held
-       for 64 cycles has been granted
+       for 48 cycles has been granted
      - ``syw_xbar`` at ``N_LINKS`` = 2, every output, lane and the tunnel
        running and ready, sources that always have their next character,
        packets of at most 3 characters, requests held with their mask until
        the grant and raised only between packets, no distribution traffic
-     - POSTED_RESULT
+     - BMC, depth 52 cycles from reset, bounded, passes
    * - ``progress-distribution``
      - a distribution request held for 36 cycles has been granted
      - as above, with every kind of traffic
-     - DIST_RESULT
+     - BMC, depth 42 cycles from reset, bounded, passes
    * - ``progress-all``
-     - every request, of every kind, held for 64 cycles has been granted
+     - every request, of every kind, held for 48 cycles has been granted
      - as above, with every kind of traffic
-     - abc pdr, fails (known issue)
+     - BMC, depth 52, fails (known issue)
 
-The crossbar and guard proofs run on the two-stage crossbar and the
-registered start window. The progress bounds are checked in simulation only
+A bounded proof covers only behaviour that starts close enough to reset. The
+input port proof covers the first 14 cycles, which hold several short packets,
+EEP insertion, the reset discard, a cut and a drop. A progress proof checks
+only requests raised in the first depth minus bound cycles (4 for
+``progress-posted``, 6 for ``progress-distribution``). Unbounded runs of
+these four with abc pdr did not finish within 30 minutes. The crossbar and
+guard proofs run on the two-stage crossbar and the registered start window. The progress bounds are checked in simulation only
 where the proof's environment has held since reset (``N_LINKS`` = 2, nothing
 stalled), so the existing unit benches, which run at 4 and 24 links with
 backpressure, never enable them. The cell properties in the receive checker
@@ -334,6 +339,17 @@ weakness found by probing or reasoning, with its reason.
        output is never open to other requesters. Found by the progress
        proof at four ports, on the single-stage and on the two-stage
        crossbar.
+   * - The input port proof is bounded at 14 cycles and the progress proofs
+       at 52 and 42 cycles from reset.
+     - abc pdr did not decide them within 30 minutes, and k-induction needs
+       invariants over every FIFO entry and every arbiter state that are not
+       yet written.
+   * - The input port proof takes the guard's verdict, start window and cut
+       as free inputs, and the progress proofs assume packets of at most 3
+       characters with every output ready.
+     - Kept small for the solvers. The guard is proved on its own, and the
+       longer packets and backpressure of the unit benches are not covered
+       by the bounds.
    * - No layout, gate-level test or coverage target.
      - ``make pnr`` and ``make coverage`` are not built. At 358,192 cells
        the layout must run unit by unit.

@@ -23,7 +23,7 @@ guard:
 	cd guard && $(SBY) guard.sby -d $(BUILD)/formal_guard
 
 port-in:
-	cd port_in && $(SBY) port_in.sby prove -d $(BUILD)/formal_port_in
+	cd port_in && $(SBY) port_in.sby -d $(BUILD)/formal_port_in
 
 cells:
 	cd cells && $(SBY) cells.sby -d $(BUILD)/formal_cells

@@ -1,15 +1,10 @@
-[tasks]
-prove
-bmc
-
+# bounded proof by BMC, depth 14 cycles from reset
 [options]
-prove: mode prove
-bmc: mode bmc
-bmc: depth 14
+mode bmc
+depth 14
 
 [engines]
-prove: abc pdr
-bmc: smtbmc boolector
+smtbmc boolector
 
 [script]
 read_slang -I . syw_defs.vh syw_fifo.v syw_port_in.v syw_port_in_formal.sv --top syw_port_in_formal

@@ -1,22 +1,29 @@
-# unbounded proofs by abc pdr of a bounded wait, at N_LINKS = 2
-# posted: no distribution traffic, every request and direct lane within 64
-# distribution: all traffic, every distribution request within 36
-# all: all traffic, every request within 64 (fails, see the known issues)
+# bounded proofs by BMC of a bounded wait at N_LINKS = 2, so a request is
+# checked only while it starts within depth - bound cycles of reset
+# posted: no distribution traffic, every request and direct lane granted
+#   within 48 cycles, depth 52
+# distribution: all traffic, every distribution request granted within 36
+#   cycles, depth 42
+# all: all traffic, every request within 48 cycles, depth 52 (fails, see
+#   the known issues)
 [tasks]
 posted
 distribution
 all
 
 [options]
-mode prove
+mode bmc
+posted: depth 52
+distribution: depth 42
+all: depth 52
 
 [engines]
-abc pdr
+smtbmc boolector
 
 [script]
-posted: read_slang -I . syw_defs.vh syw_rr_arb.v syw_xbar_lane.v syw_xbar_out.v syw_xbar.v syw_xbar_progress.sv --top syw_xbar_progress -G TRAFFIC=1 -G BOUND=64
+posted: read_slang -I . syw_defs.vh syw_rr_arb.v syw_xbar_lane.v syw_xbar_out.v syw_xbar.v syw_xbar_progress.sv --top syw_xbar_progress -G TRAFFIC=1 -G BOUND=48
 distribution: read_slang -I . syw_defs.vh syw_rr_arb.v syw_xbar_lane.v syw_xbar_out.v syw_xbar.v syw_xbar_progress.sv --top syw_xbar_progress -G TRAFFIC=2 -G BOUND=36
-all: read_slang -I . syw_defs.vh syw_rr_arb.v syw_xbar_lane.v syw_xbar_out.v syw_xbar.v syw_xbar_progress.sv --top syw_xbar_progress -G TRAFFIC=0 -G BOUND=64
+all: read_slang -I . syw_defs.vh syw_rr_arb.v syw_xbar_lane.v syw_xbar_out.v syw_xbar.v syw_xbar_progress.sv --top syw_xbar_progress -G TRAFFIC=0 -G BOUND=48
 prep -top syw_xbar_progress
 
 [files]

@@ -223,7 +223,7 @@ module syw_xbar_check #(
   // running and ready, sources that never stall and packets of at most
   // three characters. The checks run only while all of that has held since
   // reset, so at other sizes and under backpressure they stay silent.
-  localparam int FORMAL_BOUND_POSTED = 64;
+  localparam int FORMAL_BOUND_POSTED = 48;
   localparam int FORMAL_BOUND_DIST = 36;
   localparam int FORMAL_CHARS = 3;
 

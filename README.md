@@ -78,9 +78,9 @@ a virtual environment under `build/` and runs the test command.
 | tunnel receive, 95% of link capacity | transmitters 98% busy from 10 to 100 us, no drop | lowest transmitter 100% busy, no drop, 803 cells free at 100 us | `make test`, `dv/top/test_tunnel.py::test_receive_target` |
 | crossbar ownership at four ports | proved | unbounded k-induction proof passes | `make formal` |
 | guard invariant at the grant cycle | proved | unbounded k-induction proof passes | `make formal` |
-| input port stream, 4-entry FIFO | proved | PORT_IN_README | `make formal` |
+| input port stream, 4-entry FIFO | proved | bounded, BMC to depth 14 passes | `make formal` |
 | receive cell ownership, 4 cells, two queues | proved | unbounded k-induction proof passes | `make formal` |
-| crossbar progress at four ports | progress within a bound | PROGRESS_README | `make formal`, `make -C formal known-failing` |
+| crossbar progress at four ports | progress within a bound | bounded, BMC to depth 52 and 42 passes without distribution traffic (48 cycles) and for distribution requests (36 cycles); fails for other requests under distribution traffic (known issue) | `make formal`, `make -C formal known-failing` |
 | synthesis at 425 MHz, slow corner, before placement | no negative slack | setup met, worst slack 4.6 ps (crossbar); hold met, worst slack 2.6 ps; see `syn/README.md` | `make synth` |
 | cell count, `N_LINKS` = 24 | | 358,956 cells and 32 RAM macros | `make synth` |
 
