@@ -240,8 +240,9 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
    * - ``cells``
      - every receive cell is in exactly one place (free list, fetch in
        flight, prefetch queue, taken by the open frame, held by queue 0 or
-       queue 1) across take, commit, rollback and release, and the places
-       add up to the cell count, as does ``free_total``
+       queue 1) across take, commit, rollback and release, the places add
+       up to the cell count, and ``free_total`` counts the free list and
+       the prefetched cells
      - ``syw_tun_rx_cells`` (free list in a register file) with 4 cells.
        The writer, the queues, the contexts and the readers are abstracted
        as free inputs: at most two prefetched cells taken a cycle, never in
@@ -267,16 +268,21 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
      - BMC, depth 52, fails (known issue)
 
 A bounded proof covers only behaviour that starts close enough to reset. The
-input port proof covers the first 14 cycles, which hold several short packets,
-EEP insertion, the reset discard, a cut and a drop. A progress proof checks
-only requests raised in the first depth minus bound cycles (4 for
-``progress-posted``, 6 for ``progress-distribution``). Unbounded runs of
-these four with abc pdr did not finish within 30 minutes. The crossbar and
-guard proofs run on the two-stage crossbar and the registered start window. The progress bounds are checked in simulation only
-where the proof's environment has held since reset (``N_LINKS`` = 2, nothing
-stalled), so the existing unit benches, which run at 4 and 24 links with
-backpressure, never enable them. The cell properties in the receive checker
-compare the allocator with the checker's shadow maps at the full 1,024 cells.
+input port proof covers the first 14 cycles after reset. A progress proof
+checks only requests raised in the first depth minus bound cycles (4 for
+``progress-posted``, 6 for ``progress-distribution``). Runs of the input port
+proof and of these two progress proofs with abc pdr were stopped after 30 to
+50 minutes without a result. All proofs run on the RTL that holds the
+two-stage crossbar, the registered start window and the free-list cell
+allocator.
+
+The progress bounds are checked in simulation only where the proof's
+environment has held since reset (``N_LINKS`` = 2, nothing stalled), so the
+existing unit benches, which run at 4 and 24 links with backpressure, never
+enable them. The cell properties in the receive checker compare the
+allocator with the checker's shadow maps at the full 1,024 cells, and the
+input port checker follows one expected FIFO entry after another instead of
+a freely chosen one.
 
 ``make model`` runs the Murphi models of the tunnel (``model/README.rst``):
 the message model of records, frames, loss, bad frames and tunnel off and
@@ -350,6 +356,11 @@ weakness found by probing or reasoning, with its reason.
      - Kept small for the solvers. The guard is proved on its own, and the
        longer packets and backpressure of the unit benches are not covered
        by the bounds.
+   * - With ``OVERRUN`` = 1, a packet whose path address is deleted and
+       whose start window closes in the cycle after its grant leaves the
+       port as a lone EEP, an empty packet that the far end discards.
+     - Found by reasoning while writing the input port proof, which allows
+       it (one end marker per grant). Not run in simulation.
    * - No layout, gate-level test or coverage target.
      - ``make pnr`` and ``make coverage`` are not built. At 358,192 cells
        the layout must run unit by unit.
