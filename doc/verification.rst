@@ -257,7 +257,7 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
        running and ready, sources that always have their next character,
        packets of at most 3 characters, requests held with their mask until
        the grant and raised only between packets, no distribution traffic
-     - BMC, depth 52 cycles from reset, bounded, passes
+     - BMC, depth 52, fails (known issue)
    * - ``progress-distribution``
      - a distribution request held for 36 cycles has been granted
      - as above, with every kind of traffic
@@ -268,11 +268,11 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
      - BMC, depth 52, fails (known issue)
 
 A bounded proof covers only behaviour that starts close enough to reset. The
-input port proof covers the first 14 cycles after reset. A progress proof
-checks only requests raised in the first depth minus bound cycles (4 for
-``progress-posted``, 6 for ``progress-distribution``). Runs of the input port
-proof and of these two progress proofs with abc pdr were stopped after 30 to
-50 minutes without a result. All proofs run on the RTL that holds the
+input port proof covers the first 14 cycles after reset. The distribution
+progress proof checks only requests raised in the first 6 cycles (depth minus
+bound). Runs of the input port proof and of the posted and distribution
+progress proofs with abc pdr were stopped after 30 to 50 minutes without a
+result. All proofs run on the RTL that holds the
 two-stage crossbar, the registered start window and the free-list cell
 allocator.
 
@@ -345,8 +345,16 @@ weakness found by probing or reasoning, with its reason.
        output is never open to other requesters. Found by the progress
        proof at four ports, on the single-stage and on the two-stage
        crossbar.
-   * - The input port proof is bounded at 14 cycles and the progress proofs
-       at 52 and 42 cycles from reset.
+   * - A direct-lane request at four ports without any distribution traffic
+       waited more than 48 cycles (``progress-posted``, in
+       ``KNOWN_FAILING``), and more than 64 cycles in a run with that bound.
+     - The likely cause, read from the RTL and not yet confirmed, is that an
+       output whose offer is not kept keeps its priority, so it can offer
+       again and again to group-adaptive inputs that keep other outputs
+       while the direct lane waits. Whether any bound holds is not decided.
+       The single-stage crossbar exceeded 30 cycles in the same proof.
+   * - The input port proof is bounded at 14 cycles and the distribution
+       progress proof at 42 cycles from reset.
      - abc pdr did not decide them within 30 minutes, and k-induction needs
        invariants over every FIFO entry and every arbiter state that are not
        yet written.

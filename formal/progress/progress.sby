@@ -1,7 +1,7 @@
 # bounded proofs by BMC of a bounded wait at N_LINKS = 2, so a request is
 # checked only while it starts within depth - bound cycles of reset
 # posted: no distribution traffic, every request and direct lane granted
-#   within 48 cycles, depth 52
+#   within 48 cycles, depth 52 (fails, see the known issues)
 # distribution: all traffic, every distribution request granted within 36
 #   cycles, depth 42
 # all: all traffic, every request within 48 cycles, depth 52 (fails, see

@@ -80,7 +80,7 @@ a virtual environment under `build/` and runs the test command.
 | guard invariant at the grant cycle | proved | unbounded k-induction proof passes | `make formal` |
 | input port stream, 4-entry FIFO | proved | bounded, BMC to depth 14 passes | `make formal` |
 | receive cell ownership, 4 cells, two queues | proved | unbounded k-induction proof passes | `make formal` |
-| crossbar progress at four ports | progress within a bound | bounded, BMC to depth 52 and 42 passes without distribution traffic (48 cycles) and for distribution requests (36 cycles); fails for other requests under distribution traffic (known issue) | `make formal`, `make -C formal known-failing` |
+| crossbar progress at four ports | progress within a bound | distribution requests within 36 cycles, bounded, BMC to depth 42 passes; other requests exceed 48 cycles, with and without distribution traffic (known issues) | `make formal`, `make -C formal known-failing` |
 | synthesis at 425 MHz, slow corner, before placement | no negative slack | setup met, worst slack 4.6 ps (crossbar); hold met, worst slack 2.6 ps; see `syn/README.md` | `make synth` |
 | cell count, `N_LINKS` = 24 | | 358,956 cells and 32 RAM macros | `make synth` |
 
