@@ -59,7 +59,7 @@ make lint test elab formal mutants
 | `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in parallel |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy and run against its test |
-| `make formal` | SymbiYosys proofs at small sizes: crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership; `make -C formal known-failing` runs the proofs that fail on the current RTL |
+| `make formal` | SymbiYosys proofs at small sizes: crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership, about 3 minutes; `make -C formal known-failing` runs the proofs that fail on the current RTL |
 | `make model` | Murphi models of the tunnel protocol, installs `rumur` (not in CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA at the slow corner, about 25 minutes (not in CI) |
 
