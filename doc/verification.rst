@@ -139,6 +139,89 @@ builds one Verilator model and runs one or more cocotb tests in it.
        stopped links; remote restart; resynchronization after a lost
        time-code
 
+Coverage
+--------
+
+``make coverage`` runs the tests of ``make test`` again on models built in
+``build/cov`` with ``--coverage-line --coverage-user``, so the models of
+``make test`` are not rebuilt. ``dv/sywrun.py`` selects these builds when
+``SYW_COVERAGE=1`` is set, and every run writes its own coverage file.
+``dv/coverage/report.py`` merges the files with ``verilator_coverage`` and
+sums each point of ``rtl/*.v`` over instances and runs. Checkers, benches and
+testbench code are not counted.
+
+A line is hit when any point that lists it was hit. Branches are the arms of
+every ``if``, ``case`` and conditional operator, which Verilator 5.052 reports
+partly as branch points and partly as line points of the arm. A unit is the
+set of files named after it (``syw_tun_rx*.v`` for the tunnel receiver), and
+every unit must reach 90% of its lines and 90% of its branches. Files that
+contain only instances and continuous assignments (``syw_top.v``,
+``syw_lnode.v``) carry no points and are listed as such. Exclusions, each
+with its reason, are kept in ``dv/coverage/exclusions.txt``. The target fails
+on a run that left no coverage file, on a line of the coverage data or of the
+exclusion file that cannot be read, on a file with logic but no points, on an
+exclusion that matches nothing, on a cover point of the plan that is in no
+checker and on a missed cover point that is not listed under known issues.
+Missed lines and branches are written to ``build/cov/missed.txt``.
+
+The figures below were measured on ``make coverage`` over the unit, model,
+scheduling and 4-link top-level entries. The 24-link entry
+``test_top.py::test_all_ports`` and the entries of ``test_tunnel.py`` had not
+finished when the figures were taken and are not counted. Every unit is above
+both limits, and every cover point is hit except ``c_every_cell_reused``
+(see known issues). The remaining misses are mostly ``default`` arms of full
+state ``case`` statements and the receive parser's malformed-record and
+input FIFO overflow paths.
+
+.. list-table:: Coverage measured on ``make coverage``
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+   * - csr
+     - 366 of 367 (99.7%)
+     - 135 of 136 (99.3%)
+   * - fifo
+     - 24 of 24 (100.0%)
+     - 11 of 11 (100.0%)
+   * - guard
+     - 55 of 55 (100.0%)
+     - 27 of 28 (96.4%)
+   * - lnode
+     - 223 of 223 (100.0%)
+     - 82 of 82 (100.0%)
+   * - port_in
+     - 185 of 185 (100.0%)
+     - 69 of 69 (100.0%)
+   * - ram
+     - 17 of 17 (100.0%)
+     - 12 of 12 (100.0%)
+   * - route
+     - 55 of 55 (100.0%)
+     - 18 of 18 (100.0%)
+   * - rr_arb
+     - 12 of 12 (100.0%)
+     - 6 of 6 (100.0%)
+   * - slot
+     - 261 of 264 (98.9%)
+     - 111 of 114 (97.4%)
+   * - tcode
+     - 60 of 60 (100.0%)
+     - 17 of 17 (100.0%)
+   * - tun_rx
+     - 909 of 936 (97.1%)
+     - 300 of 316 (94.9%)
+   * - tun_tx
+     - 668 of 672 (99.4%)
+     - 192 of 194 (99.0%)
+   * - xbar
+     - 123 of 123 (100.0%)
+     - 30 of 30 (100.0%)
+   * - all units
+     - 2,958 of 2,993 (98.8%)
+     - 1,010 of 1,033 (97.8%)
+
 Cover points
 ------------
 
@@ -297,5 +380,18 @@ weakness found by probing or reasoning, with its reason.
      - No test or equivalence proof has been written for them yet. M029
        changes a RAM write address while the write enable is low, and the
        others change state that looks unused in the cases they reach.
+   * - The coverage figures leave out ``test_top.py::test_all_ports`` and
+       the entries of ``test_tunnel.py``. The run time of ``make coverage``
+       on eight cores has not been measured, and one entry failed in that
+       run without being named in its output.
+     - The run that measured them was taken before those entries finished.
+       The unit entries it could have been were run again with coverage and
+       passed, except the slot, tunnel transmit and tunnel receive units,
+       which were still running.
+   * - Cover point ``c_every_cell_reused`` is missed: the tun_rx unit case
+       ``cells_reused`` does not take every receive cell twice.
+     - The free map gives out the first free cell of the lowest group that
+       has one, so cells above the case's peak buffer use are never taken.
+       The case needs a phase that fills the buffer.
    * - The equivalence proof of mutant M017 covers ``N_LINKS`` = 4 only.
      - At 24 links eqy did not finish.
