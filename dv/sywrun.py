@@ -50,7 +50,9 @@ def run(
         extra_args = [*COVERAGE_ARGS, *extra_args]
         coverage_dir = build_dir / "coverage"
         coverage_dir.mkdir(exist_ok=True)
-        stem = f"{test_module}.{testcase or 'all'}.seed{seed}.{uuid.uuid4().hex[:8]}"
+        # a list of test cases would make an overlong file name, so it is counted
+        cases = testcase if isinstance(testcase, str) else f"{len(testcase)}cases" if testcase else "all"
+        stem = f"{test_module}.{cases}.seed{seed}.{uuid.uuid4().hex[:8]}"
         coverage_file = coverage_dir / f"{stem}.dat"
         (coverage_dir / f"{stem}.expected").write_text(f"{toplevel} {test_module} {testcase or 'all'}\n")
         plusargs.append(f"+verilator+coverage+file+{coverage_file}")
