@@ -165,9 +165,8 @@ checker and on a missed cover point that is not listed under known issues.
 Missed lines and branches are written to ``build/cov/missed.txt``.
 
 The figures below were measured on ``make coverage`` over the unit, model,
-scheduling and 4-link top-level entries. The 24-link entry
-``test_top.py::test_all_ports`` and the entries of ``test_tunnel.py`` had not
-finished when the figures were taken and are not counted. Every unit is above
+scheduling and 4-link top-level entries. The entries listed under known
+issues are not counted. Every unit is above
 both limits, and every cover point is hit except ``c_every_cell_reused``
 (see known issues). The remaining misses are mostly ``default`` arms of full
 state ``case`` statements and the receive parser's malformed-record and
@@ -380,14 +379,14 @@ weakness found by probing or reasoning, with its reason.
      - No test or equivalence proof has been written for them yet. M029
        changes a RAM write address while the write enable is low, and the
        others change state that looks unused in the cases they reach.
-   * - The coverage figures leave out ``test_top.py::test_all_ports`` and
-       the entries of ``test_tunnel.py``. The run time of ``make coverage``
-       on eight cores has not been measured, and one entry failed in that
-       run without being named in its output.
-     - The run that measured them was taken before those entries finished.
-       The unit entries it could have been were run again with coverage and
-       passed, except the slot, tunnel transmit and tunnel receive units,
-       which were still running.
+   * - The coverage figures leave out ``test_top.py::test_all_ports``, the
+       entries of ``test_tunnel.py`` and
+       ``test_tun_tx.py::test_tun_tx_four_links``. The run time of
+       ``make coverage`` on eight cores has not been measured.
+     - The figures were taken before the 24-link coverage models had
+       finished compiling. The four-link tunnel transmit entry failed in that
+       run because its list of test cases made the coverage file name too
+       long, which the test runner now avoids.
    * - Cover point ``c_every_cell_reused`` is missed: the tun_rx unit case
        ``cells_reused`` does not take every receive cell twice.
      - The free map gives out the first free cell of the lowest group that
