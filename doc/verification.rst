@@ -228,14 +228,12 @@ weakness found by probing or reasoning, with its reason.
        transmitter keeps no state across a restart that could mark later
        frames. Found by the Murphi message model, reproduced by the tun_rx
        unit case ``restart_hidden_by_loss``.
-   * - The crossbar's worst setup slack before placement is 4.6 ps
-       (``make synth``), on the path from the slot engine's closing flag
-       through the guard's start window and the port request into the
-       output arbiters.
-     - Wire delays after placement will take this margin. The proposed fix
-       publishes the schedule one cycle later and drives the closing flag
-       from registers; it moves the fixed time-code delay by one cycle and
-       was not made.
+   * - The tunnel receiver keeps 175.6 ps of setup slack before placement
+       (``make synth``), below the 353 ps margin, on the path from
+       ``u_parse/item_rd_reg`` to ``u_state/q_count_w_reg``, so
+       ``make synth`` fails its margin check. Every other unit keeps the
+       margin.
+     - The tunnel receiver has not been changed for the margin yet.
    * - ``test_sched.py::test_slot_timing`` (1,024-cycle and mid-size slot
        cases) and ``test_sched.py::test_time_code_corners`` (code at expiry,
        swap timing, range rule) fail on their first published epoch start

@@ -77,10 +77,10 @@ a virtual environment under `build/` and runs the test command.
 | tunnel transmit, 24 links, 100 us | nothing lost, each link within 1% of line rate | every packet once, lowest link at 1.0000 of line rate, MAC 89% busy | `make test`, `dv/top/test_tunnel.py::test_transmit_24_links` |
 | tunnel receive, 95% of link capacity | transmitters 98% busy from 10 to 100 us, no drop | lowest transmitter 100% busy, no drop, 803 cells free at 100 us | `make test`, `dv/top/test_tunnel.py::test_receive_target` |
 | crossbar ownership at four ports | proved | unbounded k-induction proof passes | `make formal` |
-| synthesis at 425 MHz, slow corner, before placement | no negative slack | setup met, worst slack 4.6 ps (crossbar); hold met, worst slack 2.6 ps; see `syn/README.md` | `make synth` |
-| cell count, `N_LINKS` = 24 | | 358,956 cells and 32 RAM macros | `make synth` |
+| synthesis at 425 MHz, slow corner, before placement | no negative slack, and at least 353 ps (15% of the period) in every unit | setup met, every unit but the tunnel receiver keeps 353 ps (crossbar 734.6 ps, no near-critical endpoint); tunnel receiver 175.6 ps, so `make synth` fails its margin check; hold met, worst slack 2.6 ps; see `syn/README.md` | `make synth` |
+| cell count, `N_LINKS` = 24 | | 362,099 cells and 32 RAM macros | `make synth` |
 
-At 358,956 cells the full design is far above what a layout on this flow can
+At 362,099 cells the full design is far above what a layout on this flow can
 take in one piece (about 30,000 cells route in an hour, and 60,000 cells need
 18 GB). The reduced size is still 133,027 cells, so a layout must run unit by
 unit. No layout has been run.

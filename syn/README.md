@@ -59,6 +59,31 @@ adds. The summary prints each unit's worst slack, its spare slack above the
 margin and its count of near-critical endpoints, and names the units below
 the margin. The period is read from `constraint.sdc`.
 
+## Results
+
+Full size, `make synth`: 362,099 cells and 32 RAM macros. Setup and hold are
+met (worst hold slack 2.6 ps). The setup margin check fails on the tunnel
+receiver only.
+
+| Unit | Endpoints | Near critical | Worst setup slack (ps) | Worst path |
+| --- | --- | --- | --- | --- |
+| `u_tun_rx` | 17,595 | 80 | 175.6 | `u_parse/item_rd_reg` to `u_state/q_count_w_reg` |
+| `syw_top` (outputs) | 750 | 0 | 580.6 | `u_lnode/u_tx/index_reg` to `s_ln3_axis_tready` |
+| `u_csr` | 7,528 | 0 | 680.8 | `m_mac_axis_tready` to a global counter |
+| `u_port_in` (24) | 4,920 | 0 | 729.1 | `s_apb_pwrite` to `hol_expired_reg` |
+| `u_xbar` | 4,232 | 0 | 734.6 | `link_running` to an output arbiter's priority register |
+| `u_route` | 619 | 0 | 934.5 | `s_apb_pwrite` to a lookup index register |
+| `u_slot` | 4,227 | 0 | 964.2 | `s_apb_pwdata` to a schedule bank flop |
+| `u_guard` (24) | 1,728 | 0 | 1,031.6 | `link_error` to `tokens_reg` |
+| `u_tun_tx` | 10,100 | 0 | 1,044.5 | a lane's write position to `u_plan/staged_sum_reg` |
+| `u_lnode` | 909 | 0 | 1,074.6 | `u_tx/index_reg` to `u_tx/cand_valid_reg` |
+| `u_port_in_ln` | 80 | 0 | 1,380.0 | `u_tun_rx/u_parse/beat_phase_reg` to `hol_expired_reg` |
+| `u_tcode` | 269 | 0 | 1,490.0 | `tc_rx_tick` to `pending_reg` |
+
+The crossbar's request path no longer starts at the slot engine. Its worst
+path now runs from a port input through the keep stage into an output
+arbiter's priority register.
+
 ## Limits
 
 The netlist is timed before placement, with an ideal clock and without wire
