@@ -379,14 +379,12 @@ weakness found by probing or reasoning, with its reason.
      - No test or equivalence proof has been written for them yet. M029
        changes a RAM write address while the write enable is low, and the
        others change state that looks unused in the cases they reach.
-   * - The coverage figures leave out ``test_top.py::test_all_ports``, the
-       entries of ``test_tunnel.py`` and
-       ``test_tun_tx.py::test_tun_tx_four_links``. The run time of
+   * - The coverage figures leave out ``test_top.py::test_all_ports`` and
+       the entries of ``test_tunnel.py``, and the run time of
        ``make coverage`` on eight cores has not been measured.
      - The figures were taken before the 24-link coverage models had
-       finished compiling. The four-link tunnel transmit entry failed in that
-       run because its list of test cases made the coverage file name too
-       long, which the test runner now avoids.
+       finished compiling, which took more than an hour with two workers on
+       a loaded machine.
    * - Cover point ``c_every_cell_reused`` is missed: the tun_rx unit case
        ``cells_reused`` does not take every receive cell twice.
      - The free map gives out the first free cell of the lowest group that
