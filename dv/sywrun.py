@@ -3,6 +3,7 @@ import os
 import uuid
 from pathlib import Path
 
+import pytest
 from cocotb_tools.runner import get_runner
 
 from cocotb_tools.check_results import get_results
@@ -14,6 +15,7 @@ RTL = ROOT / "rtl"
 # counters and writes one coverage file per run
 COVERAGE = os.environ.get("SYW_COVERAGE", "0") == "1"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_TOP_LINKS = 4
 
 
 def rtl_files(list_name="syw.f"):
@@ -102,6 +104,10 @@ def run(
 def run_top(name, test_module, test_dir, n_links, seed=1, testcase=None):
     """Run a cocotb module against syw_top with every bound checker, with the
     model and testbench packages on the path."""
+    if COVERAGE and n_links > COVERAGE_TOP_LINKS:
+        # the instrumented full-size top models take longer to build than
+        # the whole coverage run, so make coverage leaves them out
+        pytest.skip(f"coverage run builds syw_top only up to {COVERAGE_TOP_LINKS} links")
     dv = ROOT / "dv"
     path = os.pathsep.join(str(p) for p in (test_dir, dv, dv / "model", dv / "tb"))
     run(
