@@ -779,7 +779,8 @@ Global registers
    * - 0x000
      - ID
      - RO
-     - ``0x53595701``
+     - [31:8] block code ``0x535957`` (``SYW``), [7:4] major version (1),
+       [3:0] minor version (0), so this release reads ``0x53595710``
    * - 0x004
      - PARAMS
      - RO

@@ -102,7 +102,10 @@ module syw_csr_global #(
   localparam [5:0] W_TUN_SESSION = 6'd42;
 
   // reset values and limits
-  localparam [31:0] ID_VALUE = 32'h5359_5701;
+  localparam [23:0] ID_CODE = 24'h53_5957;
+  localparam [3:0] VERSION_MAJOR = 4'd1;
+  localparam [3:0] VERSION_MINOR = 4'd0;
+  localparam [31:0] ID_VALUE = {ID_CODE, VERSION_MAJOR, VERSION_MINOR};
   localparam [`SYW_DTS_W-1:0] DTS_RESET = 34'd4250 << `SYW_DTS_FRAC_W;
   localparam [`SYW_CTS_W-1:0] CTS_RESET = 7'd16;
   localparam [`SYW_CTS_W-1:0] CTS_MIN = 7'd2;

@@ -3,7 +3,10 @@
 
 /* global registers */
 #define SYW_ID                0x000u
-#define SYW_ID_VALUE          0x53595701u
+#define SYW_ID_VALUE          0x53595710u
+#define SYW_ID_CODE(v)        (((v) >> 8) & 0xFFFFFFu)
+#define SYW_ID_MAJOR(v)       (((v) >> 4) & 0xFu)
+#define SYW_ID_MINOR(v)       ((v) & 0xFu)
 #define SYW_PARAMS            0x004u
 #define SYW_CTRL              0x008u
 #define SYW_CTRL_SCHED_EN     (1u << 0)
