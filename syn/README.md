@@ -120,6 +120,26 @@ and they can also be given on the command line (`UTILIZATION`, `DENSITY`,
 | `table.txt` | the row printed by `make pnr` |
 | `6_finish.rpt` and the other flow reports | the flow's own reports of each step |
 
+## Layout results
+
+Each row was produced by `make pnr UNIT=<unit>` and printed by
+`syn/pnr/table.py`. Slack and TNS are in ps. Area includes the RAM macros,
+and utilization is that area over the core area.
+
+| Unit | `N_LINKS` | Cells | Macros | Area (um2) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Router violations | Unrouted nets |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `syw_route` | 24 | 7,515 | 4 | 2,215 | 42.8 % | 367.7 / 0 | 50.0 / 0 | 678.6 / 0 | 11.6 / 0 | 0 | 0 |
+
+In `syw_route` the worst path that starts at `rst_n` has 1,226 ps of setup
+slack at WC and 21 ps of hold slack at BC.
+
+The following units are above about 45,000 cells at full size, so they are
+laid out at `N_LINKS` = 4.
+
+| Unit | Cells at `N_LINKS` = 24 after synthesis | Reason |
+| --- | --- | --- |
+| `syw_tun_tx` | 51,949 | the per-source staging and the packing logic grow with the number of links |
+
 # Gate-level checks
 
 `make gate` simulates the netlist of `make -C syn synth N_LINKS=4`
