@@ -133,12 +133,13 @@ and utilization is that area over the core area.
 In `syw_route` the worst path that starts at `rst_n` has 1,226 ps of setup
 slack at WC and 21 ps of hold slack at BC.
 
-The following units are above about 45,000 cells at full size, so they are
-laid out at `N_LINKS` = 4.
+The following units are laid out at `N_LINKS` = 4, because their
+synthesized size at `N_LINKS` = 24 is above about 45,000 cells, more than a
+layout on this machine can route in memory and time.
 
-| Unit | Cells at `N_LINKS` = 24 after synthesis | Reason |
-| --- | --- | --- |
-| `syw_tun_tx` | 51,949 | the per-source staging and the packing logic grow with the number of links |
+| Unit | Cells at `N_LINKS` = 24 after synthesis |
+| --- | --- |
+| `syw_tun_tx` | 51,949 |
 
 # Gate-level checks
 
