@@ -167,3 +167,15 @@ values (`COCOTB_RESOLVE_X=random`). A lane that is read while it is valid
 therefore still fails on a data mismatch, and the control outputs are
 checked for unknowns by the test itself.
 
+## Gate-level results
+
+| Check | Result | Target |
+| --- | --- | --- |
+| `dv/gate/test_gate.py` | passes, 9 of 9 packets delivered as the model expects, 5.9 us simulated | `make gate` |
+| `dv/gate/syw_gate_reset_tb.v` | fails, `m_mac_axis_tlast` is unknown in each of the 200 cycles after reset, and every other control output is known | `make gate` |
+
+The unknown `tlast` comes from the MAC stage of the tunnel transmitter
+(`syw_tun_tx_mac`). It drives `m_mac_axis_tlast` from `abort_reg` and bit 72
+of the beat FIFO's data output, and the FIFO's data is not reset, so `tlast`
+is unknown while `m_mac_axis_tvalid` is low until the first frame has passed.
+The test stays in and fails until the RTL is changed.
