@@ -176,6 +176,6 @@ checked for unknowns by the test itself.
 
 The unknown `tlast` comes from the MAC stage of the tunnel transmitter
 (`syw_tun_tx_mac`). It drives `m_mac_axis_tlast` from `abort_reg` and bit 72
-of the beat FIFO's data output, and the FIFO's data is not reset, so `tlast`
-is unknown while `m_mac_axis_tvalid` is low until the first frame has passed.
+of the beat FIFO's data output, and the FIFO's data is not reset, so after
+reset `tlast` is unknown while `m_mac_axis_tvalid` is low.
 The test stays in and fails until the RTL is changed.
