@@ -62,7 +62,7 @@ parasitics, and only at the slow corner. Hold is therefore checked at the slow
 corner only, and setup slack will shrink once wires are added. The near
 critical paths are the ones to watch.
 
-# Layout
+## Layout
 
 The block is too large to be laid out in one piece on this flow (about
 30,000 cells route in an hour, and 60,000 cells need 18 GB), so every unit
@@ -90,10 +90,9 @@ table` prints the rows of every unit laid out so far. The target fails when
 a report or a line of it is missing or cannot be parsed, and when a unit has
 negative slack, a router violation or an unrouted net.
 
-## Layout constraints
+### Constraints for layout
 
-The clock and the port budgets are those of synthesis (see Constraints
-above), applied to every port of the unit except `clk`. The reset `rst_n`
+The clock and the port budgets are those of synthesis (see Constraints above), applied to every port of the unit except `clk`. The reset `rst_n`
 is timed like any other input. The flow buffers its fanout during
 placement, before the clock tree is built, and every figure below is taken
 after routing. There is no timing exception.
@@ -102,7 +101,7 @@ Timing is repaired for setup and hold at both corners, slow (WC, 0.63 V,
 100 C) and fast (BC, 0.77 V, 25 C), with a margin of 5 ps. The final figures
 use the wires extracted by OpenRCX.
 
-## Floorplan
+### Floorplan
 
 The core is sized from the cell area at 40 % utilization with an aspect
 ratio of 1, and global placement aims at a density of 0.60. A unit that does
@@ -110,7 +109,7 @@ not close with these values gets its own values in `syn/pnr/floorplan.mk`,
 and they can also be given on the command line (`UTILIZATION`, `DENSITY`,
 `ASPECT`).
 
-## Layout reports
+### Layout reports
 
 | File in `build/pnr/reports/asap7/<unit>_n<N_LINKS>/base` | Contents |
 | --- | --- |
@@ -120,7 +119,7 @@ and they can also be given on the command line (`UTILIZATION`, `DENSITY`,
 | `table.txt` | the row printed by `make pnr` |
 | `6_finish.rpt` and the other flow reports | the flow's own reports of each step |
 
-## Layout results
+### Layout results
 
 Each row was produced by `make pnr UNIT=<unit>` and printed by
 `syn/pnr/table.py`. Slack and TNS are in ps. Area includes the RAM macros,
@@ -141,7 +140,20 @@ layout on this machine can route in memory and time.
 | --- | --- |
 | `syw_tun_tx` | 51,949 |
 
-# Gate-level checks
+### Layout limits
+
+Each unit is timed on its own, against budgets at its ports, so the paths
+between units are only as good as the budgets. The clock is ideal at the
+ports and propagated inside the unit, so a clock tree for the whole block
+still has to match the insertion delay that the budgets leave room for.
+The parasitics come from one extraction corner and serve both timing
+corners, and the macros are timed by the platform's example Liberty models.
+When the fast corner is read, OpenSTA warns that some arcs of the XOR, XNOR
+and half-adder cells in the fast library have no match in the slow library
+(STA-1111), and the effect of this on the fast-corner figures has not been
+examined.
+
+## Gate-level checks
 
 `make gate` simulates the netlist of `make -C syn synth N_LINKS=4`
 (`build/syn/results/asap7/syw_top_n4/base/1_2_yosys.v`) in Icarus. The
@@ -167,7 +179,7 @@ values (`COCOTB_RESOLVE_X=random`). A lane that is read while it is valid
 therefore still fails on a data mismatch, and the control outputs are
 checked for unknowns by the test itself.
 
-## Gate-level results
+### Gate-level results
 
 | Check | Result | Target |
 | --- | --- | --- |
