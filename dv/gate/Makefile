@@ -24,7 +24,8 @@ netlist:
 	done
 	@test -n "$(FLOW_HOME)" -a "$(words $(CELLS))" = 6 || { echo "ASAP7 cell models not found"; exit 1; }
 
-# the cell models time nothing, so their specify blocks are left out
+# without -gspecify Icarus skips the timing checks of the cell models, whose
+# delays are zero anyway
 reset: netlist
 	mkdir -p $(BUILD)
 	rm -f $(BUILD)/reset.vvp $(BUILD)/reset.log

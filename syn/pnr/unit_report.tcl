@@ -2,7 +2,7 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 
-# the extracted wires of the final report, never the estimate
+# wires extracted by the final report
 set spef $::env(RESULTS_DIR)/6_final.spef
 if { ![file exists $spef] } {
   error "unit report: $spef is missing"
