@@ -109,6 +109,15 @@ not close with these values gets its own values in `syn/pnr/floorplan.mk`,
 and they can also be given on the command line (`UTILIZATION`, `DENSITY`,
 `ASPECT`).
 
+The resizer inserts hold buffers for at most 20 % of a unit's instances.
+Most flops of `syw_tcode` are loaded straight from its ports, and the input
+minimum delay is measured from the ideal clock while the flops see the
+propagated one, so each of them needs a chain of hold buffers. Its first
+layout stopped in clock tree synthesis at that limit (432 buffers, hold WNS
+-57 ps at that point). For such a unit `HOLD_BUFFER_PERCENT` in
+`syn/pnr/floorplan.mk` raises the limit, through
+`syn/pnr/hold_buffers.tcl`, and `syw_tcode` is given 100 %.
+
 ### Layout reports
 
 | File in `build/pnr/reports/asap7/<unit>_n<N_LINKS>/base` | Contents |
@@ -128,6 +137,7 @@ and utilization is that area over the core area.
 | Unit | `N_LINKS` | Cells | Macros | Area (um2) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Router violations | Unrouted nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `syw_route` | 24 | 7,515 | 4 | 2,215 | 42.8 % | 367.7 / 0 | 50.0 / 0 | 678.6 / 0 | 11.6 / 0 | 0 | 0 |
+| `syw_port_in` (link 1) | 24 | 1,585 | 0 | 206 | 43.6 % | 518.1 / 0 | 10.3 / 0 | 746.1 / 0 | 10.2 / 0 | 0 | 0 |
 
 In `syw_route` the worst path that starts at `rst_n` has 1,226 ps of setup
 slack at WC and 21 ps of hold slack at BC.
