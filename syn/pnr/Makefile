@@ -35,8 +35,11 @@ pnr:
 	$(ORFS) run RUN_SCRIPT=$(PNR_DIR)/unit_report.tcl RUN_LOG_NAME_STEM=7_unit_report
 	python3 $(PNR_DIR)/table.py $(REPORTS) | tee $(REPORTS)/table.txt
 
+# every unit started so far, or the ones named (UNITS="syw_route_n24 ...")
+UNITS ?= $(notdir $(patsubst %/base,%,$(wildcard $(WORK_HOME)/reports/asap7/*/base)))
+
 table:
-	python3 $(PNR_DIR)/table.py $(sort $(wildcard $(WORK_HOME)/reports/asap7/*/base))
+	python3 $(PNR_DIR)/table.py $(foreach unit,$(sort $(UNITS)),$(WORK_HOME)/reports/asap7/$(unit)/base)
 
 clean:
 	rm -rf $(WORK_HOME)

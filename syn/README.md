@@ -86,7 +86,9 @@ After the flow, `syn/pnr/unit_report.tcl` reads the final design and its
 extracted parasitics and reports the cells, the area, the setup and hold
 slack at both corners and the unrouted nets. `syn/pnr/table.py` adds the
 router's violation count and prints one row per unit. `make -C syn/pnr
-table` prints the rows of every unit laid out so far. The target fails when
+table` prints the rows of every unit started so far, or of the units named
+in `UNITS` (for example `UNITS="syw_route_n24 syw_tcode_n24"`), and fails on
+a unit whose layout has not finished. The target fails when
 a report or a line of it is missing or cannot be parsed, and when a unit has
 negative slack, a router violation or an unrouted net.
 
