@@ -140,6 +140,7 @@ and utilization is that area over the core area.
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `syw_route` | 24 | 7,515 | 4 | 2,215 | 42.8 % | 367.7 / 0 | 50.0 / 0 | 678.6 / 0 | 11.6 / 0 | 0 | 0 |
 | `syw_port_in` (link 1) | 24 | 1,585 | 0 | 206 | 43.6 % | 518.1 / 0 | 10.3 / 0 | 746.1 / 0 | 10.2 / 0 | 0 | 0 |
+| `syw_guard` (link 1) | 24 | 785 | 0 | 96 | 44.2 % | 429.0 / 0 | 10.7 / 0 | 702.1 / 0 | 13.0 / 0 | 0 | 0 |
 
 In `syw_route` the worst path that starts at `rst_n` has 1,226 ps of setup
 slack at WC and 21 ps of hold slack at BC.
