@@ -116,7 +116,8 @@ Most flops of `syw_tcode` are loaded straight from its ports, and the input
 minimum delay is measured from the ideal clock while the flops see the
 propagated one, so each of them needs a chain of hold buffers. Its first
 layout stopped in clock tree synthesis at that limit (432 buffers, hold WNS
--57 ps at that point). For such a unit `HOLD_BUFFER_PERCENT` in
+-57 ps at that point), and the second inserted 979 hold buffers, which
+raised the utilization from 40 % to 56.8 %. For such a unit `HOLD_BUFFER_PERCENT` in
 `syn/pnr/floorplan.mk` raises the limit, through
 `syn/pnr/hold_buffers.tcl`, and `syw_tcode` is given 100 %.
 
@@ -139,8 +140,12 @@ and utilization is that area over the core area.
 | Unit | `N_LINKS` | Cells | Macros | Area (um2) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Router violations | Unrouted nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `syw_route` | 24 | 7,515 | 4 | 2,215 | 42.8 % | 367.7 / 0 | 50.0 / 0 | 678.6 / 0 | 11.6 / 0 | 0 | 0 |
+| `syw_tcode` | 24 | 2,960 | 0 | 324 | 56.8 % | 410.2 / 0 | 13.2 / 0 | 708.1 / 0 | 9.3 / 0 | 0 | 0 |
 | `syw_port_in` (link 1) | 24 | 1,585 | 0 | 206 | 43.6 % | 518.1 / 0 | 10.3 / 0 | 746.1 / 0 | 10.2 / 0 | 0 | 0 |
 | `syw_guard` (link 1) | 24 | 785 | 0 | 96 | 44.2 % | 429.0 / 0 | 10.7 / 0 | 702.1 / 0 | 13.0 / 0 | 0 | 0 |
+
+The units that are not listed (`syw_lnode`, `syw_slot`, `syw_xbar`,
+`syw_tun_tx`, `syw_tun_rx` and `syw_csr`) have not been laid out yet.
 
 In `syw_route` the worst path that starts at `rst_n` has 1,226 ps of setup
 slack at WC and 21 ps of hold slack at BC.
