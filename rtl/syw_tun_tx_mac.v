@@ -346,7 +346,7 @@ module syw_tun_tx_mac (
   assign m_mac_tvalid = rst_n && (abort_reg || beat_out_valid);
   assign m_mac_tdata  = abort_reg ? 64'd0 : beat_out[63:0];
   assign m_mac_tkeep  = abort_reg ? 8'h01 : beat_out[71:64];
-  assign m_mac_tlast  = abort_reg || beat_out[72];
+  assign m_mac_tlast  = abort_reg || (beat_out_valid && beat_out[72]);
   assign m_mac_tuser  = abort_reg;
   assign frame_done   = !abort_reg && beat_out_valid && m_mac_tready && beat_out[72];
 
