@@ -81,6 +81,8 @@ module syw_xbar #(
   reg  [   NM-1:0] resv_mask_next;
   reg  [   NM-1:0] removed_reg;
   reg  [   NM-1:0] removed_next;
+  reg  [   NO-1:0] turn_reg;
+  reg  [   NO-1:0] turn_next;
   reg              first_reg;
   reg  [NO*NR-1:0] offer_reg;
   reg  [NO*NR-1:0] prio_reg;
@@ -175,7 +177,7 @@ module syw_xbar #(
   wire resv_live = resv_valid_reg && (|(resv_input_reg & req_dist)) && (live_mask == resv_mask_reg);
 
   // held members are idle, and a member whose port stopped is removed
-  wire [NM-1:0] member_ready = ~resv_mask_reg | ~port_running | {1'b1, out_idle & ~offer_pending};
+  wire [NM-1:0] member_ready = ~resv_mask_reg | ~port_running | {1'b1, out_idle & ~offer_pending & ~turn_reg};
   wire resv_fire = resv_live && (&member_ready);
   wire [NM-1:0] dist_take = {NM{resv_fire}} & resv_mask_reg & port_running;
 
@@ -184,7 +186,12 @@ module syw_xbar #(
   // its offers if its request still stands (keep stage). The grant pulse
   // follows the keep stage, so the request that decides a grant carries the
   // start window of the grant cycle.
-  wire [NO-1:0] reserved = {NO{resv_valid_reg}} & resv_mask_reg[NO-1:0];
+  //
+  // An output taken by a distribution grant owes the offer stage its next
+  // free cycle (turn_reg). Until that cycle has passed, a reservation does
+  // not hold it, to avoid distribution packets taking it back to back while
+  // a unicast, group-adaptive or direct lane request waits.
+  wire [NO-1:0] reserved = {NO{resv_valid_reg}} & resv_mask_reg[NO-1:0] & ~turn_reg;
   wire [NO-1:0] out_open = out_idle & out_running & ~reserved & ~offer_pending;
   wire [NO*NR-1:0] offer_next;
   wire [NO*NR-1:0] final_grant;
@@ -279,6 +286,7 @@ module syw_xbar #(
     end
 
     removed_next = {NM{resv_fire}} & resv_mask_reg & ~port_running;
+    turn_next = dist_take[NO-1:0] | (turn_reg & ~out_open);
   end
 
   always @(posedge clk) begin
@@ -294,6 +302,7 @@ module syw_xbar #(
       first_reg      <= 1'b1;
       offer_reg      <= {NO * NR{1'b0}};
       prio_reg       <= {NO * NR{1'b1}};
+      turn_reg       <= {NO{1'b0}};
     end else begin
       busy_reg       <= busy_next;
       grant_reg      <= grant_next;
@@ -306,6 +315,7 @@ module syw_xbar #(
       first_reg      <= 1'b0;
       offer_reg      <= offer_next;
       prio_reg       <= prio_next;
+      turn_reg       <= turn_next;
     end
   end
 
