@@ -9,6 +9,7 @@ the failing case, its severity, the fix now in the specification, and the
 test or run that covers it. Row R7 was found later by the Murphi model of the
 tunnel protocol. Rows S1 to S3 come from the review of the change that
 registered the guard start windows and split the crossbar arbitration.
+Row X1 was found by the crossbar progress proof.
 
 .. list-table::
    :header-rows: 1
@@ -196,3 +197,17 @@ registered the guard start windows and split the crossbar arbitration.
      - None in the design. The top-level constant must follow, and the
        cases that fail until it does are listed as known issues.
      - ``test_sched.py`` (see the known issues)
+   * - X1
+     - Two inputs that keep requesting distribution packets over the same
+       outputs take them in turn for ever, because each reservation is made
+       in the cycle after the previous distribution grant and holds the
+       members in every free cycle. A unicast, group-adaptive or direct-lane
+       request for one of these outputs is never offered it.
+     - high
+     - An output taken by a distribution grant is open for one offer stage
+       in its first free cycle before a reservation can hold it, so the two
+       kinds alternate at worst. The bounds are stated in the Crossbar
+       section.
+     - xbar unit ``test_dist_alternation`` (unicast, direct lane,
+       group-adaptive), bound xbar checker ``a_turn_not_held`` and
+       ``a_turn_offered``

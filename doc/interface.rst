@@ -208,6 +208,36 @@ granted to no output, and the crossbar reads and discards it. A reservation
 is not ownership. A distribution character leaves its input only in a cycle
 in which every owned output can take it.
 
+An output taken by a distribution grant is not held for the next
+reservation until it has been free for one offer stage. In that cycle it
+offers itself to a waiting unicast, group-adaptive or direct-lane requester
+like any free output, and the reservation holds it from the next cycle. On
+each output, distribution packets and other packets therefore alternate at
+worst, and neither kind can hold an output indefinitely. With every port
+running and ready, every request held until its grant, every source
+presenting its characters without gaps and packets of at most *L*
+characters, the following bounds hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Bound
+   * - distribution grant after the previous distribution grant, when the
+       next reservation is waiting
+     - 2\ *L* + 3 cycles
+   * - grant of a unicast, group-adaptive or direct-lane request with no
+       other such requester at its output, after a distribution packet
+       there has ended
+     - *L* + 3 cycles from the request
+   * - grant of such a request in any other state of its output
+     - 3\ *L* + 4 cycles from the request
+   * - packets carried by one output between two offer stages
+     - one distribution packet and one other packet
+
+Between two distribution packets an output has no owner for two cycles, as
+between two other packets.
+
 The tunnel port is not arbitrated. Each input 1 to 25 has its own lane into
 the tunnel transmitter, so a packet for port 26 is granted as soon as the
 tunnel is on.

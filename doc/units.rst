@@ -110,6 +110,11 @@ the valid/ready rule on its character stream even before its grant. A tunnel
 direct lane works the same way with ``dir_req_valid`` and ``dir_grant`` and
 names only its own output.
 
+A distribution grant sets ``turn_reg`` on every output it takes. While the
+flag is set, the reservation neither holds that output nor counts it as
+ready, so the output is open for offers in its first free cycle. The flag
+clears after that cycle.
+
 After the grant, characters move on the input's ``valid``/``ready`` stream.
 The end marker is the last character of the packet and releases the outputs
 once it has been transferred. Port 26 in a request from inputs 1 to 25 is

@@ -34,6 +34,8 @@ Environment
    * - ``rtl/checkers``
      - valid/ready rules on every handshake, FIFO overflow and underflow, one
        owner per output, distribution start only with every member granted,
+       an output freed by a distribution packet offered to a waiting
+       requester before the next reservation takes it,
        the guard invariant in every cycle at each link guard and at port 25,
        slot publication and lookahead rules, tunnel frame
        rules and cell ownership
@@ -71,7 +73,10 @@ builds one Verilator model and runs one or more cocotb tests in it.
        traffic with backpressure, link and tunnel stops against an
        independent crossbar model (4 and 24 links); grant latency of two
        cycles through the offer and keep stages, data latency;
-       group-adaptive starvation case with its bound
+       group-adaptive starvation case with its bound; a unicast, a
+       direct-lane and a group-adaptive source behind back-to-back
+       distribution packets on their outputs, with the progress bounds of
+       the Crossbar section for both kinds
    * - ``dv/units/port_route/test_port_route.py``
      - address decode, deletion, every spill reason and its event, pipeline
        latency, head-of-line timeout and its race with the grant, window

@@ -4,27 +4,30 @@ module syw_xbar_check #(
     input logic clk,
     input logic rst_n,
 
-    input logic [      N_LINKS+1:0] in_req_valid,
-    input logic [      N_LINKS+1:0] in_grant,
-    input logic [      N_LINKS+1:0] s_in_valid,
-    input logic [9*(N_LINKS+2)-1:0] s_in_data,
-    input logic [      N_LINKS+1:0] s_in_ready,
-    input logic [        N_LINKS:0] dir_req_valid,
-    input logic [        N_LINKS:0] dir_grant,
-    input logic [        N_LINKS:0] s_dir_valid,
-    input logic [9*(N_LINKS+1)-1:0] s_dir_data,
-    input logic [        N_LINKS:0] s_dir_ready,
-    input logic [        N_LINKS:0] m_out_valid,
-    input logic [9*(N_LINKS+1)-1:0] m_out_data,
-    input logic [        N_LINKS:0] m_out_ready,
-    input logic [        N_LINKS:0] out_running,
-    input logic [        N_LINKS:0] m_lane_valid,
-    input logic [9*(N_LINKS+1)-1:0] m_lane_data,
-    input logic [        N_LINKS:0] m_lane_ready,
+    input logic [                N_LINKS+1:0] in_req_valid,
+    input logic [(N_LINKS+2)*(N_LINKS+2)-1:0] in_req_mask,
+    input logic [                N_LINKS+1:0] in_req_multi,
+    input logic [                N_LINKS+1:0] in_grant,
+    input logic [                N_LINKS+1:0] s_in_valid,
+    input logic [          9*(N_LINKS+2)-1:0] s_in_data,
+    input logic [                N_LINKS+1:0] s_in_ready,
+    input logic [                  N_LINKS:0] dir_req_valid,
+    input logic [                  N_LINKS:0] dir_grant,
+    input logic [                  N_LINKS:0] s_dir_valid,
+    input logic [          9*(N_LINKS+1)-1:0] s_dir_data,
+    input logic [                  N_LINKS:0] s_dir_ready,
+    input logic [                  N_LINKS:0] m_out_valid,
+    input logic [          9*(N_LINKS+1)-1:0] m_out_data,
+    input logic [                  N_LINKS:0] m_out_ready,
+    input logic [                  N_LINKS:0] out_running,
+    input logic [                  N_LINKS:0] m_lane_valid,
+    input logic [          9*(N_LINKS+1)-1:0] m_lane_data,
+    input logic [                  N_LINKS:0] m_lane_ready,
 
     input logic [(N_LINKS+1)*(N_LINKS+3)-1:0] owner,
     input logic [(N_LINKS+1)*(N_LINKS+3)-1:0] offer_reg,
     input logic [                N_LINKS+1:0] busy_reg,
+    input logic [                  N_LINKS:0] out_idle,
     input logic [                  N_LINKS:0] lane_own_reg,
     input logic [                  N_LINKS:0] lane_can_take,
     input logic [                  N_LINKS:0] out_accept,
@@ -36,6 +39,7 @@ module syw_xbar_check #(
   localparam int NI = N_LINKS + 2;
   localparam int NO = N_LINKS + 1;
   localparam int NR = N_LINKS + 3;
+  localparam int NM = N_LINKS + 2;
   localparam int CW = 9;
 
   // Every check reads checker flops only: q is the cycle just ended and qq
@@ -61,6 +65,9 @@ module syw_xbar_check #(
   logic [CW*NO-1:0] m_lane_data_q, m_lane_data_qq;
   logic [NO*NR-1:0] owner_q, owner_qq;
   logic [NO*NR-1:0] offer_q;
+  logic [NI*NM-1:0] in_req_mask_q;
+  logic [NI-1:0] in_req_multi_q;
+  logic [NO-1:0] out_idle_q;
   logic [NI-1:0] busy_q, busy_qq;
   logic [NO-1:0] lane_own_q;
   logic [NO-1:0] lane_can_take_q;
@@ -105,6 +112,9 @@ module syw_xbar_check #(
     owner_q          <= owner;
     owner_qq         <= owner_q;
     offer_q          <= offer_reg;
+    in_req_mask_q    <= in_req_mask;
+    in_req_multi_q   <= in_req_multi;
+    out_idle_q       <= out_idle;
     busy_q           <= busy_reg;
     busy_qq          <= busy_q;
     lane_own_q       <= lane_own_reg;
@@ -218,6 +228,44 @@ module syw_xbar_check #(
       !dir_grant_q[o] || (dir_req_valid_qq[o] && !owner_before[NR-1]));
   end
 
+  // an output taken by a distribution grant owes the offer stage its next
+  // free cycle, rebuilt here from the ports
+  logic [NO-1:0] owed, owed_q;
+  logic [NO-1:0] free_q, waiting_q;
+  logic [NO-1:0] free_qq, waiting_qq;
+  always_comb begin
+    for (int o = 0; o < NO; o++) begin
+      free_q[o] = out_idle_q[o] && out_running_q[o] && !(|offer_q[NR*o+:NR]);
+      waiting_q[o] = dir_req_valid_q[o];
+      for (int i = 0; i < NI; i++) begin
+        logic offered_elsewhere;
+        offered_elsewhere = 1'b0;
+        for (int k = 0; k < NO; k++) offered_elsewhere |= offer_q[NR*k+i];
+        waiting_q[o] |= in_req_valid_q[i] && !busy_q[i] && !in_req_multi_q[i] &&
+            in_req_mask_q[NM*i+o] && !offered_elsewhere;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n_q) begin
+      owed <= '0;
+    end else begin
+      owed <= dist_take_q[NO-1:0] | (owed & ~free_q);
+    end
+    owed_q     <= owed;
+    free_qq    <= free_q;
+    waiting_qq <= waiting_q;
+  end
+
+  for (genvar o = 0; o < NO; o++) begin : g_turn
+    a_turn_not_held :
+    assert property (@(posedge clk) disable iff (!checking) !(owed[o] && dist_take_q[o]));
+    a_turn_offered :
+    assert property (@(posedge clk) disable iff (!checking)
+      !(owed_q[o] && free_qq[o] && waiting_qq[o]) || (|offer_q[NR*o+:NR]));
+  end
+
 endmodule
 
 bind syw_xbar syw_xbar_check #(
@@ -226,6 +274,8 @@ bind syw_xbar syw_xbar_check #(
     .clk(clk),
     .rst_n(rst_n),
     .in_req_valid(in_req_valid),
+    .in_req_mask(in_req_mask),
+    .in_req_multi(in_req_multi),
     .in_grant(in_grant),
     .s_in_valid(s_in_valid),
     .s_in_data(s_in_data),
@@ -245,6 +295,7 @@ bind syw_xbar syw_xbar_check #(
     .owner(owner),
     .offer_reg(offer_reg),
     .busy_reg(busy_reg),
+    .out_idle(out_idle),
     .lane_own_reg(lane_own_reg),
     .lane_can_take(lane_can_take),
     .out_accept(out_accept),

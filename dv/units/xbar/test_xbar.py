@@ -49,3 +49,9 @@ def test_latency():
 
 def test_group_starvation():
     run_xbar(8, "test_group_starvation")
+
+
+@pytest.mark.parametrize("case", ["test_dist_alternation", "test_dist_alternation_direct",
+                                  "test_dist_alternation_group"])
+def test_dist_alternation(case):
+    run_xbar(4, case)

@@ -496,3 +496,67 @@ async def test_group_starvation(dut):
     bench.report(dut._log)
     assert len(waits) == rounds, f"input 5 granted {len(waits)} of {rounds} packets"
     assert max(waits) <= bound, f"input 5 waited {max(waits)} cycles, bound {bound}"
+
+
+async def alternation_case(dut, waiter_kind, length):
+    """Inputs 1 and 2 hold distribution packets for outputs 1 and 2 whenever they are not sending, and a third
+    source holds packets for output 1: input 3 unicast, input 3 group-adaptive over outputs 1 and 2, or the
+    direct lane of output 1. Every port runs and is ready."""
+    cfg = dict(RANDOM_CFG, p_stop=0, p_tunnel_stop=0, p_ready=1.0, p_lane=1.0, p_valid=1.0,
+               flicker=0, sloppy=0, early=1.0, hol_min=100000, hol_max=100001)
+    bench = Bench(dut, 13, cfg)
+    await bench.reset(all_running=True)
+    for src in bench.inputs + bench.directs:
+        src.script = []
+    for _ in range(10):
+        await bench.cycle_step()
+
+    rounds = 60
+    for port in (1, 2):
+        bench.inputs[port - 1].script = [({0, 1}, True, length)] * (rounds * 2)
+    for _ in range(20):
+        await bench.cycle_step()
+    if waiter_kind == "direct":
+        waiter = bench.directs[0]
+        waiter.script = [({0}, False, length)] * rounds
+    else:
+        waiter = bench.inputs[2]
+        members = {0} if waiter_kind == "unicast" else {0, 1}
+        waiter.script = [(members, False, length)] * rounds
+    await bench.run(rounds * 4 * (length + 8))
+
+    # bounds from the progress rule, with L characters per packet: a source alone at its output is offered it in
+    # the first free cycle after the distribution packet running there, at most L + 1 cycles after that packet's
+    # grant decision, and granted two cycles later; two distribution grants are at most 2L + 3 cycles apart, and
+    # one other distribution source can be ahead
+    chars = length + 1
+    waiter_bound = chars + 3
+    dist_bound = 2 * (2 * chars + 3) + 1
+    dist_waits = [w for port in (1, 2) for w in bench.inputs[port - 1].waits]
+    dut._log.info("%s source: %d packets granted, wait max %d cycles (bound %d)", waiter_kind, len(waiter.waits),
+                  max(waiter.waits, default=-1), waiter_bound)
+    dut._log.info("distribution inputs 1 and 2: %d packets granted, wait max %d cycles (bound %d)", len(dist_waits),
+                  max(dist_waits, default=-1), dist_bound)
+    bench.report(dut._log)
+    assert len(waiter.waits) == rounds, f"{waiter_kind} source granted {len(waiter.waits)} of {rounds} packets"
+    assert max(waiter.waits) <= waiter_bound, f"{waiter_kind} source waited {max(waiter.waits)} cycles"
+    assert len(dist_waits) == rounds * 4, f"distribution inputs granted {len(dist_waits)} of {rounds * 4} packets"
+    assert max(dist_waits) <= dist_bound, f"a distribution input waited {max(dist_waits)} cycles"
+
+
+@cocotb.test()
+async def test_dist_alternation(dut):
+    """A unicast request for output 1 behind back-to-back distribution packets on outputs 1 and 2."""
+    await alternation_case(dut, "unicast", 3)
+
+
+@cocotb.test()
+async def test_dist_alternation_direct(dut):
+    """The direct lane of output 1 behind back-to-back distribution packets."""
+    await alternation_case(dut, "direct", 3)
+
+
+@cocotb.test()
+async def test_dist_alternation_group(dut):
+    """A group-adaptive request whose members are both reserved by the distribution packets."""
+    await alternation_case(dut, "group", 6)
