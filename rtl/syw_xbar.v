@@ -83,6 +83,7 @@ module syw_xbar #(
   reg  [   NM-1:0] removed_next;
   reg  [   NO-1:0] turn_reg;
   reg  [   NO-1:0] turn_next;
+  reg  [   NO-1:0] turn_offer_reg;
   reg              first_reg;
   reg  [NO*NR-1:0] offer_reg;
   reg  [NO*NR-1:0] prio_reg;
@@ -234,7 +235,11 @@ module syw_xbar #(
       end
       assign final_grant[NR*g+NR-1] = offered[NR-1] && dir_req_valid[g] && out_running[g];
 
-      assign prio_next[NR*g+:NR] = (|final_grant[NR*g+:NR]) ? any_below(offered) : prio;
+      // an offer from the turn cycle moves the priority even when it is not
+      // kept, so a group-adaptive input that keeps another output cannot
+      // take every turn of this one
+      wire advance = (|final_grant[NR*g+:NR]) || (turn_offer_reg[g] && (|offered));
+      assign prio_next[NR*g+:NR] = advance ? any_below(offered) : prio;
     end
   endgenerate
 
@@ -303,6 +308,7 @@ module syw_xbar #(
       offer_reg      <= {NO * NR{1'b0}};
       prio_reg       <= {NO * NR{1'b1}};
       turn_reg       <= {NO{1'b0}};
+      turn_offer_reg <= {NO{1'b0}};
     end else begin
       busy_reg       <= busy_next;
       grant_reg      <= grant_next;
@@ -316,6 +322,7 @@ module syw_xbar #(
       offer_reg      <= offer_next;
       prio_reg       <= prio_next;
       turn_reg       <= turn_next;
+      turn_offer_reg <= turn_reg & out_open;
     end
   end
 

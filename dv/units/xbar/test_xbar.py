@@ -52,6 +52,6 @@ def test_group_starvation():
 
 
 @pytest.mark.parametrize("case", ["test_dist_alternation", "test_dist_alternation_direct",
-                                  "test_dist_alternation_group"])
+                                  "test_dist_alternation_group", "test_dist_alternation_mixed"])
 def test_dist_alternation(case):
     run_xbar(4, case)

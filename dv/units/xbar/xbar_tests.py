@@ -498,12 +498,17 @@ async def test_group_starvation(dut):
     assert max(waits) <= bound, f"input 5 waited {max(waits)} cycles, bound {bound}"
 
 
-async def alternation_case(dut, waiter_kind, length):
+async def alternation_case(dut, waiter_kind, dist_length, other_length=None, waiter_length=None):
     """Inputs 1 and 2 hold distribution packets for outputs 1 and 2 whenever they are not sending, and a third
     source holds packets for output 1: input 3 unicast, input 3 group-adaptive over outputs 1 and 2, or the
-    direct lane of output 1. Every port runs and is ready."""
+    direct lane of output 1. In the mixed case input 3 holds group-adaptive packets for outputs 1 to 3 and input
+    4 shorter unicast packets for output 2. The group-adaptive packets are one character shorter than the
+    distribution packets, so that input 3 is free again in the first free cycle of outputs 1 and 2. Every port
+    runs and is ready."""
     cfg = dict(RANDOM_CFG, p_stop=0, p_tunnel_stop=0, p_ready=1.0, p_lane=1.0, p_valid=1.0,
                flicker=0, sloppy=0, early=1.0, hol_min=100000, hol_max=100001)
+    other_length = other_length or dist_length
+    waiter_length = waiter_length or other_length
     bench = Bench(dut, 13, cfg)
     await bench.reset(all_running=True)
     for src in bench.inputs + bench.directs:
@@ -513,30 +518,44 @@ async def alternation_case(dut, waiter_kind, length):
 
     rounds = 60
     for port in (1, 2):
-        bench.inputs[port - 1].script = [({0, 1}, True, length)] * (rounds * 2)
+        bench.inputs[port - 1].script = [({0, 1}, True, dist_length)] * (rounds * 2)
     for _ in range(20):
         await bench.cycle_step()
+    group = None
     if waiter_kind == "direct":
         waiter = bench.directs[0]
-        waiter.script = [({0}, False, length)] * rounds
+        waiter.script = [({0}, False, waiter_length)] * rounds
+    elif waiter_kind == "mixed":
+        group = bench.inputs[2]
+        group.script = [({0, 1, 2}, False, other_length)] * (rounds * 4)
+        waiter = bench.inputs[3]
+        waiter.script = [({1}, False, waiter_length)] * rounds
     else:
         waiter = bench.inputs[2]
         members = {0} if waiter_kind == "unicast" else {0, 1}
-        waiter.script = [(members, False, length)] * rounds
-    await bench.run(rounds * 4 * (length + 8))
+        waiter.script = [(members, False, waiter_length)] * rounds
+    await bench.run(rounds * 4 * (dist_length + other_length + 8))
 
-    # bounds from the progress rule, with L characters per packet: a source alone at its output is offered it in
-    # the first free cycle after the distribution packet running there, at most L + 1 cycles after that packet's
-    # grant decision, and granted two cycles later; two distribution grants are at most 2L + 3 cycles apart, and
-    # one other distribution source can be ahead
-    chars = length + 1
-    waiter_bound = chars + 3
-    dist_bound = 2 * (2 * chars + 3) + 1
+    # bounds from the progress rule, with packets of D (distribution) and P (other) characters: outputs 1 and 2
+    # have their turn together after each distribution packet, two distribution grants are at most D + P + 3
+    # cycles apart, each turn moves the output's priority past the requester it was offered to, and a request
+    # offered in a turn is granted two cycles later; so a source with k other requesters at its output waits at
+    # most k + 1 spacings and two cycles, and a distribution input, with one other distribution input ahead, at
+    # most two spacings and one cycle
+    dist_chars = dist_length + 1
+    other_chars = max(other_length, waiter_length) + 1
+    spacing = dist_chars + other_chars + 3
+    rivals = 1 if waiter_kind == "mixed" else 0
+    waiter_bound = (rivals + 1) * spacing + 2 if rivals else other_chars + 3
+    dist_bound = 2 * spacing + 1
     dist_waits = [w for port in (1, 2) for w in bench.inputs[port - 1].waits]
     dut._log.info("%s source: %d packets granted, wait max %d cycles (bound %d)", waiter_kind, len(waiter.waits),
                   max(waiter.waits, default=-1), waiter_bound)
     dut._log.info("distribution inputs 1 and 2: %d packets granted, wait max %d cycles (bound %d)", len(dist_waits),
                   max(dist_waits, default=-1), dist_bound)
+    if group is not None:
+        dut._log.info("group-adaptive input 3: %d packets granted, wait max %d cycles", len(group.waits),
+                      max(group.waits, default=-1))
     bench.report(dut._log)
     assert len(waiter.waits) == rounds, f"{waiter_kind} source granted {len(waiter.waits)} of {rounds} packets"
     assert max(waiter.waits) <= waiter_bound, f"{waiter_kind} source waited {max(waiter.waits)} cycles"
@@ -560,3 +579,10 @@ async def test_dist_alternation_direct(dut):
 async def test_dist_alternation_group(dut):
     """A group-adaptive request whose members are both reserved by the distribution packets."""
     await alternation_case(dut, "group", 6)
+
+
+@cocotb.test()
+async def test_dist_alternation_mixed(dut):
+    """A unicast request for output 2 behind a group-adaptive input that is offered output 2 in every turn and
+    keeps another output."""
+    await alternation_case(dut, "mixed", 5, 4, 3)
