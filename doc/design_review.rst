@@ -9,7 +9,8 @@ the failing case, its severity, the fix now in the specification, and the
 test or run that covers it. Row R7 was found later by the Murphi model of the
 tunnel protocol. Rows S1 to S3 come from the review of the change that
 registered the guard start windows and split the crossbar arbitration.
-Row X1 was found by the crossbar progress proof.
+Row X1 was found by the crossbar progress proof, and row X2 comes from the
+review of its fix.
 
 .. list-table::
    :header-rows: 1
@@ -211,3 +212,13 @@ Row X1 was found by the crossbar progress proof.
      - xbar unit ``test_dist_alternation`` (unicast, direct lane,
        group-adaptive), bound xbar checker ``a_turn_not_held`` and
        ``a_turn_offered``
+   * - X2
+     - With the turn of row X1 alone, a group-adaptive input ahead at an
+       output is offered it in every turn and keeps another output, because
+       an offer that is not kept leaves the priority unchanged. A unicast
+       request behind it at that output is never offered it (distribution
+       packets of six characters, group-adaptive packets of five).
+     - high
+     - The offer made in the turn moves the output's priority past the
+       offered requester whether it is kept or not.
+     - xbar unit ``test_dist_alternation_mixed``

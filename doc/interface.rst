@@ -209,17 +209,17 @@ is not ownership. A distribution character leaves its input only in a cycle
 in which every owned output can take it.
 
 An output taken by a distribution grant is not held for the next
-reservation until it has been free for one offer stage. In that cycle it
-offers itself to a waiting unicast, group-adaptive or direct-lane requester
-like any free output, and the reservation holds it from the next cycle. The
-priority of that output moves past the offered requester whether the offer
-is kept or not, so a group-adaptive input that keeps another output cannot
-take every turn of this one. On
-each output, distribution packets and other packets therefore alternate at
-worst, and neither kind can hold an output indefinitely. With every port
-running and ready, every request held until its grant, every source
-presenting its characters without gaps and packets of at most *L*
-characters, the following bounds hold.
+reservation until it has been free for one offer stage, its turn. In its
+turn the output offers itself to a waiting unicast, group-adaptive or
+direct-lane requester like any free output, and the reservation holds it
+from the next cycle. The output's priority moves past the requester offered
+in the turn whether the offer is kept or not, so a group-adaptive input that
+keeps another output cannot take every turn of this one. On each output,
+distribution packets and other packets therefore alternate at worst, and
+neither kind can hold an output indefinitely. With every port running and
+ready, every request held until its grant, every source presenting its
+characters without gaps and packets of at most *L* characters, the
+following bounds hold.
 
 .. list-table::
    :header-rows: 1
@@ -235,10 +235,9 @@ characters, the following bounds hold.
      - *L* + 3 cycles from the request
    * - grant of such a request in any other state of its output
      - 3\ *L* + 4 cycles from the request
-   * - first free cycles after a distribution packet that an output spends
-       before it offers itself to a waiting request
-     - the number of other unicast, group-adaptive and direct-lane
-       requesters of that output
+   * - turns of an output in which a waiting unicast, group-adaptive or
+       direct-lane request is passed over
+     - the number of other such requesters of that output
    * - packets carried by one output between two offer stages
      - one distribution packet and one other packet
 
