@@ -75,8 +75,9 @@ builds one Verilator model and runs one or more cocotb tests in it.
        cycles through the offer and keep stages, data latency;
        group-adaptive starvation case with its bound; a unicast, a
        direct-lane and a group-adaptive source behind back-to-back
-       distribution packets on their outputs, with the progress bounds of
-       the Crossbar section for both kinds
+       distribution packets on their outputs, and a unicast source behind a
+       group-adaptive input that keeps another output, with the progress
+       bounds of the Crossbar section for both kinds
    * - ``dv/units/port_route/test_port_route.py``
      - address decode, deletion, every spill reason and its event, pipeline
        latency, head-of-line timeout and its race with the grant, window
