@@ -213,12 +213,14 @@ review of its fix.
        group-adaptive), bound xbar checker ``a_turn_not_held`` and
        ``a_turn_offered``
    * - X2
-     - With the turn of row X1 alone, a group-adaptive input ahead at an
-       output is offered it in every turn and keeps another output, because
-       an offer that is not kept leaves the priority unchanged. A unicast
-       request behind it at that output is never offered it (distribution
-       packets of six characters, group-adaptive packets of five).
+     - An offer that is not kept leaves the output's priority unchanged, so
+       group-adaptive inputs ahead at an output that keep other outputs are
+       offered it again and again. With the turn of row X1 alone, a unicast
+       request behind such an input never gets a turn (distribution packets
+       of six characters, group-adaptive packets of five), and a direct lane
+       waits more than 64 cycles on a free output (progress proof harness,
+       bounded run to 72 cycles).
      - high
-     - The offer made in the turn moves the output's priority past the
-       offered requester whether it is kept or not.
+     - Every offer moves the output's priority past the offered requester,
+       kept or not.
      - xbar unit ``test_dist_alternation_mixed``

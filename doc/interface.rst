@@ -177,16 +177,17 @@ Crossbar
 
 Each output 1 to 25 chooses round-robin among 27 requesters: inputs 1 to 25,
 the tunnel's queue for group-adaptive and distribution traffic (input 26) and
-the tunnel's direct lane for that output. After a grant the requester after
-the winner has the highest priority. An output has at most one owner, from
+the tunnel's direct lane for that output. After each offer the requester
+after the offered one has the highest priority, whether the offer is kept or
+not. An output has at most one owner, from
 its grant until the owner's end marker has passed.
 
 Arbitration takes two cycles. In the first, every free output offers itself
 to one requester. In the second, each input keeps one of its offers if its
 request still stands in that cycle, and the grant takes effect in the cycle
 after. A request first presented in cycle *t* is therefore granted in cycle
-*t* + 2. An output whose offer is not kept arbitrates again in the next cycle
-with its priority unchanged. A request for port 26 alone needs no offer and
+*t* + 2. An output whose offer is not kept arbitrates again in the next
+cycle. A request for port 26 alone needs no offer and
 is granted in cycle *t* + 1.
 
 A unicast request waits at its output. A group-adaptive request is posted on
@@ -208,18 +209,15 @@ granted to no output, and the crossbar reads and discards it. A reservation
 is not ownership. A distribution character leaves its input only in a cycle
 in which every owned output can take it.
 
-An output taken by a distribution grant is not held for the next
-reservation until it has been free for one offer stage, its turn. In its
-turn the output offers itself to a waiting unicast, group-adaptive or
-direct-lane requester like any free output, and the reservation holds it
-from the next cycle. The output's priority moves past the requester offered
-in the turn whether the offer is kept or not, so a group-adaptive input that
-keeps another output cannot take every turn of this one. On each output,
-distribution packets and other packets therefore alternate at worst, and
-neither kind can hold an output indefinitely. With every port running and
-ready, every request held until its grant, every source presenting its
-characters without gaps and packets of at most *L* characters, the
-following bounds hold.
+An output taken by a distribution grant is not held for the next reservation
+until it has been free for one offer stage, its turn. In its turn the output
+offers itself to a waiting unicast, group-adaptive or direct-lane requester
+like any free output, and the reservation holds it from the next cycle. On
+each output, distribution packets and other packets therefore alternate at
+worst, and neither kind can hold an output indefinitely. With every port
+running and ready, every request held until its grant, every source
+presenting its characters without gaps and packets of at most *L*
+characters, the following bounds hold.
 
 .. list-table::
    :header-rows: 1

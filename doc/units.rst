@@ -113,8 +113,7 @@ names only its own output.
 A distribution grant sets ``turn_reg`` on every output it takes. While the
 flag is set, the reservation neither holds that output nor counts it as
 ready, so the output is open for offers in its first free cycle. The flag
-clears after that cycle. An offer made in that cycle advances the output's
-priority in the keep cycle even when it is not kept (``turn_offer_reg``).
+clears after that cycle.
 
 After the grant, characters move on the input's ``valid``/``ready`` stream.
 The end marker is the last character of the packet and releases the outputs

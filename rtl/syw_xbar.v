@@ -83,7 +83,6 @@ module syw_xbar #(
   reg  [   NM-1:0] removed_next;
   reg  [   NO-1:0] turn_reg;
   reg  [   NO-1:0] turn_next;
-  reg  [   NO-1:0] turn_offer_reg;
   reg              first_reg;
   reg  [NO*NR-1:0] offer_reg;
   reg  [NO*NR-1:0] prio_reg;
@@ -235,11 +234,9 @@ module syw_xbar #(
       end
       assign final_grant[NR*g+NR-1] = offered[NR-1] && dir_req_valid[g] && out_running[g];
 
-      // an offer from the turn cycle moves the priority even when it is not
-      // kept, so a group-adaptive input that keeps another output cannot
-      // take every turn of this one
-      wire advance = (|final_grant[NR*g+:NR]) || (turn_offer_reg[g] && (|offered));
-      assign prio_next[NR*g+:NR] = advance ? any_below(offered) : prio;
+      // every offer moves the priority, kept or not, so group-adaptive inputs
+      // that keep other outputs cannot take every offer of this one
+      assign prio_next[NR*g+:NR] = (|offered) ? any_below(offered) : prio;
     end
   endgenerate
 
@@ -308,7 +305,6 @@ module syw_xbar #(
       offer_reg      <= {NO * NR{1'b0}};
       prio_reg       <= {NO * NR{1'b1}};
       turn_reg       <= {NO{1'b0}};
-      turn_offer_reg <= {NO{1'b0}};
     end else begin
       busy_reg       <= busy_next;
       grant_reg      <= grant_next;
@@ -322,7 +318,6 @@ module syw_xbar #(
       offer_reg      <= offer_next;
       prio_reg       <= prio_next;
       turn_reg       <= turn_next;
-      turn_offer_reg <= turn_reg & out_open;
     end
   end
 
