@@ -79,14 +79,15 @@ class XbarModel:
         pkt.dests = live
         return frozenset()
 
-    def _find(self, tag, piece, port, cycle):
+    def _find(self, tag, piece, port, cycle, start):
         if len(piece) >= 3:
             pkt = self.packets.get((tag, (piece[1] << 8) | piece[2]))
             return pkt
         # a cut piece too short to carry its sequence number belongs to the
-        # latest packet granted from its source to this port
+        # latest packet granted from its source to this port before the
+        # piece's first character left
         for pkt in reversed(self.by_src.get(tag, [])):
-            if not pkt.granted or pkt.grant_cycle >= cycle:
+            if not pkt.granted or pkt.grant_cycle >= start:
                 continue
             if port in pkt.dests and port not in pkt.seen and pkt.chars[: len(piece)] == piece:
                 if pkt.kind == "group" and pkt.seen:
@@ -94,16 +95,17 @@ class XbarModel:
                 return pkt
         return None
 
-    def deliver(self, port, piece, whole, cycle):
-        """A piece of a packet left `port`: whole when it ended with its end
-        marker, otherwise cut short by a link stop."""
+    def deliver(self, port, piece, whole, cycle, start=None):
+        """A piece of a packet left `port`, its first character in cycle
+        `start`: whole when it ended with its end marker, otherwise cut short
+        by a link stop."""
         if not piece:
             return
         tag = piece[0]
         if is_end(tag):
             self.error(f"cycle {cycle}: port {port + 1} sent an end marker with no packet")
             return
-        pkt = self._find(tag, piece, port, cycle)
+        pkt = self._find(tag, piece, port, cycle, cycle if start is None else start)
         if pkt is None:
             self.error(f"cycle {cycle}: port {port + 1} sent unknown characters {[hex(c) for c in piece[:8]]}")
             return

@@ -150,6 +150,7 @@ class Bench:
         self.ready_p = [cfg["p_ready"]] * self.no
         self.lane_p = [cfg["p_lane"]] * self.no
         self.pieces = [[] for _ in range(self.no + 1)]
+        self.piece_start = [0] * (self.no + 1)
         self.lane_pieces = [[] for _ in range(self.no)]
         self.expect_eep = [False] * self.no
         self.drains = [0] * (self.nm)
@@ -234,7 +235,7 @@ class Bench:
         self.expect_eep[o] = False
         piece = self.pieces[o]
         if piece:
-            self.model.deliver(o, piece, False, self.cycle)
+            self.model.deliver(o, piece, False, self.cycle, self.piece_start[o])
             self.pieces[o] = []
 
     def output_char(self, o, char):
@@ -244,6 +245,8 @@ class Bench:
                 self.model.error(f"cycle {self.cycle}: port {o + 1} sent {char:#x} before its reset EEP")
             return
         self.out_chars[o] += 1
+        if not self.pieces[o]:
+            self.piece_start[o] = self.cycle
         self.pieces[o].append(char)
         if is_end(char):
             self.model.deliver(o, self.pieces[o], True, self.cycle)
