@@ -250,6 +250,19 @@ weakness found by probing or reasoning, with its reason.
        publication delay as 2, which are now 5 and 3. With those two
        constants changed in a local copy, both entries pass. The constants
        sit in the top-level test files and are not yet changed.
+   * - The crossbar progress harness at four ports (every port running and
+       ready, packets of up to three characters) is not yet proved with
+       this crossbar. Its bound of 64 cycles for every request is exceeded:
+       a bounded run to 72 cycles finds a direct lane granted after 64
+       cycles, because its output is held by reservations most of the time
+       and gives one turn to each of its four other requesters first.
+     - The Crossbar section bounds every such wait, but the worst case at
+       four ports is not computed, and the unbounded proof did not finish in
+       the time it was given.
+   * - The Crossbar bounds of 3\ *L* + 4 cycles for a lone requester and of
+       one passed turn per other requester are derived from the rule.
+     - The xbar unit cases check only the *L* + 3 and 2\ *L* + 3 bounds,
+       in their own stimuli.
    * - No layout, gate-level test or coverage target.
      - ``make pnr`` and ``make coverage`` are not built. At 358,192 cells
        the layout must run unit by unit.
