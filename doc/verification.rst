@@ -255,7 +255,9 @@ weakness found by probing or reasoning, with its reason.
        this crossbar. Its bound of 64 cycles for every request is exceeded:
        a bounded run to 72 cycles finds a direct lane granted after 64
        cycles, because its output is held by reservations most of the time
-       and gives one turn to each of its four other requesters first.
+       and gives one turn to each of its four other requesters first. With
+       a bound of 84 cycles, a bounded run finds no violation to a depth of
+       86 cycles, the first at which one could appear.
      - The Crossbar section bounds every such wait, but the worst case at
        four ports is not computed, and the unbounded proof did not finish in
        the time it was given.
