@@ -8,11 +8,12 @@ the plan against the requirements added the cases marked R. Each row gives
 the failing case, its severity, the fix now in the specification, and the
 test or run that covers it. Row R7 was found later by the Murphi model of the
 tunnel protocol, and row R8 by the review of its fix. Rows S1 to S3 come
-from the review of the change that
-registered the guard start windows and split the crossbar arbitration, and
-row C1 from the review of the plan that moved the counters and the schedule
-banks into RAMs. Rows B1 to B3 come from the review of the shared read
-path of the tunnel receive queues.
+from the review of the change that registered the guard start windows and
+split the crossbar arbitration, and row C1 from the review of the plan that
+moved the counters and the schedule banks into RAMs. Rows B1 to B3 come from
+the review of the shared read path of the tunnel receive queues. Row X1 was
+found by the crossbar progress proof, and row X2 comes from the review of
+its fix.
 
 .. list-table::
    :header-rows: 1
@@ -250,3 +251,29 @@ path of the tunnel receive queues.
      - The checker keeps a level that rises in a write cycle and falls in an
        idle one and asserts that it stays at 2 or below.
      - tun_rx checker ``a_write_density`` in every tun_rx and tunnel test
+   * - X1
+     - Two inputs that keep requesting distribution packets over the same
+       outputs take them in turn for ever, because each reservation is made
+       in the cycle after the previous distribution grant and holds the
+       members in every free cycle. A unicast, group-adaptive or direct-lane
+       request for one of these outputs is never offered it.
+     - high
+     - An output taken by a distribution grant is open for one offer stage
+       in its first free cycle before a reservation can hold it, so the two
+       kinds alternate at worst. The bounds are stated in the Crossbar
+       section.
+     - xbar unit ``test_dist_alternation`` (unicast, direct lane,
+       group-adaptive), bound xbar checker ``a_turn_not_held`` and
+       ``a_turn_offered``
+   * - X2
+     - An offer that is not kept leaves the output's priority unchanged, so
+       group-adaptive inputs ahead at an output that keep other outputs are
+       offered it again and again. With the turn of row X1 alone, a unicast
+       request behind such an input never gets a turn (distribution packets
+       of six characters, group-adaptive packets of five), and a direct lane
+       waits more than 64 cycles on a free output (progress proof harness,
+       bounded run to 72 cycles).
+     - high
+     - Every offer moves the output's priority past the offered requester,
+       kept or not.
+     - xbar unit ``test_dist_alternation_mixed``

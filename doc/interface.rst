@@ -177,16 +177,17 @@ Crossbar
 
 Each output 1 to 25 chooses round-robin among 27 requesters: inputs 1 to 25,
 the tunnel's queue for group-adaptive and distribution traffic (input 26) and
-the tunnel's direct lane for that output. After a grant the requester after
-the winner has the highest priority. An output has at most one owner, from
+the tunnel's direct lane for that output. After each offer the requester
+after the offered one has the highest priority, whether the offer is kept or
+not. An output has at most one owner, from
 its grant until the owner's end marker has passed.
 
 Arbitration takes two cycles. In the first, every free output offers itself
 to one requester. In the second, each input keeps one of its offers if its
 request still stands in that cycle, and the grant takes effect in the cycle
 after. A request first presented in cycle *t* is therefore granted in cycle
-*t* + 2. An output whose offer is not kept arbitrates again in the next cycle
-with its priority unchanged. A request for port 26 alone needs no offer and
+*t* + 2. An output whose offer is not kept arbitrates again in the next
+cycle. A request for port 26 alone needs no offer and
 is granted in cycle *t* + 1.
 
 A unicast request waits at its output. A group-adaptive request is posted on
@@ -207,6 +208,39 @@ run at that moment is removed and counted. A packet with no member left is
 granted to no output, and the crossbar reads and discards it. A reservation
 is not ownership. A distribution character leaves its input only in a cycle
 in which every owned output can take it.
+
+An output taken by a distribution grant is not held for the next reservation
+until it has been free for one offer stage, its turn. In its turn the output
+offers itself to a waiting unicast, group-adaptive or direct-lane requester
+like any free output, and the reservation holds it from the next cycle. On
+each output, distribution packets and other packets therefore alternate at
+worst, and neither kind can hold an output indefinitely. With every port
+running and ready, every request held until its grant, every source
+presenting its characters without gaps and packets of at most *L*
+characters, the following bounds hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Bound
+   * - distribution grant after the previous distribution grant, when the
+       next reservation is waiting
+     - 2\ *L* + 3 cycles
+   * - grant of a unicast, group-adaptive or direct-lane request with no
+       other such requester at its output, after a distribution packet
+       there has ended
+     - *L* + 3 cycles from the request
+   * - grant of such a request in any other state of its output
+     - 3\ *L* + 4 cycles from the request
+   * - turns of an output in which a waiting unicast, group-adaptive or
+       direct-lane request is passed over
+     - the number of other such requesters of that output
+   * - packets carried by one output between two offer stages
+     - one distribution packet and one other packet
+
+Between two distribution packets an output has no owner for two cycles, as
+between two other packets.
 
 The tunnel port is not arbitrated. Each input 1 to 25 has its own lane into
 the tunnel transmitter, so a packet for port 26 is granted as soon as the

@@ -150,6 +150,7 @@ class Bench:
         self.ready_p = [cfg["p_ready"]] * self.no
         self.lane_p = [cfg["p_lane"]] * self.no
         self.pieces = [[] for _ in range(self.no + 1)]
+        self.piece_start = [0] * (self.no + 1)
         self.lane_pieces = [[] for _ in range(self.no)]
         self.expect_eep = [False] * self.no
         self.drains = [0] * (self.nm)
@@ -234,7 +235,7 @@ class Bench:
         self.expect_eep[o] = False
         piece = self.pieces[o]
         if piece:
-            self.model.deliver(o, piece, False, self.cycle)
+            self.model.deliver(o, piece, False, self.cycle, self.piece_start[o])
             self.pieces[o] = []
 
     def output_char(self, o, char):
@@ -244,6 +245,8 @@ class Bench:
                 self.model.error(f"cycle {self.cycle}: port {o + 1} sent {char:#x} before its reset EEP")
             return
         self.out_chars[o] += 1
+        if not self.pieces[o]:
+            self.piece_start[o] = self.cycle
         self.pieces[o].append(char)
         if is_end(char):
             self.model.deliver(o, self.pieces[o], True, self.cycle)
@@ -496,3 +499,93 @@ async def test_group_starvation(dut):
     bench.report(dut._log)
     assert len(waits) == rounds, f"input 5 granted {len(waits)} of {rounds} packets"
     assert max(waits) <= bound, f"input 5 waited {max(waits)} cycles, bound {bound}"
+
+
+async def alternation_case(dut, waiter_kind, dist_length, other_length=None, waiter_length=None):
+    """Inputs 1 and 2 hold distribution packets for outputs 1 and 2 whenever they are not sending, and a third
+    source holds packets for output 1: input 3 unicast, input 3 group-adaptive over outputs 1 and 2, or the
+    direct lane of output 1. In the mixed case input 3 holds group-adaptive packets for outputs 1 to 3 and input
+    4 shorter unicast packets for output 2. The group-adaptive packets are one character shorter than the
+    distribution packets, so that input 3 is free again in the first free cycle of outputs 1 and 2. Every port
+    runs and is ready."""
+    cfg = dict(RANDOM_CFG, p_stop=0, p_tunnel_stop=0, p_ready=1.0, p_lane=1.0, p_valid=1.0,
+               flicker=0, sloppy=0, early=1.0, hol_min=100000, hol_max=100001)
+    other_length = other_length or dist_length
+    waiter_length = waiter_length or other_length
+    bench = Bench(dut, 13, cfg)
+    await bench.reset(all_running=True)
+    for src in bench.inputs + bench.directs:
+        src.script = []
+    for _ in range(10):
+        await bench.cycle_step()
+
+    rounds = 60
+    for port in (1, 2):
+        bench.inputs[port - 1].script = [({0, 1}, True, dist_length)] * (rounds * 2)
+    for _ in range(20):
+        await bench.cycle_step()
+    group = None
+    if waiter_kind == "direct":
+        waiter = bench.directs[0]
+        waiter.script = [({0}, False, waiter_length)] * rounds
+    elif waiter_kind == "mixed":
+        group = bench.inputs[2]
+        group.script = [({0, 1, 2}, False, other_length)] * (rounds * 4)
+        waiter = bench.inputs[3]
+        waiter.script = [({1}, False, waiter_length)] * rounds
+    else:
+        waiter = bench.inputs[2]
+        members = {0} if waiter_kind == "unicast" else {0, 1}
+        waiter.script = [(members, False, waiter_length)] * rounds
+    await bench.run(rounds * 4 * (dist_length + other_length + 8))
+
+    # bounds from the progress rule, with packets of D (distribution) and P (other) characters: outputs 1 and 2
+    # have their turn together after each distribution packet, two distribution grants are at most D + P + 3
+    # cycles apart, each turn moves the output's priority past the requester it was offered to, and a request
+    # offered in a turn is granted two cycles later; so a source with k other requesters at its output waits at
+    # most k + 1 spacings and two cycles, and a distribution input, with one other distribution input ahead, at
+    # most two spacings and one cycle
+    dist_chars = dist_length + 1
+    other_chars = max(other_length, waiter_length) + 1
+    spacing = dist_chars + other_chars + 3
+    rivals = 1 if waiter_kind == "mixed" else 0
+    waiter_bound = (rivals + 1) * spacing + 2 if rivals else other_chars + 3
+    dist_bound = 2 * spacing + 1
+    dist_waits = [w for port in (1, 2) for w in bench.inputs[port - 1].waits]
+    dut._log.info("%s source: %d packets granted, wait max %d cycles (bound %d)", waiter_kind, len(waiter.waits),
+                  max(waiter.waits, default=-1), waiter_bound)
+    dut._log.info("distribution inputs 1 and 2: %d packets granted, wait max %d cycles (bound %d)", len(dist_waits),
+                  max(dist_waits, default=-1), dist_bound)
+    if group is not None:
+        dut._log.info("group-adaptive input 3: %d packets granted, wait max %d cycles", len(group.waits),
+                      max(group.waits, default=-1))
+    bench.report(dut._log)
+    assert len(waiter.waits) == rounds, f"{waiter_kind} source granted {len(waiter.waits)} of {rounds} packets"
+    assert max(waiter.waits) <= waiter_bound, f"{waiter_kind} source waited {max(waiter.waits)} cycles"
+    assert len(dist_waits) == rounds * 4, f"distribution inputs granted {len(dist_waits)} of {rounds * 4} packets"
+    assert max(dist_waits) <= dist_bound, f"a distribution input waited {max(dist_waits)} cycles"
+
+
+@cocotb.test()
+async def test_dist_alternation(dut):
+    """A unicast request for output 1 behind back-to-back distribution packets on outputs 1 and 2."""
+    await alternation_case(dut, "unicast", 3)
+
+
+@cocotb.test()
+async def test_dist_alternation_direct(dut):
+    """The direct lane of output 1 behind back-to-back distribution packets."""
+    await alternation_case(dut, "direct", 3)
+
+
+@cocotb.test()
+async def test_dist_alternation_group(dut):
+    """A group-adaptive request whose members are both reserved by the distribution packets."""
+    await alternation_case(dut, "group", 6)
+
+
+@cocotb.test()
+async def test_dist_alternation_mixed(dut):
+    """A unicast request for output 2 behind a group-adaptive input that is offered output 2 in every turn and
+    keeps another output."""
+    await alternation_case(dut, "mixed", 5, 4, 3)
