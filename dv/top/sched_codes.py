@@ -4,6 +4,8 @@ from cocotb.triggers import RisingEdge
 from sched_common import (
     CODE_TO_ENGINE,
     CODE_TO_PUBLISHED,
+    SLOT_LEAD,
+    WRITE_TO_EFFECT,
     ApbWatch,
     SlotEngine,
     SlotWatch,
@@ -120,11 +122,11 @@ async def test_forwarding_loops(dut):
 
 
 async def timed_write(tb, apb, address, value, effect, latency):
-    """A write whose effect cycle (the cycle after the access completes) is
-    aimed at `effect`. Returns the real effect cycle."""
-    await to_cycle(tb, effect - 1 - latency)
+    """A write whose effect cycle is aimed at `effect`. Returns the real
+    effect cycle."""
+    await to_cycle(tb, effect - WRITE_TO_EFFECT - latency)
     await tb.write(address, value)
-    return apb.last_write(address) + 1
+    return apb.last_write(address) + WRITE_TO_EFFECT
 
 
 @cocotb.test()
@@ -151,7 +153,7 @@ async def test_swap_timing(dut):
     latency = apb.last_write(REGS.TOL) - call
     report(tb, "APB write latency from the call (cycles)", latency)
 
-    anchor = watch.epoch_starts[0] - 2
+    anchor = watch.epoch_starts[0] - SLOT_LEAD
     for name, offset in [("last slot", -500), ("cycle before the epoch start", -1),
                          ("cycle of the epoch start", 0), ("cycle after the epoch start", 1)]:
         epoch = anchor + 4096 * ((tb.cycle - anchor) // 4096 + 2)
@@ -165,11 +167,11 @@ async def test_swap_timing(dut):
                    if k == 0 and row & 0x1F == bank[new][0] and c > effect]
         seen = changed[0] if changed else None
         report(tb, f"swap requested {effect - epoch:+d} from the internal epoch start {epoch}",
-               f"row 0 of the new bank published at {seen}, expected {internal + 2}")
-        if seen != internal + 2:
+               f"row 0 of the new bank published at {seen}, expected {internal + SLOT_LEAD}")
+        if seen != internal + SLOT_LEAD:
             errors.append(
                 f"swap {name}: request effective in {effect} (epoch start {epoch}), new rows "
-                f"published at {seen}, expected {internal + 2}"
+                f"published at {seen}, expected {internal + SLOT_LEAD}"
             )
         if status & REGS.STATUS_SWAP_PENDING:
             errors.append(f"swap {name}: SWAP_PENDING still set after the swap")

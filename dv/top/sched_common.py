@@ -6,13 +6,19 @@ from cocotb.utils import get_sim_time
 
 from common import finish, setup  # noqa: F401
 from sywmodel import REGS
-from sywmodel.slot import SlotEngine  # noqa: F401
+from sywmodel.slot import SLOT_LEAD, SlotEngine  # noqa: F401
 from sywtb.links import CLOCK_PS
 
 # a code sampled in cycle t reaches the engine in t + 2, and the engine
-# publishes its epoch start SLOT_LEAD = 2 cycles later
+# publishes what it starts SLOT_LEAD cycles later
 CODE_TO_ENGINE = 2
-CODE_TO_PUBLISHED = 4
+CODE_TO_PUBLISHED = CODE_TO_ENGINE + SLOT_LEAD
+
+# cycles from the completion of an APB write to its effect: mode bits in
+# general, and SCHED_EN, GUARD_EN, FAIL_OPEN and SHARE_PRIO at the guards
+# and the local node's start rule
+WRITE_TO_EFFECT = 1
+WRITE_TO_GUARD_EFFECT = 3
 
 
 def output_cycle():

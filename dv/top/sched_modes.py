@@ -1,16 +1,24 @@
 import cocotb
 
-from sched_common import ApbWatch, SlotWatch, finish, report, setup
+from sched_common import (
+    WRITE_TO_EFFECT,
+    WRITE_TO_GUARD_EFFECT,
+    ApbWatch,
+    SlotWatch,
+    finish,
+    report,
+    setup,
+)
 from sched_guard import guards, mask, master_schedule, random_traffic, routes
 from sywmodel import REGS
 
-# leading characters this close to a mode change are not judged, the change
-# takes effect in the cycle after the write completes
+# leading characters this close to a mode change at the guards are not judged
 MARGIN = 2
 
 
 class Modes:
-    """Mode bits in force by cycle, from the completion of each write."""
+    """Mode bits in force by cycle, from the completion of each write. MASTER
+    acts at the slot engine, the other bits at the guards."""
 
     def __init__(self, tb, apb, links):
         self.tb = tb
@@ -24,14 +32,17 @@ class Modes:
 
     async def ctrl(self, **fields):
         await self.tb.set_ctrl(**fields)
-        self._record(REGS.CTRL, fields)
+        for name, value in fields.items():
+            delay = WRITE_TO_EFFECT if name == "master" else WRITE_TO_GUARD_EFFECT
+            self._record(REGS.CTRL, {name: value}, delay)
 
     async def port(self, port, guard, fail_open):
         await self.tb.port_ctrl(port, guard=guard, fail_open=fail_open)
-        self._record(REGS.PORT_CTRL(port), {("guard", port): guard, ("open", port): fail_open})
+        self._record(REGS.PORT_CTRL(port), {("guard", port): guard, ("open", port): fail_open},
+                     WRITE_TO_GUARD_EFFECT)
 
-    def _record(self, address, fields):
-        effect = self.apb.last_write(address) + 1
+    def _record(self, address, fields, delay):
+        effect = self.apb.last_write(address) + delay
         self.state.update(fields)
         self.history.append((effect, dict(self.state)))
         self.changes.append(effect)

@@ -3,7 +3,17 @@ import bisect
 import cocotb
 from cocotb.triggers import ValueChange
 
-from sched_common import ApbWatch, SlotWatch, configure_slots, finish, output_cycle, report, setup
+from sched_common import (
+    CODE_TO_PUBLISHED,
+    WRITE_TO_GUARD_EFFECT,
+    ApbWatch,
+    SlotWatch,
+    configure_slots,
+    finish,
+    output_cycle,
+    report,
+    setup,
+)
 from sched_guard import ADDRESS, mask, routes, wait_accepted
 from sched_timing import send_code, to_cycle
 from sywmodel import REGS
@@ -47,8 +57,7 @@ class GrantWatch:
 
 
 class Modes:
-    """Scheduling and guard bits in force by cycle. A write takes effect in
-    the cycle after its access completes."""
+    """Scheduling and guard bits in force at the guards by cycle."""
 
     def __init__(self, tb, apb):
         self.tb = tb
@@ -57,7 +66,7 @@ class Modes:
         self.states = [{"sched": False, "guard": {}, "open": {}}]
 
     def _record(self, address, change):
-        effect = self.apb.last_write(address) + 1
+        effect = self.apb.last_write(address) + WRITE_TO_GUARD_EFFECT
         state = {k: dict(v) if isinstance(v, dict) else v for k, v in self.states[-1].items()}
         change(state)
         self.cycles.append(effect)
@@ -174,7 +183,7 @@ def closed_slot_target(tb, watch):
 
 
 async def apply_at(tb, apb, effect, latency, write):
-    await to_cycle(tb, effect - 1 - latency)
+    await to_cycle(tb, effect - WRITE_TO_GUARD_EFFECT - latency)
     return await write()
 
 
@@ -305,7 +314,7 @@ async def test_sync_rise_race(dut):
 
     # from the code's sampling to the published synced; the first trial
     # plans with the specification's figure and the rest with what was seen
-    to_synced = 4
+    to_synced = CODE_TO_PUBLISHED
     table = {}
     rises = []
     for offset in list(OFFSETS) + [0, 1, 2]:

@@ -2,6 +2,7 @@ import cocotb
 from cocotb.triggers import ClockCycles
 
 from common import finish, setup
+from sched_common import CODE_TO_ENGINE
 from sywmodel import REGS
 from sywmodel.slot import FRACTION, SlotConfig, run as slot_run
 
@@ -10,7 +11,6 @@ WINDOW_K = 2
 TRUE_SLOT = 2000
 CONFIGURED_SLOT = 2500
 EPOCH = SLOTS * TRUE_SLOT
-ENGINE_DELAY = 2
 
 SLOT_COUNTERS = {
     "SLOT_IRRELEVANT": "irrelevant",
@@ -78,7 +78,7 @@ async def test_resync_after_lost_code(dut):
     previous = 0
     for cycle, value in arrivals:
         kind = "seq" if value == (previous + 1) % 64 else "jump"
-        codes.append((cycle + ENGINE_DELAY, kind))
+        codes.append((cycle + CODE_TO_ENGINE, kind))
         previous = value
     config = SlotConfig(dts=CONFIGURED_SLOT * FRACTION, cts=SLOTS, k=WINDOW_K)
     engine = slot_run(codes, tb.cycle, config)

@@ -80,7 +80,7 @@ def test_slot_master_timeline():
     starts = engine.epoch_starts(published=False)
     assert starts[:3] == [0, 3073, 6146]
     assert [b for b, _ in engine.boundaries(published=False)][:4] == [0, 1024, 2049, 3073]
-    assert engine.epoch_starts()[1] == 3075
+    assert engine.epoch_starts()[1] == 3076
 
 
 def test_slot_corrections():
@@ -273,7 +273,7 @@ def test_slot_loss_starts_epoch():
     # the engine stays in slot 0 of that epoch with its timer stopped
     assert engine.boundaries(published=False)[-3:] == [(2100, 1), (4100, 2), (5100, 0)]
     assert engine.slot_at(39000, published=False) == 0
-    assert engine.epoch_starts() == [102, 5102]
+    assert engine.epoch_starts() == [103, 5103]
 
 
 def test_slot_rejected_resync():
@@ -435,8 +435,8 @@ def test_slot_master_entry_and_exit():
 def test_slot_boundaries_until():
     engine = SlotEngine(SlotConfig(dts=1024 * FRACTION, cts=2), master=True)
     engine.advance(10000)
-    assert engine.slot_starts(until=2050) == [(2, 0, 0), (1026, 1, 0), (2050, 0, 0)]
-    assert engine.epoch_starts(until=2050) == [2, 2050]
+    assert engine.slot_starts(until=2051) == [(3, 0, 0), (1027, 1, 0), (2051, 0, 0)]
+    assert engine.epoch_starts(until=2051) == [3, 2051]
 
 
 def test_protocol_map_discards():
