@@ -40,8 +40,9 @@ Environment
        the guard invariant in every cycle at each link guard and at port 25,
        slot publication and lookahead rules, tunnel frame
        rules and cell ownership
-   * - ``formal/xbar``
-     - crossbar ownership proof at four ports
+   * - ``formal``
+     - SymbiYosys proofs: crossbar ownership and progress, the guard
+       invariant, the input port's character stream, receive cell ownership
    * - ``model``
      - Murphi models of the tunnel protocol and the receive buffer
 
@@ -167,6 +168,88 @@ builds one Verilator model and runs one or more cocotb tests in it.
        a frame with two time-code records; resynchronization after a lost
        time-code
 
+Coverage
+--------
+
+``make coverage`` runs the tests of ``make test`` again on models built in
+``build/cov`` with ``--coverage-line --coverage-user``, so the models of
+``make test`` are not rebuilt. ``dv/sywrun.py`` selects these builds when
+``SYW_COVERAGE=1`` is set, and every run writes its own coverage file.
+``dv/coverage/report.py`` merges the files with ``verilator_coverage`` and
+sums each point of ``rtl/*.v`` over instances and runs. Checkers, benches and
+testbench code are not counted.
+
+A line is hit when any point that lists it was hit. Branches are the arms of
+every ``if``, ``case`` and conditional operator, which Verilator 5.052 reports
+partly as branch points and partly as line points of the arm. A unit is the
+set of files named after it (``syw_tun_rx*.v`` for the tunnel receiver), and
+every unit must reach 90% of its lines and 90% of its branches. Files that
+contain only instances and continuous assignments (``syw_top.v``,
+``syw_lnode.v``) carry no points and are listed as such. Exclusions, each
+with its reason, are kept in ``dv/coverage/exclusions.txt``. The target fails
+on a run that left no coverage file, on a line of the coverage data or of the
+exclusion file that cannot be read, on a file with logic but no points, on an
+exclusion that matches nothing, on a cover point of the plan that is in no
+checker and on a missed cover point that is not listed under known issues.
+Missed lines and branches are written to ``build/cov/missed.txt``.
+
+The figures below were measured on ``make coverage`` over the unit, model,
+scheduling and 4-link top-level entries. The entries listed under known
+issues are not counted. Every unit is above
+both limits, and every cover point is hit except ``c_every_cell_reused``
+(see known issues). The remaining misses are mostly ``default`` arms of full
+state ``case`` statements and the receive parser's malformed-record and
+input FIFO overflow paths.
+
+.. list-table:: Coverage measured on ``make coverage``
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Branches hit
+   * - csr
+     - 366 of 367 (99.7%)
+     - 135 of 136 (99.3%)
+   * - fifo
+     - 24 of 24 (100.0%)
+     - 11 of 11 (100.0%)
+   * - guard
+     - 55 of 55 (100.0%)
+     - 27 of 28 (96.4%)
+   * - lnode
+     - 223 of 223 (100.0%)
+     - 82 of 82 (100.0%)
+   * - port_in
+     - 185 of 185 (100.0%)
+     - 69 of 69 (100.0%)
+   * - ram
+     - 17 of 17 (100.0%)
+     - 12 of 12 (100.0%)
+   * - route
+     - 55 of 55 (100.0%)
+     - 18 of 18 (100.0%)
+   * - rr_arb
+     - 12 of 12 (100.0%)
+     - 6 of 6 (100.0%)
+   * - slot
+     - 261 of 264 (98.9%)
+     - 111 of 114 (97.4%)
+   * - tcode
+     - 60 of 60 (100.0%)
+     - 17 of 17 (100.0%)
+   * - tun_rx
+     - 909 of 936 (97.1%)
+     - 300 of 316 (94.9%)
+   * - tun_tx
+     - 668 of 672 (99.4%)
+     - 192 of 194 (99.0%)
+   * - xbar
+     - 123 of 123 (100.0%)
+     - 30 of 30 (100.0%)
+   * - all units
+     - 2,958 of 2,993 (98.8%)
+     - 1,010 of 1,033 (97.8%)
+
 Cover points
 ------------
 
@@ -265,13 +348,104 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
 Formal and model checking
 -------------------------
 
-``make formal`` proves at ``N_LINKS`` = 2 (four ports) by k-induction that an
-output never has two owners, that the owner is kept until its end marker,
-that a distribution grant takes exactly the running members in its grant
-cycle, that no input sends before its grant, that every grant had its request
-in the decision cycle and that a pending offer sits on an output without
-owner. The same properties run as
-concurrent assertions in the bound crossbar checker in every simulation.
+``make formal`` runs SymbiYosys proofs at small sizes. Each proof has its
+own folder under ``formal`` with a harness and an ``.sby`` file, and each
+proved property is also written as a concurrent assertion in the unit's bound
+checker, so every Verilator simulation runs it. A harness replaces the
+unit's neighbours by free inputs constrained only by their documented
+contract, listed below. An undecided or failing proof fails ``make formal``.
+A proof that fails on the current RTL stays in the tree and is left out of CI
+only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
+``make -C formal known-failing`` runs.
+
+.. list-table:: Proofs
+   :header-rows: 1
+   :widths: 14 40 26 20
+
+   * - Target
+     - Property
+     - Size and environment
+     - Engine and result
+   * - ``xbar``
+     - an output has at most one owner and keeps it until its end marker, a
+       distribution grant takes exactly its running members, no input sends
+       before its grant, every grant had its request in the decision cycle,
+       a pending offer sits on an output without owner
+     - ``N_LINKS`` = 2 (four inputs), every input free, sources hold valid
+       and data until taken
+     - k-induction, length 8, unbounded, passes
+   * - ``guard``
+     - no grant of a guarded port takes effect in a cycle whose published
+       row does not allow the port, or, while published unsynchronized, on
+       a fail-closed port, judged by the mode bits in force in that cycle
+     - ``syw_guard`` alone. Schedule and mode bits are free inputs. The only
+       schedule rule is that the lookahead (``synced_ahead``, next row)
+       equals what is published two cycles later. The mode in force is the
+       register value of two cycles earlier. A grant answers a request of
+       the previous cycle, which the port raises only with its start window
+       open.
+     - k-induction, length 6, unbounded, passes
+   * - ``port-in``
+     - the FIFO receives exactly the characters of the specification's
+       framing (reset discard, empty packets dropped, one EEP on an error
+       pulse or a stopped link, placed before a character accepted in that
+       cycle), in order, nothing added; the FIFO returns them in order; a
+       character of a granted packet leaves the port unless the packet was
+       cut or it is a deleted path address; a packet that is not granted
+       leaves nothing; characters leave only inside a grant, with one end
+       marker per grant and no grant before the previous end marker
+     - ``syw_port_in`` with a 4-entry FIFO, ``N_LINKS`` = 2. One entry of
+       the expected stream is chosen freely and followed through the port.
+       Codec, route responses, verdicts, start window and output readiness
+       are free. A grant answers the request of the previous cycle, and a
+       cut is raised only inside a granted packet.
+     - BMC, depth 14 cycles from reset, bounded, passes
+   * - ``cells``
+     - every receive cell is in exactly one place (free list, fetch in
+       flight, prefetch queue, taken by the open frame, held by queue 0 or
+       queue 1) across take, commit, rollback and release, the places add
+       up to the cell count, and ``free_total`` counts the free list and
+       the prefetched cells
+     - ``syw_tun_rx_cells`` (free list in a register file) with 4 cells.
+       The writer, the queues, the contexts and the readers are abstracted
+       as free inputs: at most two prefetched cells taken a cycle, never in
+       a rollback cycle, commit and rollback never together, a commit hands
+       the frame to a freely chosen queue, a release names a cell held by
+       the queue that releases it.
+     - k-induction, length 2, unbounded, passes
+   * - ``progress-posted``
+     - a unicast or group-adaptive request and a direct-lane request held
+       for 48 cycles has been granted
+     - ``syw_xbar`` at ``N_LINKS`` = 2, every output, lane and the tunnel
+       running and ready, sources that always have their next character,
+       packets of at most 3 characters, requests held with their mask until
+       the grant and raised only between packets, no distribution traffic
+     - BMC, depth 52, fails (known issue)
+   * - ``progress-distribution``
+     - a distribution request held for 36 cycles has been granted
+     - as above, with every kind of traffic
+     - BMC, depth 42 cycles from reset, bounded, passes
+   * - ``progress-all``
+     - every request, of every kind, held for 48 cycles has been granted
+     - as above, with every kind of traffic
+     - BMC, depth 52, fails (known issue)
+
+A bounded proof covers only behaviour that starts close enough to reset. The
+input port proof covers the first 14 cycles after reset. The distribution
+progress proof checks only requests raised in the first 6 cycles (depth minus
+bound). Runs of the input port proof and of the posted and distribution
+progress proofs with abc pdr were stopped after 30 to 50 minutes without a
+result. All proofs run on the RTL that holds the
+two-stage crossbar, the registered start window and the free-list cell
+allocator.
+
+The progress bounds are checked in simulation only where the proof's
+environment has held since reset (``N_LINKS`` = 2, nothing stalled), so the
+existing unit benches, which run at 4 and 24 links with backpressure, never
+enable them. The cell properties in the receive checker compare the
+allocator with the checker's shadow maps at the full 1,024 cells, and the
+input port checker follows one expected FIFO entry after another instead of
+a freely chosen one.
 
 ``make model`` runs the Murphi models of the tunnel (``model/README.rst``):
 the message model of records, frames, loss, bad frames and tunnel off and
@@ -393,5 +567,16 @@ weakness found by probing or reasoning, with its reason.
      - No test or equivalence proof has been written for them yet. M029
        changes a RAM write address while the write enable is low, and the
        others change state that looks unused in the cases they reach.
+   * - The coverage figures leave out ``test_top.py::test_all_ports`` and
+       the entries of ``test_tunnel.py``, and the run time of
+       ``make coverage`` on eight cores has not been measured.
+     - The figures were taken before the 24-link coverage models had
+       finished compiling, which took more than an hour with two workers on
+       a loaded machine.
+   * - Cover point ``c_every_cell_reused`` is missed: the tun_rx unit case
+       ``cells_reused`` does not take every receive cell twice.
+     - The free map gives out the first free cell of the lowest group that
+       has one, so cells above the case's peak buffer use are never taken.
+       The case needs a phase that fills the buffer.
    * - The equivalence proof of mutant M017 covers ``N_LINKS`` = 4 only.
      - At 24 links eqy did not finish.

@@ -23,6 +23,7 @@ module syw_xbar_check #(
     input logic [        N_LINKS:0] m_lane_ready,
 
     input logic [(N_LINKS+1)*(N_LINKS+3)-1:0] owner,
+    input logic [(N_LINKS+1)*(N_LINKS+3)-1:0] offer_reg,
     input logic [                N_LINKS+1:0] busy_reg,
     input logic [                  N_LINKS:0] lane_own_reg,
     input logic [                  N_LINKS:0] lane_can_take,
@@ -61,6 +62,7 @@ module syw_xbar_check #(
   logic [NO-1:0] m_lane_ready_q, m_lane_ready_qq;
   logic [CW*NO-1:0] m_lane_data_q, m_lane_data_qq;
   logic [NO*NR-1:0] owner_q, owner_qq;
+  logic [NO*NR-1:0] offer_q;
   logic [NI-1:0] busy_q, busy_qq;
   logic [NO-1:0] lane_own_q;
   logic [NO-1:0] lane_can_take_q;
@@ -104,6 +106,7 @@ module syw_xbar_check #(
     m_lane_data_qq   <= m_lane_data_q;
     owner_q          <= owner;
     owner_qq         <= owner_q;
+    offer_q          <= offer_reg;
     busy_q           <= busy_reg;
     busy_qq          <= busy_q;
     lane_own_q       <= lane_own_reg;
@@ -193,6 +196,11 @@ module syw_xbar_check #(
     // ownership
     a_one_owner :
     assert property (@(posedge clk) disable iff (!checking) $onehot0(owner_now));
+    // an offer goes to one requester, from an output without owner
+    a_offer_free :
+    assert property (@(posedge clk) disable iff (!checking) $onehot0(
+        offer_q[NR*o+:NR]
+    ) && (!(|offer_q[NR*o+:NR]) || !(|owner_now)));
     a_owner_kept :
     assert property (@(posedge clk) disable iff (!checking)
       !((|owner_before) && !end_before) || owner_now == owner_before);
@@ -231,6 +239,85 @@ module syw_xbar_check #(
   cover property (@(posedge clk) disable iff (!checking) |multicast_stopped_q);
   c_reset_mid_traffic :
   cover property (@(posedge clk) reset_seen && rst_n_q && !rst_n && |busy_q);
+  // properties proved in formal/progress
+  // the bounds hold at N_LINKS = 2 with every output, lane and the tunnel
+  // running and ready, sources that never stall and packets of at most
+  // three characters. The checks run only while all of that has held since
+  // reset, so at other sizes and under backpressure they stay silent.
+  localparam int FORMAL_BOUND_POSTED = 48;
+  localparam int FORMAL_BOUND_DIST = 36;
+  localparam int FORMAL_CHARS = 3;
+
+  wire [NI-1:0] formal_multi = syw_xbar.in_req_multi;
+  wire formal_tunnel = syw_xbar.tunnel_running;
+  logic [NI-1:0][1:0] formal_sent;
+  logic [NO-1:0][1:0] formal_dir_sent;
+  logic [NI-1:0] formal_sending;
+  logic [NO-1:0] formal_dir_sending;
+  logic [NI-1:0][6:0] formal_wait;
+  logic [NO-1:0][6:0] formal_dir_wait;
+  logic formal_dist_seen;
+  logic formal_long;
+  logic formal_held;
+
+  always_comb begin
+    formal_long = 1'b0;
+    for (int i = 0; i < NI; i++) begin
+      if (formal_sending[i] && !s_in_valid[i]) formal_long = 1'b1;
+      if (s_in_valid[i] && s_in_ready[i] && formal_sent[i] == 2'(FORMAL_CHARS - 1) && !s_in_data[CW*i+CW-1])
+        formal_long = 1'b1;
+    end
+    for (int o = 0; o < NO; o++) begin
+      if (formal_dir_sending[o] && !s_dir_valid[o]) formal_long = 1'b1;
+      if (s_dir_valid[o] && s_dir_ready[o] && formal_dir_sent[o] == 2'(FORMAL_CHARS - 1) &&
+          !s_dir_data[CW*o+CW-1])
+        formal_long = 1'b1;
+    end
+  end
+  wire formal_env = N_LINKS == 2 && (&out_running) && (&m_out_ready) && (&m_lane_ready) && formal_tunnel &&
+      !formal_long;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NI; i++) begin
+      if (!rst_n || (s_in_valid[i] && s_in_ready[i] && s_in_data[CW*i+CW-1])) begin
+        formal_sending[i] <= 1'b0;
+        formal_sent[i] <= 2'd0;
+      end else begin
+        if (in_grant[i]) formal_sending[i] <= 1'b1;
+        if (s_in_valid[i] && s_in_ready[i]) formal_sent[i] <= formal_sent[i] + 2'd1;
+      end
+      if (!rst_n || !in_req_valid[i] || in_grant[i]) formal_wait[i] <= 7'd0;
+      else if (formal_wait[i] != 7'h7f) formal_wait[i] <= formal_wait[i] + 7'd1;
+    end
+    for (int o = 0; o < NO; o++) begin
+      if (!rst_n || (s_dir_valid[o] && s_dir_ready[o] && s_dir_data[CW*o+CW-1])) begin
+        formal_dir_sending[o] <= 1'b0;
+        formal_dir_sent[o] <= 2'd0;
+      end else begin
+        if (dir_grant[o]) formal_dir_sending[o] <= 1'b1;
+        if (s_dir_valid[o] && s_dir_ready[o]) formal_dir_sent[o] <= formal_dir_sent[o] + 2'd1;
+      end
+      if (!rst_n || !dir_req_valid[o] || dir_grant[o]) formal_dir_wait[o] <= 7'd0;
+      else if (formal_dir_wait[o] != 7'h7f) formal_dir_wait[o] <= formal_dir_wait[o] + 7'd1;
+    end
+    if (!rst_n) formal_dist_seen <= 1'b0;
+    else if (|(in_req_valid & formal_multi)) formal_dist_seen <= 1'b1;
+    formal_held <= !rst_n || (formal_held && formal_env);
+  end
+
+  for (genvar i = 0; i < NI; i++) begin : g_formal_progress
+    a_formal_posted_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+      !formal_held || formal_dist_seen || formal_wait[i] < 7'(FORMAL_BOUND_POSTED));
+    a_formal_dist_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+      !formal_held || !(in_req_valid[i] && formal_multi[i]) || formal_wait[i] < 7'(FORMAL_BOUND_DIST));
+  end
+  for (genvar o = 0; o < NO; o++) begin : g_formal_direct
+    a_formal_direct_bound :
+    assert property (@(posedge clk) disable iff (!checking)
+      !formal_held || formal_dist_seen || formal_dir_wait[o] < 7'(FORMAL_BOUND_POSTED));
+  end
 
 endmodule
 
@@ -257,6 +344,7 @@ bind syw_xbar syw_xbar_check #(
     .m_lane_data(m_lane_data),
     .m_lane_ready(m_lane_ready),
     .owner(owner),
+    .offer_reg(offer_reg),
     .busy_reg(busy_reg),
     .lane_own_reg(lane_own_reg),
     .lane_can_take(lane_can_take),

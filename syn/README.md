@@ -53,8 +53,12 @@ critical when its slack is under 10 % of the period.
 
 The target fails when a tool fails, when a report section is missing or a
 line cannot be parsed, when the cells per unit do not add up to the Yosys
-total, when a unit with flops has no timed endpoint, or when the setup or
-hold slack is negative.
+total, when a unit with flops has no timed endpoint, when the setup or hold
+slack is negative, or when the worst setup slack of any unit is below 15 % of
+the period (353 ps). That margin is kept for the wire delays that placement
+adds. The summary prints each unit's worst slack, its spare slack above the
+margin and its count of near-critical endpoints, and names the units below
+the margin. The period is read from `constraint.sdc`.
 
 ## Area
 
@@ -87,6 +91,30 @@ Cells of the two units and their parts, measured by `make synth` at
 
 A unit's figure includes its parts. The per-port registers are now the
 largest part of `u_csr`.
+## Results
+
+Full size, `make synth`: 362,099 cells and 32 RAM macros. Setup and hold are
+met (worst hold slack 2.6 ps). The setup margin check fails on the tunnel
+receiver only.
+
+| Unit | Endpoints | Near critical | Worst setup slack (ps) | Worst path |
+| --- | --- | --- | --- | --- |
+| `u_tun_rx` | 17,595 | 80 | 175.6 | `u_parse/item_rd_reg` to `u_state/q_count_w_reg` |
+| `syw_top` (outputs) | 750 | 0 | 580.6 | `u_lnode/u_tx/index_reg` to `s_ln3_axis_tready` |
+| `u_csr` | 7,528 | 0 | 680.8 | `m_mac_axis_tready` to a global counter |
+| `u_port_in` (24) | 4,920 | 0 | 729.1 | `s_apb_pwrite` to `hol_expired_reg` |
+| `u_xbar` | 4,232 | 0 | 734.6 | `link_running` to an output arbiter's priority register |
+| `u_route` | 619 | 0 | 934.5 | `s_apb_pwrite` to a lookup index register |
+| `u_slot` | 4,227 | 0 | 964.2 | `s_apb_pwdata` to a schedule bank flop |
+| `u_guard` (24) | 1,728 | 0 | 1,031.6 | `link_error` to `tokens_reg` |
+| `u_tun_tx` | 10,100 | 0 | 1,044.5 | a lane's write position to `u_plan/staged_sum_reg` |
+| `u_lnode` | 909 | 0 | 1,074.6 | `u_tx/index_reg` to `u_tx/cand_valid_reg` |
+| `u_port_in_ln` | 80 | 0 | 1,380.0 | `u_tun_rx/u_parse/beat_phase_reg` to `hol_expired_reg` |
+| `u_tcode` | 269 | 0 | 1,490.0 | `tc_rx_tick` to `pending_reg` |
+
+The crossbar's request path no longer starts at the slot engine. Its worst
+path now runs from a port input through the keep stage into an output
+arbiter's priority register.
 
 ## Limits
 
@@ -95,7 +123,7 @@ parasitics, and only at the slow corner. Hold is therefore checked at the slow
 corner only, and setup slack will shrink once wires are added. The near
 critical paths are the ones to watch.
 
-# Layout
+## Layout
 
 The block is too large to be laid out in one piece on this flow (about
 30,000 cells route in an hour, and 60,000 cells need 18 GB), so every unit
@@ -119,14 +147,15 @@ After the flow, `syn/pnr/unit_report.tcl` reads the final design and its
 extracted parasitics and reports the cells, the area, the setup and hold
 slack at both corners and the unrouted nets. `syn/pnr/table.py` adds the
 router's violation count and prints one row per unit. `make -C syn/pnr
-table` prints the rows of every unit laid out so far. The target fails when
+table` prints the rows of every unit started so far, or of the units named
+in `UNITS` (for example `UNITS="syw_route_n24 syw_tcode_n24"`), and fails on
+a unit whose layout has not finished. The target fails when
 a report or a line of it is missing or cannot be parsed, and when a unit has
 negative slack, a router violation or an unrouted net.
 
-## Layout constraints
+### Constraints for layout
 
-The clock and the port budgets are those of synthesis (see Constraints
-above), applied to every port of the unit except `clk`. The reset `rst_n`
+The clock and the port budgets are those of synthesis (see Constraints above), applied to every port of the unit except `clk`. The reset `rst_n`
 is timed like any other input. The flow buffers its fanout during
 placement, before the clock tree is built, and every figure below is taken
 after routing. There is no timing exception.
@@ -135,7 +164,7 @@ Timing is repaired for setup and hold at both corners, slow (WC, 0.63 V,
 100 C) and fast (BC, 0.77 V, 25 C), with a margin of 5 ps. The final figures
 use the wires extracted by OpenRCX.
 
-## Floorplan
+### Floorplan
 
 The core is sized from the cell area at 40 % utilization with an aspect
 ratio of 1, and global placement aims at a density of 0.60. A unit that does
@@ -143,7 +172,17 @@ not close with these values gets its own values in `syn/pnr/floorplan.mk`,
 and they can also be given on the command line (`UTILIZATION`, `DENSITY`,
 `ASPECT`).
 
-## Layout reports
+The resizer inserts hold buffers for at most 20 % of a unit's instances.
+Most flops of `syw_tcode` are loaded straight from its ports, and the input
+minimum delay is measured from the ideal clock while the flops see the
+propagated one, so each of them needs a chain of hold buffers. Its first
+layout stopped in clock tree synthesis at that limit (432 buffers, hold WNS
+-57 ps at that point), and the second inserted 979 hold buffers, which
+raised the utilization from 40 % to 56.8 %. For such a unit `HOLD_BUFFER_PERCENT` in
+`syn/pnr/floorplan.mk` raises the limit, through
+`syn/pnr/hold_buffers.tcl`, and `syw_tcode` is given 100 %.
+
+### Layout reports
 
 | File in `build/pnr/reports/asap7/<unit>_n<N_LINKS>/base` | Contents |
 | --- | --- |
@@ -153,3 +192,81 @@ and they can also be given on the command line (`UTILIZATION`, `DENSITY`,
 | `table.txt` | the row printed by `make pnr` |
 | `6_finish.rpt` and the other flow reports | the flow's own reports of each step |
 
+### Layout results
+
+Each row was produced by `make pnr UNIT=<unit>` and printed by
+`syn/pnr/table.py`. Slack and TNS are in ps. Area includes the RAM macros,
+and utilization is that area over the core area.
+
+| Unit | `N_LINKS` | Cells | Macros | Area (um2) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Router violations | Unrouted nets |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `syw_route` | 24 | 7,515 | 4 | 2,215 | 42.8 % | 367.7 / 0 | 50.0 / 0 | 678.6 / 0 | 11.6 / 0 | 0 | 0 |
+| `syw_tcode` | 24 | 2,960 | 0 | 324 | 56.8 % | 410.2 / 0 | 13.2 / 0 | 708.1 / 0 | 9.3 / 0 | 0 | 0 |
+| `syw_port_in` (link 1) | 24 | 1,585 | 0 | 206 | 43.6 % | 518.1 / 0 | 10.3 / 0 | 746.1 / 0 | 10.2 / 0 | 0 | 0 |
+| `syw_guard` (link 1) | 24 | 785 | 0 | 96 | 44.2 % | 429.0 / 0 | 10.7 / 0 | 702.1 / 0 | 13.0 / 0 | 0 | 0 |
+
+The units that are not listed (`syw_lnode`, `syw_slot`, `syw_xbar`,
+`syw_tun_tx`, `syw_tun_rx` and `syw_csr`) have not been laid out yet.
+
+In `syw_route` the worst path that starts at `rst_n` has 1,226 ps of setup
+slack at WC and 21 ps of hold slack at BC.
+
+The following units are laid out at `N_LINKS` = 4, because their
+synthesized size at `N_LINKS` = 24 is above about 45,000 cells, more than a
+layout on this machine can route in memory and time.
+
+| Unit | Cells at `N_LINKS` = 24 after synthesis |
+| --- | --- |
+| `syw_tun_tx` | 51,949 |
+
+### Layout limits
+
+Each unit is timed on its own, against budgets at its ports, so the paths
+between units are only as good as the budgets. The clock is ideal at the
+ports and propagated inside the unit, so a clock tree for the whole block
+still has to match the insertion delay that the budgets leave room for.
+The parasitics come from one extraction corner and serve both timing
+corners, and the macros are timed by the platform's example Liberty models.
+When the fast corner is read, OpenSTA warns that some arcs of the XOR, XNOR
+and half-adder cells in the fast library have no match in the slow library
+(STA-1111), and the effect of this on the fast-corner figures has not been
+examined.
+
+## Gate-level checks
+
+`make gate` simulates the netlist of `make -C syn synth N_LINKS=4`
+(`build/syn/results/asap7/syw_top_n4/base/1_2_yosys.v`) in Icarus. The
+cells come from the platform's RVT models and `empty.v`, and the RAM macros
+from `dv/units/port_route/asap7_macro_models.v`, because the platform's
+own macro models do not match the macro pins. The cell models are used
+without their specify blocks, so the simulation has no delays. The target
+fails when the netlist is missing or older than an RTL source, and it runs
+both checks even when the first one fails. The reduced size is used
+because synthesis at full size takes about 25 minutes.
+
+| Check | Stimulus and pass condition |
+| --- | --- |
+| `dv/gate/test_gate.py` (cocotb, `gate_top.py`) | The top-level testbench sends nine packets: link to link, link to the local node, link to the tunnel, local node to a link and to the tunnel, and tunnel to a link. Every packet must match the reference model, the spill and EEP counters must match, and no valid, ready, tick, `pready`, `pslverr` or `irq` may be unknown in any cycle, nor a `tlast` while its stream is valid. |
+| `dv/gate/syw_gate_reset_tb.v` (Icarus) | Every flop and RAM word starts unknown. With idle inputs, `rst_n` is held low for 8 cycles, and every valid, ready, `tlast`, tick, `pready`, `pslverr` and `irq` must then be known in each of the 200 cycles after its release. |
+
+Two details of the cocotb test are particular to a netlist. Icarus starts
+undriven inputs at z and the synchronous reset needs a clock edge, so the
+test drives every input low and clocks four reset cycles before the
+testbench starts. The reference model's drivers read whole output buses,
+whose idle lanes are unknown in a netlist, so unknown bits read as random
+values (`COCOTB_RESOLVE_X=random`). A lane that is read while it is valid
+therefore still fails on a data mismatch, and the control outputs are
+checked for unknowns by the test itself.
+
+### Gate-level results
+
+| Check | Result | Target |
+| --- | --- | --- |
+| `dv/gate/test_gate.py` | passes, 9 of 9 packets delivered as the model expects, 5.9 us simulated | `make gate` |
+| `dv/gate/syw_gate_reset_tb.v` | fails, `m_mac_axis_tlast` is unknown in each of the 200 cycles after reset, and every other control output is known | `make gate` |
+
+The unknown `tlast` comes from the MAC stage of the tunnel transmitter
+(`syw_tun_tx_mac`). It drives `m_mac_axis_tlast` from `abort_reg` and bit 72
+of the beat FIFO's data output, and the FIFO's data is not reset, so after
+reset `tlast` is unknown while `m_mac_axis_tvalid` is low.
+The test stays in and fails until the RTL is changed.
