@@ -327,6 +327,8 @@ module syw_xbar_check #(
     a_formal_direct_bound :
     assert property (@(posedge clk) disable iff (!checking)
       !formal_held || formal_dist_seen || formal_dir_wait[o] < 7'(FORMAL_BOUND_POSTED));
+  end
+
   // an output taken by a distribution grant owes the offer stage its next
   // free cycle, rebuilt here from the ports
   logic [NO-1:0] owed, owed_q;
