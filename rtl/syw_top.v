@@ -7,30 +7,30 @@ module syw_top #(
     input wire rst_n,
 
     // codec receive characters, link l-1 is port l
-    input  wire [N_LINKS-1:0]              s_link_valid,
-    input  wire [`SYW_CHAR_W*N_LINKS-1:0]   s_link_data,
-    output wire [N_LINKS-1:0]              s_link_ready,
+    input  wire [            N_LINKS-1:0] s_link_valid,
+    input  wire [`SYW_CHAR_W*N_LINKS-1:0] s_link_data,
+    output wire [            N_LINKS-1:0] s_link_ready,
 
     // codec transmit characters
-    output wire [N_LINKS-1:0]              m_link_valid,
-    output wire [`SYW_CHAR_W*N_LINKS-1:0]   m_link_data,
-    input  wire [N_LINKS-1:0]              m_link_ready,
+    output wire [            N_LINKS-1:0] m_link_valid,
+    output wire [`SYW_CHAR_W*N_LINKS-1:0] m_link_data,
+    input  wire [            N_LINKS-1:0] m_link_ready,
 
     // codec status
     input wire [N_LINKS-1:0] link_running,
     input wire [N_LINKS-1:0] link_error,
 
     // codec time-codes
-    input  wire [N_LINKS-1:0]                tc_rx_tick,
+    input  wire [                N_LINKS-1:0] tc_rx_tick,
     input  wire [`SYW_TC_VALUE_W*N_LINKS-1:0] tc_rx_value,
     input  wire [`SYW_TC_FLAGS_W*N_LINKS-1:0] tc_rx_flags,
-    output wire [N_LINKS-1:0]                tc_tx_tick,
+    output wire [                N_LINKS-1:0] tc_tx_tick,
     output wire [`SYW_TC_VALUE_W*N_LINKS-1:0] tc_tx_value,
     output wire [`SYW_TC_FLAGS_W*N_LINKS-1:0] tc_tx_flags,
 
     // local node transmit stream 0
     input  wire [31:0] s_ln0_axis_tdata,
-    input  wire [3:0]  s_ln0_axis_tkeep,
+    input  wire [ 3:0] s_ln0_axis_tkeep,
     input  wire        s_ln0_axis_tvalid,
     output wire        s_ln0_axis_tready,
     input  wire        s_ln0_axis_tlast,
@@ -38,7 +38,7 @@ module syw_top #(
 
     // local node transmit stream 1
     input  wire [31:0] s_ln1_axis_tdata,
-    input  wire [3:0]  s_ln1_axis_tkeep,
+    input  wire [ 3:0] s_ln1_axis_tkeep,
     input  wire        s_ln1_axis_tvalid,
     output wire        s_ln1_axis_tready,
     input  wire        s_ln1_axis_tlast,
@@ -46,7 +46,7 @@ module syw_top #(
 
     // local node transmit stream 2
     input  wire [31:0] s_ln2_axis_tdata,
-    input  wire [3:0]  s_ln2_axis_tkeep,
+    input  wire [ 3:0] s_ln2_axis_tkeep,
     input  wire        s_ln2_axis_tvalid,
     output wire        s_ln2_axis_tready,
     input  wire        s_ln2_axis_tlast,
@@ -54,7 +54,7 @@ module syw_top #(
 
     // local node transmit stream 3
     input  wire [31:0] s_ln3_axis_tdata,
-    input  wire [3:0]  s_ln3_axis_tkeep,
+    input  wire [ 3:0] s_ln3_axis_tkeep,
     input  wire        s_ln3_axis_tvalid,
     output wire        s_ln3_axis_tready,
     input  wire        s_ln3_axis_tlast,
@@ -62,7 +62,7 @@ module syw_top #(
 
     // local node receive stream 0
     output wire [31:0] m_ln0_axis_tdata,
-    output wire [3:0]  m_ln0_axis_tkeep,
+    output wire [ 3:0] m_ln0_axis_tkeep,
     output wire        m_ln0_axis_tvalid,
     input  wire        m_ln0_axis_tready,
     output wire        m_ln0_axis_tlast,
@@ -70,7 +70,7 @@ module syw_top #(
 
     // local node receive stream 1
     output wire [31:0] m_ln1_axis_tdata,
-    output wire [3:0]  m_ln1_axis_tkeep,
+    output wire [ 3:0] m_ln1_axis_tkeep,
     output wire        m_ln1_axis_tvalid,
     input  wire        m_ln1_axis_tready,
     output wire        m_ln1_axis_tlast,
@@ -78,7 +78,7 @@ module syw_top #(
 
     // local node receive stream 2
     output wire [31:0] m_ln2_axis_tdata,
-    output wire [3:0]  m_ln2_axis_tkeep,
+    output wire [ 3:0] m_ln2_axis_tkeep,
     output wire        m_ln2_axis_tvalid,
     input  wire        m_ln2_axis_tready,
     output wire        m_ln2_axis_tlast,
@@ -86,14 +86,14 @@ module syw_top #(
 
     // local node receive stream 3
     output wire [31:0] m_ln3_axis_tdata,
-    output wire [3:0]  m_ln3_axis_tkeep,
+    output wire [ 3:0] m_ln3_axis_tkeep,
     output wire        m_ln3_axis_tvalid,
     input  wire        m_ln3_axis_tready,
     output wire        m_ln3_axis_tlast,
     output wire        m_ln3_axis_tuser,
     // MAC transmit frames
     output wire [63:0] m_mac_axis_tdata,
-    output wire [7:0]  m_mac_axis_tkeep,
+    output wire [ 7:0] m_mac_axis_tkeep,
     output wire        m_mac_axis_tvalid,
     input  wire        m_mac_axis_tready,
     output wire        m_mac_axis_tlast,
@@ -101,7 +101,7 @@ module syw_top #(
 
     // MAC receive frames
     input  wire [63:0] s_mac_axis_tdata,
-    input  wire [7:0]  s_mac_axis_tkeep,
+    input  wire [ 7:0] s_mac_axis_tkeep,
     input  wire        s_mac_axis_tvalid,
     output wire        s_mac_axis_tready,
     input  wire        s_mac_axis_tlast,
@@ -113,8 +113,8 @@ module syw_top #(
     input  wire        s_apb_pwrite,
     input  wire [15:0] s_apb_paddr,
     input  wire [31:0] s_apb_pwdata,
-    input  wire [3:0]  s_apb_pstrb,
-    input  wire [2:0]  s_apb_pprot,
+    input  wire [ 3:0] s_apb_pstrb,
+    input  wire [ 2:0] s_apb_pprot,
     output wire [31:0] s_apb_prdata,
     output wire        s_apb_pready,
     output wire        s_apb_pslverr,
@@ -128,139 +128,139 @@ module syw_top #(
   localparam CW = `SYW_CHAR_W;
 
   // controls
-  wire                                cfg_sched_en;
-  wire                                cfg_master;
-  wire                                cfg_share_prio;
-  wire                                cfg_tunnel_en;
-  wire [`SYW_TC_FLAGS_W-1:0]           cfg_tc_flags;
-  wire [`SYW_DTS_W-1:0]                cfg_dts;
-  wire                                cfg_dts_write;
-  wire [`SYW_CTS_W-1:0]                cfg_cts;
-  wire [`SYW_CTS_W-1:0]                cfg_k;
-  wire [`SYW_TOL_W-1:0]                cfg_tol;
-  wire [2*`SYW_LN_STREAMS-1:0]         cfg_ln_prio;
-  wire [N_PORTS*N_PORTS-1:0]          cfg_allowed;
-  wire [`SYW_HOL_W*N_PORTS-1:0]        cfg_hol_timeout;
-  wire [N_LINKS-1:0]                  cfg_guard_en;
-  wire [N_LINKS-1:0]                  cfg_fail_open;
-  wire [`SYW_BUCKET_DEPTH_W*N_LINKS-1:0]    cfg_bucket_depth;
+  wire                                      cfg_sched_en;
+  wire                                      cfg_master;
+  wire                                      cfg_share_prio;
+  wire                                      cfg_tunnel_en;
+  wire [               `SYW_TC_FLAGS_W-1:0] cfg_tc_flags;
+  wire [                    `SYW_DTS_W-1:0] cfg_dts;
+  wire                                      cfg_dts_write;
+  wire [                    `SYW_CTS_W-1:0] cfg_cts;
+  wire [                    `SYW_CTS_W-1:0] cfg_k;
+  wire [                    `SYW_TOL_W-1:0] cfg_tol;
+  wire [             2*`SYW_LN_STREAMS-1:0] cfg_ln_prio;
+  wire [               N_PORTS*N_PORTS-1:0] cfg_allowed;
+  wire [            `SYW_HOL_W*N_PORTS-1:0] cfg_hol_timeout;
+  wire [                       N_LINKS-1:0] cfg_guard_en;
+  wire [                       N_LINKS-1:0] cfg_fail_open;
+  wire [   `SYW_BUCKET_DEPTH_W*N_LINKS-1:0] cfg_bucket_depth;
   wire [`SYW_BUCKET_INTERVAL_W*N_LINKS-1:0] cfg_bucket_interval;
-  wire [`SYW_MAX_LEN_W*N_LINKS-1:0]    cfg_max_len;
-  wire [`SYW_OVERRUN_W*N_LINKS-1:0]    cfg_overrun;
-  wire [N_PORTS-1:0]                  cfg_tc_rx_en;
-  wire [N_PORTS-1:0]                  cfg_tc_tx_en;
-  wire [`SYW_MAC_ADDR_W-1:0]           cfg_mac_local;
-  wire [`SYW_MAC_ADDR_W-1:0]           cfg_mac_remote;
-  wire                                cfg_vlan_en;
-  wire [15:0]                         cfg_vlan_tci;
-  wire [15:0]                         cfg_ethertype;
-  wire [`SYW_FRAME_LEN_W-1:0]          cfg_max_frame;
-  wire [`SYW_FLUSH_W-1:0]              cfg_flush_timeout;
-  wire [`SYW_QLIMIT_W*N_PORTS-1:0]     cfg_queue_limit;
+  wire [        `SYW_MAX_LEN_W*N_LINKS-1:0] cfg_max_len;
+  wire [        `SYW_OVERRUN_W*N_LINKS-1:0] cfg_overrun;
+  wire [                       N_PORTS-1:0] cfg_tc_rx_en;
+  wire [                       N_PORTS-1:0] cfg_tc_tx_en;
+  wire [               `SYW_MAC_ADDR_W-1:0] cfg_mac_local;
+  wire [               `SYW_MAC_ADDR_W-1:0] cfg_mac_remote;
+  wire                                      cfg_vlan_en;
+  wire [                              15:0] cfg_vlan_tci;
+  wire [                              15:0] cfg_ethertype;
+  wire [              `SYW_FRAME_LEN_W-1:0] cfg_max_frame;
+  wire [                  `SYW_FLUSH_W-1:0] cfg_flush_timeout;
+  wire [         `SYW_QLIMIT_W*N_PORTS-1:0] cfg_queue_limit;
 
   // table windows
-  wire                   rt_req;
-  wire                   rt_write;
-  wire [`SYW_ADDR_W-1:0]  rt_addr;
-  wire [RT_W-1:0]        rt_wdata;
-  wire [RT_W-1:0]        rt_rdata;
-  wire                   rt_ack;
-  wire                   sch_read;
-  wire                   sch_write;
-  wire [`SYW_SLOT_W-1:0]  sch_row;
-  wire [ROW_W-1:0]       sch_wdata;
-  wire [ROW_W-1:0]       sch_wmask;
-  wire [ROW_W-1:0]       sch_rdata;
-  wire                   swap_req;
-  wire                   swap_pending;
-  wire                   pid_write;
-  wire [`SYW_ADDR_W-1:0]  pid_addr;
-  wire [`SYW_PID_W-1:0]   pid_wdata;
-  wire [`SYW_PID_W-1:0]   pid_rdata;
+  wire                                      rt_req;
+  wire                                      rt_write;
+  wire [                   `SYW_ADDR_W-1:0] rt_addr;
+  wire [                          RT_W-1:0] rt_wdata;
+  wire [                          RT_W-1:0] rt_rdata;
+  wire                                      rt_ack;
+  wire                                      sch_read;
+  wire                                      sch_write;
+  wire [                   `SYW_SLOT_W-1:0] sch_row;
+  wire [                         ROW_W-1:0] sch_wdata;
+  wire [                         ROW_W-1:0] sch_wmask;
+  wire [                         ROW_W-1:0] sch_rdata;
+  wire                                      swap_req;
+  wire                                      swap_pending;
+  wire                                      pid_write;
+  wire [                   `SYW_ADDR_W-1:0] pid_addr;
+  wire [                    `SYW_PID_W-1:0] pid_wdata;
+  wire [                    `SYW_PID_W-1:0] pid_rdata;
 
   // published schedule
-  wire                   synced;
-  wire                   synced_ahead;
-  wire [`SYW_SLOT_W-1:0]  slot_index;
-  wire [ROW_W-1:0]       row_cur;
-  wire [ROW_W-1:0]       row_next;
-  wire                   closing;
-  wire                   slot_start;
-  wire                   epoch_start;
-  wire [`SYW_DTS_W-1:0]   dts_current;
-  wire                   early_flag;
-  wire                   late_flag;
+  wire                                      synced;
+  wire                                      synced_ahead;
+  wire [                   `SYW_SLOT_W-1:0] slot_index;
+  wire [                         ROW_W-1:0] row_cur;
+  wire [                         ROW_W-1:0] row_next;
+  wire                                      closing;
+  wire                                      slot_start;
+  wire                                      epoch_start;
+  wire [                    `SYW_DTS_W-1:0] dts_current;
+  wire                                      early_flag;
+  wire                                      late_flag;
 
   // time-codes
-  wire                       slot_tc_seq;
-  wire                       slot_tc_jump;
-  wire                       tun_tc_tx_valid;
-  wire [`SYW_TC_VALUE_W-1:0]  tun_tc_tx_value;
-  wire [`SYW_TC_FLAGS_W-1:0]  tun_tc_tx_flags;
-  wire                       tun_tc_rx_valid;
-  wire [`SYW_TC_VALUE_W-1:0]  tun_tc_rx_value;
-  wire [`SYW_TC_FLAGS_W-1:0]  tun_tc_rx_flags;
-  wire [`SYW_TC_VALUE_W-1:0]  time_value;
-  wire [`SYW_TC_FLAGS_W-1:0]  time_flags;
+  wire                                      slot_tc_seq;
+  wire                                      slot_tc_jump;
+  wire                                      tun_tc_tx_valid;
+  wire [               `SYW_TC_VALUE_W-1:0] tun_tc_tx_value;
+  wire [               `SYW_TC_FLAGS_W-1:0] tun_tc_tx_flags;
+  wire                                      tun_tc_rx_valid;
+  wire [               `SYW_TC_VALUE_W-1:0] tun_tc_rx_value;
+  wire [               `SYW_TC_FLAGS_W-1:0] tun_tc_rx_flags;
+  wire [               `SYW_TC_VALUE_W-1:0] time_value;
+  wire [               `SYW_TC_FLAGS_W-1:0] time_flags;
 
   // route lookups, source p in slice p-1
-  wire [N_PORTS-1:0]                  lk_valid;
-  wire [`SYW_ADDR_W*N_PORTS-1:0]       lk_addr;
-  wire [N_PORTS-1:0]                  lk_ready;
-  wire [N_PORTS-1:0]                  rs_valid;
-  wire [N_PORTS*N_PORTS-1:0]          rs_mask;
-  wire [N_PORTS-1:0]                  rs_delete;
-  wire [N_PORTS-1:0]                  rs_multi;
-  wire [`SYW_LK_STATUS_W*N_PORTS-1:0]  rs_status;
+  wire [                       N_PORTS-1:0] lk_valid;
+  wire [           `SYW_ADDR_W*N_PORTS-1:0] lk_addr;
+  wire [                       N_PORTS-1:0] lk_ready;
+  wire [                       N_PORTS-1:0] rs_valid;
+  wire [               N_PORTS*N_PORTS-1:0] rs_mask;
+  wire [                       N_PORTS-1:0] rs_delete;
+  wire [                       N_PORTS-1:0] rs_multi;
+  wire [      `SYW_LK_STATUS_W*N_PORTS-1:0] rs_status;
 
   // crossbar regular inputs, input p in slice p-1
-  wire [N_PORTS-1:0]          in_req_valid;
-  wire [N_PORTS*N_PORTS-1:0]  in_req_mask;
-  wire [N_PORTS-1:0]          in_req_multi;
-  wire [N_PORTS-1:0]          in_grant;
-  wire [N_PORTS-1:0]          in_valid;
-  wire [CW*N_PORTS-1:0]       in_data;
-  wire [N_PORTS-1:0]          in_ready;
+  wire [                       N_PORTS-1:0] in_req_valid;
+  wire [               N_PORTS*N_PORTS-1:0] in_req_mask;
+  wire [                       N_PORTS-1:0] in_req_multi;
+  wire [                       N_PORTS-1:0] in_grant;
+  wire [                       N_PORTS-1:0] in_valid;
+  wire [                    CW*N_PORTS-1:0] in_data;
+  wire [                       N_PORTS-1:0] in_ready;
 
   // tunnel direct lanes and transmit lanes
-  wire [N_LOUT-1:0]           dir_req_valid;
-  wire [N_LOUT-1:0]           dir_grant;
-  wire [N_LOUT-1:0]           dir_valid;
-  wire [CW*N_LOUT-1:0]        dir_data;
-  wire [N_LOUT-1:0]           dir_ready;
-  wire [N_LOUT-1:0]           lane_valid;
-  wire [CW*N_LOUT-1:0]        lane_data;
-  wire [N_LOUT-1:0]           lane_ready;
-  wire                        tunnel_running;
-  wire [15:0]                 tun_tx_sequence;
-  wire [15:0]                 tun_rx_sequence;
-  wire                        tun_session_write;
-  wire [15:0]                 tun_session_value;
-  wire [15:0]                 tun_tx_session;
-  wire [15:0]                 tun_rx_session;
-  wire [`SYW_TUN_CELL_W:0]     tun_free_cells;
+  wire [                        N_LOUT-1:0] dir_req_valid;
+  wire [                        N_LOUT-1:0] dir_grant;
+  wire [                        N_LOUT-1:0] dir_valid;
+  wire [                     CW*N_LOUT-1:0] dir_data;
+  wire [                        N_LOUT-1:0] dir_ready;
+  wire [                        N_LOUT-1:0] lane_valid;
+  wire [                     CW*N_LOUT-1:0] lane_data;
+  wire [                        N_LOUT-1:0] lane_ready;
+  wire                                      tunnel_running;
+  wire [                              15:0] tun_tx_sequence;
+  wire [                              15:0] tun_rx_sequence;
+  wire                                      tun_session_write;
+  wire [                              15:0] tun_session_value;
+  wire [                              15:0] tun_tx_session;
+  wire [                              15:0] tun_rx_session;
+  wire [                 `SYW_TUN_CELL_W:0] tun_free_cells;
 
   // crossbar outputs 1 to N_LINKS+1
-  wire [N_LOUT-1:0]           out_valid;
-  wire [CW*N_LOUT-1:0]        out_data;
-  wire [N_LOUT-1:0]           out_ready;
-  wire [N_LOUT-1:0]           out_running;
+  wire [                        N_LOUT-1:0] out_valid;
+  wire [                     CW*N_LOUT-1:0] out_data;
+  wire [                        N_LOUT-1:0] out_ready;
+  wire [                        N_LOUT-1:0] out_running;
 
   // local node and port N_LINKS+1
-  wire                        ln_offer_valid;
-  wire [CW-1:0]               ln_offer_data;
-  wire                        ln_offer_ready;
-  wire                        ln_start_ok;
+  wire                                      ln_offer_valid;
+  wire [                            CW-1:0] ln_offer_data;
+  wire                                      ln_offer_ready;
+  wire                                      ln_start_ok;
 
   // events
-  wire [`SYW_EV_IN_W*N_LOUT-1:0]     evt_in;
-  wire [`SYW_EV_GUARD_W*N_LINKS-1:0] evt_guard;
-  wire [`SYW_EV_OUT_W*N_PORTS-1:0]   evt_out;
-  wire [`SYW_EV_TC_W-1:0]           evt_tc;
-  wire [`SYW_EV_SLOT_W-1:0]         evt_slot;
-  wire [`SYW_EV_LN_W-1:0]           evt_ln;
-  wire [`SYW_EV_TX_W-1:0]           evt_tx;
-  wire [`SYW_EV_RX_W-1:0]           evt_rx;
+  wire [           `SYW_EV_IN_W*N_LOUT-1:0] evt_in;
+  wire [       `SYW_EV_GUARD_W*N_LINKS-1:0] evt_guard;
+  wire [         `SYW_EV_OUT_W*N_PORTS-1:0] evt_out;
+  wire [                  `SYW_EV_TC_W-1:0] evt_tc;
+  wire [                `SYW_EV_SLOT_W-1:0] evt_slot;
+  wire [                  `SYW_EV_LN_W-1:0] evt_ln;
+  wire [                  `SYW_EV_TX_W-1:0] evt_tx;
+  wire [                  `SYW_EV_RX_W-1:0] evt_rx;
 
   assign out_running = {1'b1, link_running};
 
