@@ -6,10 +6,12 @@ RTL_FILES := $(shell grep -v '^[+#]' $(RTL_DIR)/syw.f)
 CHECK_FILES := $(shell grep -v '^[+#]' $(RTL_DIR)/syw_check.f)
 LINT_SIZES := 24 4
 COVERAGE_JOBS ?= 8
+SEEDS ?= 20
+SOAK_JOBS ?= 2
 
 export TMPDIR := /tmp
 
-.PHONY: lint lint-verilator lint-slang test test-units test-top coverage elab formal model synth pnr gate mutants clean
+.PHONY: lint lint-verilator lint-slang test test-units test-top random-soak coverage elab formal model synth pnr gate mutants clean
 
 lint: lint-verilator lint-slang
 
@@ -40,6 +42,9 @@ test-units:
 
 test-top:
 	$(PYTEST) -q -n 8 --dist loadgroup dv/top
+
+random-soak:
+	SYW_SOAK_SEEDS=$(SEEDS) $(PYTEST) -q -n $(SOAK_JOBS) dv/top/soak_full.py
 
 # a failing test still leaves its coverage, so the report runs either way
 coverage:

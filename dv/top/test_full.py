@@ -1,0 +1,22 @@
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+DV = HERE.parent
+for path in (DV, DV / "model", DV / "tb"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
+
+import sywrun  # noqa: E402
+
+
+def run_full(seed):
+    sywrun.run_top("top24", "top_full", HERE, 24, seed=seed)
+
+
+def test_full_random_seed1():
+    run_full(1)
+
+
+def test_full_random_seed2():
+    run_full(2)

@@ -1,0 +1,510 @@
+import os
+
+import cocotb
+from cocotb.triggers import Timer
+from cocotbext.axi import AxiStreamFrame
+
+from common import finish, setup
+from sched_common import ApbWatch, configure_slots, swap_tables, write_rows
+from sched_guard import wait_accepted
+from sched_timing import send_code
+from sywmodel import REGS, TunnelReceiver
+from sywmodel.slot import FRACTION, SLOT_LEAD, SlotConfig, SlotEngine
+from sywtb import Scoreboard
+from sywtb.links import CLOCK_PS
+
+DTS = 1100
+CTS = 8
+EPOCH = DTS * CTS
+JITTER = 20
+MASTER_LINK = 24
+BABBLER = 23
+LOOP_ADDRESS = 66
+ROUTE_BASE = 40
+GROUP_ADDRESS = 70
+FRAME_LOSS = 0.04
+FRAME_BAD = 0.04
+HOL_UNITS = 64
+GUARD_DELAY = 3
+
+# simulated cycles of mixed traffic, from the environment so that a soak run
+# can go longer than a CI entry
+CYCLES = int(os.environ.get("SYW_FULL_CYCLES", "60000"))
+
+
+def mask(ports):
+    value = 0
+    for port in ports:
+        value |= 1 << (port - 1)
+    return value
+
+
+class LoopScoreboard(Scoreboard):
+    """Packets sent to the tunnel come back through the MAC loop and leave a
+    link a second time with the same name. Those second deliveries are set
+    aside here and judged against the tunnel receiver model."""
+
+    def __init__(self, tb):
+        super().__init__(tb)
+        self.looped = set()
+        self.returned = []
+
+    def observe(self, port, chars, end, stopped=False, cycle=None):
+        if port != self.tb.tunnel_port:
+            key = self._identify(chars)
+            unnamed = key is None and chars and not stopped and self._cut_short(port, chars) is None
+            if key in self.looped or unnamed:
+                self.returned.append((port, list(chars), end, stopped, key))
+                return
+        super().observe(port, chars, end, stopped, cycle)
+
+
+class MacLoop:
+    """Frames from the transmitter go back to the receiver at 10 Gbit/s. Some
+    are lost and some are marked bad. The receiver model sees the same frames
+    in the same order."""
+
+    def __init__(self, tb, rng):
+        self.tb = tb
+        self.rng = rng
+        self.taken = []
+        self.lost = 0
+        self.bad = 0
+        self.passed = 0
+        self.model = TunnelReceiver(tb.tunnel, tb.router)
+        tb.mac_tx.frames = self.frames
+        cocotb.start_soon(self._run())
+
+    def frames(self):
+        taken, self.taken = self.taken, []
+        return taken
+
+    async def _run(self):
+        monitor = self.tb.mac_tx.monitor
+        while True:
+            frame = await monitor.recv(compact=False)
+            data = bytes(b for b, k in zip(frame.tdata, frame.tkeep) if k)
+            user = frame.tuser[-1] if frame.tuser else 0
+            self.taken.append((data, user, frame))
+            draw = self.rng.random()
+            if draw < FRAME_LOSS:
+                self.lost += 1
+                continue
+            bad = draw < FRAME_LOSS + FRAME_BAD
+            self.bad += bad
+            self.passed += not bad
+            self.model.frame(data, bad=bad)
+            await self.tb.mac_rx.send(data, bad=bad)
+
+
+class Modes:
+    """Scheduling, guard and fail-open bits by cycle. A bit reaches the guards
+    GUARD_DELAY cycles after its write completes, and is in force for a grant
+    from the cycle after the write."""
+
+    def __init__(self, tb, apb):
+        self.tb = tb
+        self.apb = apb
+        self.history = [(-1, {"sched": False, "guard": {}, "open": {}})]
+
+    def _record(self, address, change):
+        written = self.apb.last_write(address)
+        state = {k: dict(v) if isinstance(v, dict) else v for k, v in self.history[-1][1].items()}
+        change(state)
+        self.history.append((written, state))
+
+    def at(self, cycle, delay):
+        found = self.history[0][1]
+        for written, state in self.history:
+            if written + delay <= cycle:
+                found = state
+        return found
+
+    async def sched(self, on):
+        await self.tb.set_ctrl(sched=on)
+        self._record(REGS.CTRL, lambda s: s.update(sched=on))
+
+    async def guard(self, port, on, fail_open):
+        await self.tb.port_ctrl(port, guard=on, fail_open=fail_open)
+
+        def change(state):
+            state["guard"][port] = on
+            state["open"][port] = fail_open
+
+        self._record(REGS.PORT_CTRL(port), change)
+
+
+class Judge:
+    """Published slot state from the slot engine model and the mode bits."""
+
+    def __init__(self, engine, modes):
+        self.engine = engine
+        self.modes = modes
+        self.changes = [(c + SLOT_LEAD, v) for c, v in engine.sync_changes]
+
+    def synced(self, cycle):
+        value = False
+        for changed, state in self.changes:
+            if changed <= cycle:
+                value = state
+        return value
+
+    def lead(self, port, cycle):
+        """Slot check of a leading character accepted in `cycle`: pass, slot
+        or unsync."""
+        mode = self.modes.at(cycle, GUARD_DELAY)
+        if not mode["sched"] or not mode["guard"].get(port):
+            return "pass"
+        if not self.synced(cycle):
+            return "pass" if mode["open"].get(port) else "unsync"
+        return "pass" if self.engine.row_at(cycle) >> (port - 1) & 1 else "slot"
+
+    def window(self, port, cycle):
+        mode = self.modes.at(cycle, 1)
+        if not mode["sched"] or not mode["guard"].get(port):
+            return True
+        if not self.synced(cycle):
+            return bool(mode["open"].get(port))
+        return bool(self.engine.row_at(cycle) >> (port - 1) & 1)
+
+
+def stimulus_row(engine, cycle):
+    """Row that a well-behaved node assumes, from the epochs known so far.
+    It is an estimate for the stimulus only."""
+    epoch = engine.epoch
+    if epoch is None or not engine.synced:
+        return None
+    slot = (cycle - SLOT_LEAD - epoch.start) * FRACTION // epoch.dts % epoch.cts
+    return epoch.rows[slot]
+
+
+async def master_codes(tb, engine, rng, state):
+    """Epoch codes on the master link with jitter, and one loss of
+    synchronization by three irrelevant codes followed by a resync."""
+    nominal = await send_code(tb, MASTER_LINK, tb.cycle + 20, engine)
+    state["first_code"] = nominal
+    while not state["stop"]:
+        if not state["lost"] and tb.cycle >= state["lose_at"]:
+            state["lost"] = True
+            last = None
+            for offset in (2, 3, 4):
+                last = await send_code(tb, MASTER_LINK, nominal + offset * DTS + DTS // 2, engine)
+            nominal = last + EPOCH
+            await send_code(tb, MASTER_LINK, nominal, engine)
+            continue
+        nominal += EPOCH
+        await send_code(tb, MASTER_LINK, nominal + rng.randint(-JITTER, JITTER), engine)
+
+
+async def node(tb, sb, engine, rng, link, until, babbler=False):
+    while tb.cycle < until:
+        if not babbler:
+            for _ in range(200):
+                row = stimulus_row(engine, tb.cycle + 4)
+                if row is None or row >> (link - 1) & 1:
+                    break
+                await Timer(16 * CLOCK_PS, unit="ps")
+        dest = rng.choice([p for p in range(1, tb.local_port + 1) if p != link])
+        length = rng.choice([3, 5, 8, 16, 30, rng.randint(3, 90)])
+        end = 0x101 if rng.random() < 0.03 else 0x100
+        draw = rng.random()
+        if draw < 0.15:
+            seq, body = sb.payload(link, ROUTE_BASE + dest, length, rng)
+            chars = [LOOP_ADDRESS] + body
+            packet = tb.links.send(link, chars + [end], tag=(link, seq))
+            entry = sb.add(link, seq, chars, end, packet)
+            sb.looped.add(entry.key)
+        elif draw < 0.25:
+            entry = sb.send_link(link, GROUP_ADDRESS, length, rng, end=end)
+        elif draw < 0.45 and dest <= tb.n:
+            entry = sb.send_link(link, dest, length, rng, end=end)
+        else:
+            entry = sb.send_link(link, ROUTE_BASE + dest, length, rng, end=end)
+        await wait_accepted(entry.link_packet, tb.dut.clk)
+        gap = rng.choice([0, rng.randint(1, 60), rng.randint(60, 800)])
+        if babbler:
+            gap //= 8
+        if gap:
+            await Timer(gap * CLOCK_PS, unit="ps")
+
+
+async def local_streams(tb, sb, rng, until):
+    async def feed(stream):
+        source = tb.ln_tx[stream]
+        while tb.cycle < until:
+            if source.queue_occupancy_frames < 2:
+                dest = rng.randint(1, tb.n)
+                address = LOOP_ADDRESS if rng.random() < 0.1 else ROUTE_BASE + dest
+                seq, chars = sb.payload(tb.local_port, ROUTE_BASE + dest, rng.randint(3, 40), rng)
+                if address == LOOP_ADDRESS:
+                    chars = [LOOP_ADDRESS] + chars
+                entry = sb.add(tb.local_port, seq, chars)
+                if address == LOOP_ADDRESS:
+                    sb.looped.add(entry.key)
+                data = bytes(chars)
+                await source.send(AxiStreamFrame(data, tuser=[0] * len(data)))
+            await tb.clocks(rng.randint(50, 400))
+
+    tasks = [cocotb.start_soon(feed(s)) for s in range(3)]
+    for task in tasks:
+        await task
+
+
+async def link_errors(tb, rng, until):
+    while tb.cycle < until:
+        await tb.clocks(rng.randint(300, 1500))
+        tb.links.error(rng.randint(1, tb.n))
+
+
+async def link_stops(tb, rng, until):
+    # the master link keeps running, so that no epoch code is lost
+    while tb.cycle < until:
+        await tb.clocks(rng.randint(1500, 5000))
+        link = rng.randint(1, tb.n - 1)
+        tb.links.set_running(link, False)
+        await tb.clocks(rng.randint(200, 3000))
+        tb.links.set_running(link, True)
+
+
+async def mode_changes(tb, modes, fail_open, rng, start, span):
+    async def at(fraction):
+        target = start + int(fraction * span)
+        if target > tb.cycle:
+            await tb.clocks(target - tb.cycle)
+
+    await at(0.25)
+    await tb.set_ctrl(share_prio=True)
+    tb.log.info(f"priority sharing from cycle {tb.cycle}")
+    await at(0.35)
+    flipped = rng.sample([p for p in range(1, tb.n - 1)], 3)
+    for port in flipped[:2]:
+        fail_open[port] = not fail_open[port]
+        await modes.guard(port, True, fail_open[port])
+    await modes.guard(flipped[2], False, fail_open[flipped[2]])
+    await at(0.55)
+    await modes.sched(False)
+    await at(0.65)
+    await modes.sched(True)
+    await modes.guard(flipped[2], True, fail_open[flipped[2]])
+    await at(0.8)
+    await tb.set_ctrl(share_prio=False)
+    await at(0.9)
+    await tb.set_ctrl(share_prio=True)
+    tb.log.info(f"mode changes done at cycle {tb.cycle}, ports flipped {flipped}")
+
+
+def schedule_rows(tb, rng):
+    rows = []
+    protocols = []
+    for slot in range(CTS):
+        ports = [p for p in range(1, tb.n + 1) if rng.random() < 0.5]
+        if slot % 4 == 1:
+            ports.append(BABBLER)
+        if slot % 2 == 0:
+            ports.append(tb.local_port)
+        ports.append(MASTER_LINK)
+        rows.append(mask(set(ports)))
+        protocols.append(slot % 3 if slot < 6 else None)
+    return rows, protocols
+
+
+def returned_check(tb, sb, loop):
+    """Second deliveries of looped packets against the receiver model, which
+    was given every frame that reached the receiver, in order."""
+    errors = []
+    want = {}
+    unnamed = []
+    for queue, packets in loop.model.queues.items():
+        for chars, end, result in packets:
+            key = sb._identify(chars)
+            if result.kind != "unicast":
+                continue
+            if key is None:
+                unnamed.append((result.ports[0], chars, end))
+            else:
+                want[key] = (result.ports[0], chars, end)
+    seen = set()
+    drained = 0
+    for port, chars, end, stopped, key in sb.returned:
+        if key is None:
+            match = (port, chars, end)
+            if match in unnamed:
+                unnamed.remove(match)
+            elif not stopped:
+                errors.append(f"returned at {port}: {len(chars)} chars not in the receiver model")
+            continue
+        if key not in want:
+            errors.append(f"returned packet {key} at {port}: not emitted by the receiver model")
+            continue
+        if key in seen:
+            errors.append(f"returned packet {key} left twice")
+            continue
+        seen.add(key)
+        wport, wchars, wend = want[key]
+        if port != wport:
+            errors.append(f"returned packet {key} at {port}, model {wport}")
+        elif stopped:
+            drained += 1
+            if chars != wchars[: len(chars)]:
+                errors.append(f"returned packet {key}: drained part differs")
+        elif chars != wchars or end != wend:
+            errors.append(
+                f"returned packet {key} at {port}: {len(chars)} chars end {end:#x},"
+                f" model {len(wchars)} chars end {wend:#x}"
+            )
+    missing = len(set(want) - seen) + len(unnamed)
+    return errors, missing, drained
+
+
+@cocotb.test()
+async def test_full_random(dut):
+    seed = cocotb.RANDOM_SEED
+    tb, _, rng = await setup(dut, seed=seed)
+    sb = LoopScoreboard(tb)
+    apb = ApbWatch(dut)
+    modes = Modes(tb, apb)
+    errors = []
+
+    # routes and tunnel loop
+    for dest in range(1, tb.local_port + 1):
+        await tb.set_route(ROUTE_BASE + dest, [dest])
+    await tb.set_route(LOOP_ADDRESS, [tb.tunnel_port], delete=True)
+    await tb.set_route(GROUP_ADDRESS, [3, 9, 17])
+    tb.tunnel.remote = tb.tunnel.local
+    await tb.write(REGS.MAC_LOCAL_LO, tb.tunnel.local & 0xFFFFFFFF)
+    await tb.write(REGS.MAC_LOCAL_HI, tb.tunnel.local >> 32)
+    await tb.write(REGS.MAC_REMOTE_LO, tb.tunnel.remote & 0xFFFFFFFF)
+    await tb.write(REGS.MAC_REMOTE_HI, tb.tunnel.remote >> 32)
+    # looped codes would reach the slot engine as a second master
+    await tb.port_ctrl(tb.tunnel_port, tc_rx=False, tc_tx=False)
+    for port in range(1, tb.tunnel_port + 1):
+        await tb.set_hol(port, HOL_UNITS)
+    loop = MacLoop(tb, rng)
+    await tb.set_ctrl(tunnel=True)
+    loop.model.set_on(True)
+
+    # schedule, guards and the babbler's bucket
+    engine = SlotEngine(SlotConfig(dts=DTS * FRACTION, cts=CTS, k=2, tol=64))
+    rows, protocols = schedule_rows(tb, rng)
+    await configure_slots(tb, DTS, CTS, k=2, tol=64)
+    await write_rows(tb, rows, protocols)
+    for row, value in enumerate(rows):
+        engine.write_row(row, value)
+    await swap_tables(tb)
+    engine.request_swap(apb.last_write(REGS.SWAP) + 1)
+    await tb.write(REGS.LN_PRIO, 2 << 0 | 3 << 2 | 1 << 4)
+    fail_open = {p: rng.random() < 0.5 for p in range(1, tb.n + 1)}
+    fail_open[MASTER_LINK] = False
+    for port in range(1, tb.n + 1):
+        await modes.guard(port, True, fail_open[port])
+    await tb.write(REGS.PORT_BUCKET(BABBLER), 2 | 1500 << 16)
+    await modes.sched(True)
+    await tb.clear_counters()
+    tb.log.info(f"fail-open ports {sorted(p for p, v in fail_open.items() if v)}, babbler {BABBLER}")
+
+    # backpressure everywhere
+    for link in range(1, tb.n + 1):
+        tb.links.sink_pause(link, 0.02, (1, 60))
+    for sink in tb.ln_rx:
+        sink.set_pause_generator(iter(lambda: rng.random() < 0.3, None))
+
+    # traffic
+    start = tb.cycle
+    until = start + CYCLES
+    state = {"stop": False, "lost": False, "lose_at": start + CYCLES * 45 // 100}
+    coder = cocotb.start_soon(master_codes(tb, engine, rng, state))
+    tasks = [cocotb.start_soon(node(tb, sb, engine, rng, link, until, babbler=link == BABBLER))
+             for link in range(1, tb.n + 1)]
+    tasks.append(cocotb.start_soon(local_streams(tb, sb, rng, until)))
+    tasks.append(cocotb.start_soon(link_errors(tb, rng, until)))
+    tasks.append(cocotb.start_soon(link_stops(tb, rng, until)))
+    tasks.append(cocotb.start_soon(mode_changes(tb, modes, fail_open, rng, start, CYCLES)))
+    for task in tasks:
+        await task
+    end = await tb.idle(timeout=200000, quiet=1500)
+    state["stop"] = True
+    await coder
+    engine.advance(tb.cycle)
+    tb.log.info(f"simulated cycles: traffic {CYCLES}, settled after {end - start}")
+
+    # deliveries against the model
+    summary = sb.check()
+    errors += sb.errors
+    returned_errors, returned_missing, returned_drained = returned_check(tb, sb, loop)
+    errors += returned_errors
+
+    # slot check and start window of every guarded packet
+    judge = Judge(engine, modes)
+    discards = {}
+    for entry in sb.expected.values():
+        packet = entry.link_packet
+        if packet is None or packet.lead_cycle is None:
+            continue
+        lead = packet.lead_cycle
+        verdict = judge.lead(entry.source, lead)
+        if verdict != "pass":
+            discards.setdefault(entry.source, {}).setdefault(verdict, 0)
+            discards[entry.source][verdict] += 1
+            for port in entry.deliveries:
+                errors.append(f"packet {entry.key}: lead in {lead} fails the slot check ({verdict}), left at {port}")
+            continue
+        for port, seen in entry.deliveries.items():
+            if seen.cycle is None:
+                continue
+            if not any(judge.window(entry.source, c) for c in range(lead + 1, seen.cycle + 1)):
+                errors.append(f"packet {entry.key}: accepted in {lead}, left {port} in {seen.cycle}, window never open")
+
+    # counters
+    counters = await tb.global_counters()
+    port_counters = {p: await tb.port_counters(p) for p in range(1, tb.tunnel_port + 1)}
+    slot_want = sum(d.get("slot", 0) for d in discards.values())
+    unsync_want = sum(d.get("unsync", 0) for d in discards.values())
+    for name, want in (("GUARD_SLOT", slot_want), ("GUARD_UNSYNC", unsync_want)):
+        if counters[name] != want:
+            errors.append(f"counter {name} {counters[name]}, model {want}")
+    for port in range(1, tb.n + 1):
+        want = sum(discards.get(port, {}).values())
+        seen = port_counters[port]["GUARD"]
+        if port != BABBLER and seen != want:
+            errors.append(f"port {port}: GUARD {seen}, model {want}")
+        if port == BABBLER and seen - want != counters["GUARD_TOKEN"]:
+            errors.append(f"babbler: GUARD {seen} less {want} slot discards is not GUARD_TOKEN {counters['GUARD_TOKEN']}")
+        if port_counters[port]["EEP"] != summary["eep_link"].get(port, 0):
+            errors.append(f"port {port}: EEP {port_counters[port]['EEP']}, expected {summary['eep_link'].get(port, 0)}")
+    model_counts = engine.counts()
+    for name, key in (("SLOT_SYNC_LOST", "sync_lost"), ("SLOT_IRRELEVANT", "irrelevant")):
+        if counters[name] != model_counts.get(key, 0):
+            errors.append(f"counter {name} {counters[name]}, model {model_counts.get(key, 0)}")
+    if counters["GUARD_LENGTH"] or counters["GUARD_OVERRUN"]:
+        errors.append("length or overrun cut with both rules off")
+
+    # every packet left or was counted
+    counted = 0
+    for port in range(1, tb.local_port + 1):
+        whole = summary["whole_missing"].get(port, 0)
+        dynamic = port_counters[port]["SPILL"] - summary["static_spills"].get(port, 0)
+        vanished = dynamic + port_counters[port]["GUARD"]
+        counted += vanished
+        if vanished > whole:
+            errors.append(f"input {port}: {vanished} spills and discards, only {whole} packets missing")
+    drains = sum(port_counters[p]["DRAIN"] for p in range(1, tb.local_port + 1))
+    whole = sum(summary["whole_missing"].values())
+    partial = sum(summary["partial"].values())
+    if whole + partial > counted + drains:
+        errors.append(f"{whole} packets missing and {partial} cut short, {counted} spills and discards, {drains} drains")
+    receive_losses = sum(counters[n] for n in ("RX_TIMEOUT", "RX_QUEUE_DROP", "RX_NO_CELL"))
+    if returned_missing > receive_losses + drains:
+        errors.append(f"{returned_missing} looped packets missing, receive losses {receive_losses}, drains {drains}")
+    for name, key in (("RX_BAD", "bad"), ("RX_GAP", "gap"), ("RX_FRAME", "good"), ("RX_EEP_END", "eep_end")):
+        if counters[name] != loop.model.counts.get(key, 0):
+            errors.append(f"counter {name} {counters[name]}, receiver model {loop.model.counts.get(key, 0)}")
+
+    tb.log.info(
+        f"seed {seed}: {summary['delivered']} deliveries, {whole} missing whole, {partial} cut by stops,"
+        f" discards {discards}, frames {loop.passed} passed {loop.lost} lost {loop.bad} bad,"
+        f" returned {len(sb.returned)} missing {returned_missing}"
+    )
+    tb.log.info(f"counters {({k: v for k, v in counters.items() if v})}")
+    if not slot_want or not counters["GUARD_TOKEN"] or not loop.lost or not loop.bad:
+        errors.append("the run saw no slot discard, token discard, lost frame or bad frame in one of them")
+    finish(tb, errors)

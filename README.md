@@ -59,6 +59,7 @@ make lint test elab formal mutants coverage
 | `make lint` | Verilator `-Wall` and slang on the full size (`N_LINKS` = 24) and the reduced size (`N_LINKS` = 4), and the checkers under `--assert` at both sizes, failing on any warning; waivers in `rtl/syw_lint.vlt`, each with its reason |
 | `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in parallel |
 | `make coverage` | the tests of `make test` again with Verilator line, branch and cover property counters, merged by `verilator_coverage`; fails below 90% of lines or branches of a unit of `rtl/*.v` or on a missed cover point that is not a known issue; exclusions in `dv/coverage/exclusions.txt`, each with its reason |
+| `make random-soak SEEDS=20` | the full-size random test of `dv/top/test_full.py` (24 links, scheduling, guards, slave timing, local node and the tunnel looped back through a lossy MAC) on seeds 101 onward, two at a time (`SOAK_JOBS`); `SYW_FULL_CYCLES` sets the simulated cycles of traffic per seed (not in CI) |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy and run against its test |
 | `make formal` | SymbiYosys proof of crossbar ownership at four ports, about 10 seconds |
