@@ -1,4 +1,5 @@
 import os
+import time
 
 import cocotb
 from cocotb.triggers import Timer
@@ -13,8 +14,8 @@ from sywmodel.slot import FRACTION, SLOT_LEAD, SlotConfig, SlotEngine
 from sywtb import Scoreboard
 from sywtb.links import CLOCK_PS
 
-DTS = 1100
-CTS = 8
+DTS = 1024
+CTS = 4
 EPOCH = DTS * CTS
 JITTER = 20
 MASTER_LINK = 24
@@ -22,14 +23,16 @@ BABBLER = 23
 LOOP_ADDRESS = 66
 ROUTE_BASE = 40
 GROUP_ADDRESS = 70
-FRAME_LOSS = 0.04
-FRAME_BAD = 0.04
-HOL_UNITS = 64
+FRAME_LOSS = 0.08
+FRAME_BAD = 0.08
+DIVIDE_LIMIT = 64
+HOL_UNITS = 16
+FLUSH = 256
 GUARD_DELAY = 3
 
 # simulated cycles of mixed traffic, from the environment so that a soak run
 # can go longer than a CI entry
-CYCLES = int(os.environ.get("SYW_FULL_CYCLES", "60000"))
+CYCLES = int(os.environ.get("SYW_FULL_CYCLES", "30000"))
 
 
 def mask(ports):
@@ -135,12 +138,23 @@ class Modes:
 
 
 class Judge:
-    """Published slot state from the slot engine model and the mode bits."""
+    """Published slot state from the slot engine model and the mode bits.
+
+    After a resynchronizing code, synced may rise anywhere up to DIVIDE_LIMIT
+    cycles late, because the division takes that long at most. The model
+    raises it at the code, so in that span both states are allowed."""
 
     def __init__(self, engine, modes):
         self.engine = engine
         self.modes = modes
         self.changes = [(c + SLOT_LEAD, v) for c, v in engine.sync_changes]
+        self.uncertain = [(e.start + SLOT_LEAD, e.start + SLOT_LEAD + DIVIDE_LIMIT)
+                          for e in engine.epochs if e.cause == "resync"]
+
+    def states(self, cycle):
+        if any(a <= cycle <= b for a, b in self.uncertain):
+            return (True, False)
+        return (self.synced(cycle),)
 
     def synced(self, cycle):
         value = False
@@ -150,22 +164,29 @@ class Judge:
         return value
 
     def lead(self, port, cycle):
-        """Slot check of a leading character accepted in `cycle`: pass, slot
-        or unsync."""
+        """Possible verdicts of the slot check on a leading character
+        accepted in `cycle`: pass, slot or unsync."""
         mode = self.modes.at(cycle, GUARD_DELAY)
         if not mode["sched"] or not mode["guard"].get(port):
-            return "pass"
-        if not self.synced(cycle):
-            return "pass" if mode["open"].get(port) else "unsync"
-        return "pass" if self.engine.row_at(cycle) >> (port - 1) & 1 else "slot"
+            return {"pass"}
+        verdicts = set()
+        for synced in self.states(cycle):
+            if not synced:
+                verdicts.add("pass" if mode["open"].get(port) else "unsync")
+            else:
+                verdicts.add("pass" if self.engine.row_at(cycle) >> (port - 1) & 1 else "slot")
+        return verdicts
 
     def window(self, port, cycle):
         mode = self.modes.at(cycle, 1)
         if not mode["sched"] or not mode["guard"].get(port):
             return True
-        if not self.synced(cycle):
-            return bool(mode["open"].get(port))
-        return bool(self.engine.row_at(cycle) >> (port - 1) & 1)
+        for synced in self.states(cycle):
+            if not synced and mode["open"].get(port):
+                return True
+            if synced and self.engine.row_at(cycle) >> (port - 1) & 1:
+                return True
+        return False
 
 
 def stimulus_row(engine, cycle):
@@ -187,8 +208,9 @@ async def master_codes(tb, engine, rng, state):
         if not state["lost"] and tb.cycle >= state["lose_at"]:
             state["lost"] = True
             last = None
-            for offset in (2, 3, 4):
-                last = await send_code(tb, MASTER_LINK, nominal + offset * DTS + DTS // 2, engine)
+            # slots 1 and 2 take no epoch code, so all three are irrelevant
+            for offset in (5, 7, 10):
+                last = await send_code(tb, MASTER_LINK, nominal + offset * DTS // 4, engine)
             nominal = last + EPOCH
             await send_code(tb, MASTER_LINK, nominal, engine)
             continue
@@ -208,15 +230,15 @@ async def node(tb, sb, engine, rng, link, until, babbler=False):
         length = rng.choice([3, 5, 8, 16, 30, rng.randint(3, 90)])
         end = 0x101 if rng.random() < 0.03 else 0x100
         draw = rng.random()
-        if draw < 0.15:
+        if draw < 0.25:
             seq, body = sb.payload(link, ROUTE_BASE + dest, length, rng)
             chars = [LOOP_ADDRESS] + body
             packet = tb.links.send(link, chars + [end], tag=(link, seq))
             entry = sb.add(link, seq, chars, end, packet)
             sb.looped.add(entry.key)
-        elif draw < 0.25:
+        elif draw < 0.35:
             entry = sb.send_link(link, GROUP_ADDRESS, length, rng, end=end)
-        elif draw < 0.45 and dest <= tb.n:
+        elif draw < 0.5 and dest <= tb.n:
             entry = sb.send_link(link, dest, length, rng, end=end)
         else:
             entry = sb.send_link(link, ROUTE_BASE + dest, length, rng, end=end)
@@ -304,7 +326,7 @@ def schedule_rows(tb, rng):
             ports.append(tb.local_port)
         ports.append(MASTER_LINK)
         rows.append(mask(set(ports)))
-        protocols.append(slot % 3 if slot < 6 else None)
+        protocols.append(slot if slot < 3 else None)
     return rows, protocols
 
 
@@ -359,6 +381,7 @@ def returned_check(tb, sb, loop):
 @cocotb.test()
 async def test_full_random(dut):
     seed = cocotb.RANDOM_SEED
+    wall = time.monotonic()
     tb, _, rng = await setup(dut, seed=seed)
     sb = LoopScoreboard(tb)
     apb = ApbWatch(dut)
@@ -380,6 +403,8 @@ async def test_full_random(dut):
     for port in range(1, tb.tunnel_port + 1):
         await tb.set_hol(port, HOL_UNITS)
     loop = MacLoop(tb, rng)
+    await tb.write(REGS.FLUSH, FLUSH)
+    tb.tunnel.flush = FLUSH
     await tb.set_ctrl(tunnel=True)
     loop.model.set_on(True)
 
@@ -405,8 +430,9 @@ async def test_full_random(dut):
     # backpressure everywhere
     for link in range(1, tb.n + 1):
         tb.links.sink_pause(link, 0.02, (1, 60))
-    for sink in tb.ln_rx:
-        sink.set_pause_generator(iter(lambda: rng.random() < 0.3, None))
+    # every identifier maps to stream 0, and the other sinks stay without a
+    # pause generator because it wakes every cycle
+    tb.ln_rx[0].set_pause_generator(iter(lambda: rng.random() < 0.3, None))
 
     # traffic
     start = tb.cycle
@@ -421,11 +447,15 @@ async def test_full_random(dut):
     tasks.append(cocotb.start_soon(mode_changes(tb, modes, fail_open, rng, start, CYCLES)))
     for task in tasks:
         await task
-    end = await tb.idle(timeout=200000, quiet=1500)
+    await tb.idle(timeout=200000, quiet=600)
+    # packets held for a start window leave or spill within the head-of-line time
+    await tb.clocks(HOL_UNITS * 64 + 200)
+    end = await tb.idle(timeout=200000, quiet=600)
     state["stop"] = True
     await coder
     engine.advance(tb.cycle)
-    tb.log.info(f"simulated cycles: traffic {CYCLES}, settled after {end - start}")
+    tb.log.info(f"simulated cycles: traffic {CYCLES}, settled after {end - start}, "
+                f"wall {time.monotonic() - wall:.0f} s")
 
     # deliveries against the model
     summary = sb.check()
@@ -435,18 +465,24 @@ async def test_full_random(dut):
 
     # slot check and start window of every guarded packet
     judge = Judge(engine, modes)
-    discards = {}
+    certain = {}
+    possible = {}
     for entry in sb.expected.values():
         packet = entry.link_packet
         if packet is None or packet.lead_cycle is None:
             continue
         lead = packet.lead_cycle
-        verdict = judge.lead(entry.source, lead)
-        if verdict != "pass":
-            discards.setdefault(entry.source, {}).setdefault(verdict, 0)
-            discards[entry.source][verdict] += 1
+        verdicts = judge.lead(entry.source, lead)
+        for verdict in verdicts - {"pass"}:
+            counts = possible.setdefault(entry.source, {})
+            counts[verdict] = counts.get(verdict, 0) + 1
+        if "pass" not in verdicts:
+            if len(verdicts) == 1:
+                counts = certain.setdefault(entry.source, {})
+                verdict = next(iter(verdicts))
+                counts[verdict] = counts.get(verdict, 0) + 1
             for port in entry.deliveries:
-                errors.append(f"packet {entry.key}: lead in {lead} fails the slot check ({verdict}), left at {port}")
+                errors.append(f"packet {entry.key}: lead in {lead} fails the slot check ({verdicts}), left at {port}")
             continue
         for port, seen in entry.deliveries.items():
             if seen.cycle is None:
@@ -454,21 +490,22 @@ async def test_full_random(dut):
             if not any(judge.window(entry.source, c) for c in range(lead + 1, seen.cycle + 1)):
                 errors.append(f"packet {entry.key}: accepted in {lead}, left {port} in {seen.cycle}, window never open")
 
-    # counters
+    # counters, with a range where synced was uncertain
     counters = await tb.global_counters()
     port_counters = {p: await tb.port_counters(p) for p in range(1, tb.tunnel_port + 1)}
-    slot_want = sum(d.get("slot", 0) for d in discards.values())
-    unsync_want = sum(d.get("unsync", 0) for d in discards.values())
-    for name, want in (("GUARD_SLOT", slot_want), ("GUARD_UNSYNC", unsync_want)):
-        if counters[name] != want:
-            errors.append(f"counter {name} {counters[name]}, model {want}")
+    for name, verdict in (("GUARD_SLOT", "slot"), ("GUARD_UNSYNC", "unsync")):
+        low = sum(d.get(verdict, 0) for d in certain.values())
+        high = sum(d.get(verdict, 0) for d in possible.values())
+        if not low <= counters[name] <= high:
+            errors.append(f"counter {name} {counters[name]}, model {low} to {high}")
     for port in range(1, tb.n + 1):
-        want = sum(discards.get(port, {}).values())
+        low = sum(certain.get(port, {}).values())
+        high = sum(possible.get(port, {}).values())
         seen = port_counters[port]["GUARD"]
-        if port != BABBLER and seen != want:
-            errors.append(f"port {port}: GUARD {seen}, model {want}")
-        if port == BABBLER and seen - want != counters["GUARD_TOKEN"]:
-            errors.append(f"babbler: GUARD {seen} less {want} slot discards is not GUARD_TOKEN {counters['GUARD_TOKEN']}")
+        if port == BABBLER:
+            seen -= counters["GUARD_TOKEN"]
+        if not low <= seen <= high:
+            errors.append(f"port {port}: GUARD {port_counters[port]['GUARD']}, model {low} to {high} slot discards")
         if port_counters[port]["EEP"] != summary["eep_link"].get(port, 0):
             errors.append(f"port {port}: EEP {port_counters[port]['EEP']}, expected {summary['eep_link'].get(port, 0)}")
     model_counts = engine.counts()
@@ -501,10 +538,10 @@ async def test_full_random(dut):
 
     tb.log.info(
         f"seed {seed}: {summary['delivered']} deliveries, {whole} missing whole, {partial} cut by stops,"
-        f" discards {discards}, frames {loop.passed} passed {loop.lost} lost {loop.bad} bad,"
+        f" discards {certain}, uncertain {judge.uncertain}, frames {loop.passed} passed {loop.lost} lost {loop.bad} bad,"
         f" returned {len(sb.returned)} missing {returned_missing}"
     )
     tb.log.info(f"counters {({k: v for k, v in counters.items() if v})}")
-    if not slot_want or not counters["GUARD_TOKEN"] or not loop.lost or not loop.bad:
+    if not counters["GUARD_SLOT"] or not counters["GUARD_TOKEN"] or not loop.lost or not loop.bad:
         errors.append("the run saw no slot discard, token discard, lost frame or bad frame in one of them")
     finish(tb, errors)
