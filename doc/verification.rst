@@ -145,6 +145,10 @@ builds one Verilator model and runs one or more cocotb tests in it.
        ways, a time-code in the first cycle and the tunnel used again after
        it; latency; time-code forwarding and master mode; local node one stream
        each way; tunnel one packet per frame each way
+   * - ``dv/top/test_full.py``
+     - random traffic at ``N_LINKS`` = 24 with scheduling, guards, slave
+       timing, the local node and the tunnel looped back through a lossy MAC
+       all on at once (two seeds), see Full-size random traffic
    * - ``dv/top/test_sched.py``
      - slot timing target; time-code at the last slot's expiry, loops, swap
        timing, range rule; guard invariant under random guarded traffic,
@@ -166,6 +170,90 @@ builds one Verilator model and runs one or more cocotb tests in it.
        with the losses ending at the expected number; the session register;
        a frame with two time-code records; resynchronization after a lost
        time-code
+
+Full-size random traffic
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/top/top_full.py`` runs mixed traffic at ``N_LINKS`` = 24 with every
+feature on at once. Every link port is guarded, and about half of them fail
+open. Link 23 babbles: it sends without regard to its slots and has a bucket
+of two tokens that gains one every 1,500 cycles. The other nodes start their
+packets in slots that the schedule gives them, as estimated from the model,
+so most of their traffic passes. The block is a time slave. Epoch codes
+arrive on link 24 with up to 20 cycles of jitter (D_TS = 1,024 cycles,
+C_TS = 4, K = 2, TOL = 64), and once in the run three irrelevant codes drop
+synchronization, which the next code regains. The local node sends on three
+streams, first in whole-slot sharing and then in priority sharing.
+
+Packets to address 66 enter the tunnel with that address deleted. The MAC
+model takes frames at 10 Gbit/s and hands them back to the receiver, losing
+8% of them and marking another 8% bad, so these packets leave a link a second
+time. Link errors, link stops (on every link but 24), random backpressure on
+every output and on local stream 0, and the MAC throttle run throughout. In
+mid-traffic, scheduling is turned off and on again, two ports change
+FAIL_OPEN, one guard is turned off and on, and the local node switches
+between the sharing modes three times. ``SYW_FULL_CYCLES`` sets the cycles of
+traffic (30,000 by default), after which the test waits for the block to
+settle and reads the counters.
+
+.. list-table:: Checks of the full-size random test
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Check
+     - Rule
+     - Strength
+   * - deliveries
+     - every packet at an output, a local stream or the MAC equals its
+       model output form and end marker, at a destination of its route, at
+       most once
+     - exact
+   * - one owner per output
+     - a packet whose characters mixed with another's matches no expected
+       packet, at link outputs, local streams and tunnel records alike
+     - exact
+   * - looped packets
+     - the second delivery equals what the tunnel receiver model emits for
+       the frames that reached the receiver, in their order; a lost or bad
+       frame therefore yields exactly the prefix ended by EEP, or nothing,
+       that the receive rules give
+     - exact for every delivery; the missing ones are bounded by RX_TIMEOUT,
+       RX_QUEUE_DROP, RX_NO_CELL and DRAIN
+   * - every packet leaves or is counted
+     - per input, SPILL beyond the model's static spills plus GUARD is at
+       most the packets missing whole; over all inputs, the packets missing
+       whole or cut by a stop are at most the spills, guard discards and
+       drains
+     - bound, because a start-window spill or a head-of-line timeout depends
+       on output timing that the model does not keep
+   * - slot check
+     - the slot engine model, driven by the codes sent, gives the published
+       row and synced state; the mode bits reach the guards three cycles
+       after their write; a packet whose leading character fails must not
+       leave, and GUARD_SLOT, GUARD_UNSYNC and each port's GUARD follow
+     - exact, except for leading characters in the 64 cycles after a
+       resynchronizing code, where synced may rise late and either verdict
+       is accepted; the babbler's bucket is checked through GUARD_TOKEN only
+   * - start window
+     - a delivered guarded packet must have an open window, by the mode in
+       force from the cycle after the write, in some cycle between its
+       acceptance and its first character at a link output
+     - necessary condition only, because the grant cycle is not visible at
+       the ports; the bound guard checker covers the exact rule
+   * - counters
+     - EEP of every link, SLOT_SYNC_LOST and SLOT_IRRELEVANT from the slot
+       model, RX_FRAME, RX_BAD, RX_GAP and RX_EEP_END from the receiver
+       model, no length or overrun cut
+     - exact
+
+The test leaves out distribution routes, addresses that spill at an input,
+the maximum length and slot overrun rules, master mode and a table swap in
+mid-traffic, which other tests cover. Packets delivered to the local node or
+through the tunnel carry no output cycle, so only their slot check is judged.
+The test fails when a run sees no slot discard, no token discard, no lost
+frame or no bad frame.
+
+RUNS_PLACEHOLDER
 
 Cover points
 ------------

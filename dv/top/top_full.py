@@ -74,6 +74,7 @@ class MacLoop:
         self.lost = 0
         self.bad = 0
         self.passed = 0
+        self.count = 0
         self.model = TunnelReceiver(tb.tunnel, tb.router)
         tb.mac_tx.frames = self.frames
         cocotb.start_soon(self._run())
@@ -89,6 +90,7 @@ class MacLoop:
             data = bytes(b for b, k in zip(frame.tdata, frame.tkeep) if k)
             user = frame.tuser[-1] if frame.tuser else 0
             self.taken.append((data, user, frame))
+            self.count += 1
             draw = self.rng.random()
             if draw < FRAME_LOSS:
                 self.lost += 1
@@ -425,6 +427,7 @@ async def test_full_random(dut):
     await tb.write(REGS.PORT_BUCKET(BABBLER), 2 | 1500 << 16)
     await modes.sched(True)
     await tb.clear_counters()
+    frames_before = loop.count
     tb.log.info(f"fail-open ports {sorted(p for p, v in fail_open.items() if v)}, babbler {BABBLER}")
 
     # backpressure everywhere
@@ -532,6 +535,9 @@ async def test_full_random(dut):
     receive_losses = sum(counters[n] for n in ("RX_TIMEOUT", "RX_QUEUE_DROP", "RX_NO_CELL"))
     if returned_missing > receive_losses + drains:
         errors.append(f"{returned_missing} looped packets missing, receive losses {receive_losses}, drains {drains}")
+    if counters["TX_FRAME"] != loop.count - frames_before:
+        errors.append(f"TX_FRAME {counters['TX_FRAME']}, the MAC took {loop.count - frames_before} frames"
+                      f" after the clear and {frames_before} before")
     for name, key in (("RX_BAD", "bad"), ("RX_GAP", "gap"), ("RX_FRAME", "good"), ("RX_EEP_END", "eep_end")):
         if counters[name] != loop.model.counts.get(key, 0):
             errors.append(f"counter {name} {counters[name]}, receiver model {loop.model.counts.get(key, 0)}")
