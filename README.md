@@ -62,7 +62,7 @@ make lint test elab formal mutants coverage
 | `make random-soak SEEDS=20` | the full-size random test of `dv/top/test_full.py` (24 links, scheduling, guards, slave timing, local node and the tunnel looped back through a lossy MAC) on seeds 101 onward, two at a time (`SOAK_JOBS`); `SYW_FULL_CYCLES` sets the simulated cycles of traffic per seed (not in CI) |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy and run against its test |
-| `make formal` | SymbiYosys proof of crossbar ownership at four ports, about 10 seconds |
+| `make formal` | SymbiYosys proofs at small sizes: crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership, about 3 minutes; `make -C formal known-failing` runs the proofs that fail on the current RTL |
 | `make model` | Murphi models of the tunnel protocol, installs `rumur` (not in CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA at the slow corner, about 25 minutes (not in CI) |
 | `make pnr UNIT=<unit>` | ASAP7 layout of one unit of `syw_top` to the final routed design, timed at the slow and fast corners, see `syn/README.md` (not in CI) |
@@ -82,10 +82,16 @@ a virtual environment under `build/` and runs the test command.
 | tunnel transmit, 24 links, 100 us | nothing lost, each link within 1% of line rate | every packet once, lowest link at 1.0000 of line rate, MAC 89% busy | `make test`, `dv/top/test_tunnel.py::test_transmit_24_links` |
 | tunnel receive, 95% of link capacity | transmitters 98% busy from 10 to 100 us, no drop | lowest transmitter 100% busy, no drop, 803 cells free at 100 us | `make test`, `dv/top/test_tunnel.py::test_receive_target` |
 | crossbar ownership at four ports | proved | unbounded k-induction proof passes | `make formal` |
+| guard invariant at the grant cycle | proved | unbounded k-induction proof passes | `make formal` |
+| input port stream, 4-entry FIFO | proved | bounded, BMC to depth 14 passes | `make formal` |
+| receive cell ownership, 4 cells, two queues | proved | unbounded k-induction proof passes | `make formal` |
+| crossbar progress at four ports | progress within a bound | distribution requests within 36 cycles, bounded, BMC to depth 42 passes; other requests exceed 48 cycles, with and without distribution traffic (known issues) | `make formal`, `make -C formal known-failing` |
 | synthesis at 425 MHz, slow corner, before placement | no negative slack | setup met, worst slack 4.6 ps (crossbar); hold met, worst slack 2.6 ps; see `syn/README.md` | `make synth` |
 | cell count, `N_LINKS` = 24 | | 358,956 cells and 32 RAM macros | `make synth` |
+| synthesis at 425 MHz, slow corner, before placement | no negative slack, and at least 353 ps (15% of the period) in every unit | setup met, every unit but the tunnel receiver keeps 353 ps (crossbar 734.6 ps, no near-critical endpoint); tunnel receiver 175.6 ps, so `make synth` fails its margin check; hold met, worst slack 2.6 ps; see `syn/README.md` | `make synth` |
+| cell count, `N_LINKS` = 24 | | 362,099 cells and 32 RAM macros | `make synth` |
 
-At 358,956 cells the full design is far above what a layout on this flow can
+At 362,099 cells the full design is far above what a layout on this flow can
 take in one piece (about 30,000 cells route in an hour, and 60,000 cells need
 18 GB). The reduced size is still 133,027 cells, so a layout must run unit by
 unit. No layout has been run.
