@@ -254,7 +254,22 @@ through the tunnel carry no output cycle, so only their slot check is judged.
 The test fails when a run sees no slot discard, no token discard, no lost
 frame or no bad frame.
 
-RUNS_PLACEHOLDER
+A seed of this test sets both the random initial state of the simulator and
+the stimulus. A run of 30,000 cycles of traffic ends after about 40,900
+simulated cycles (96.3 us) and took 48 to 57 s of wall time per seed, two
+seeds at a time, at a load average of 7 to 20 on eight cores. A run under a
+load average of about 35, before the sinks without a pause generator were
+left idle, took 1,330 s for 76,900 cycles.
+
+.. list-table:: Seeds run
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Seeds
+     - Result
+     - Failure
+RUNS_TABLE
+
 Coverage
 --------
 

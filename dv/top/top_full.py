@@ -386,6 +386,11 @@ async def test_full_random(dut):
     wall = time.monotonic()
     tb, _, rng = await setup(dut, seed=seed)
     sb = LoopScoreboard(tb)
+    # book the lone EEP that every output owes after reset now, so that it
+    # cannot stand in for a packet cut right after a deleted address
+    await tb.clocks(100)
+    sb.collect()
+    sb.reset_eeps.clear()
     apb = ApbWatch(dut)
     modes = Modes(tb, apb)
     errors = []
@@ -528,10 +533,13 @@ async def test_full_random(dut):
         if vanished > whole:
             errors.append(f"input {port}: {vanished} spills and discards, only {whole} packets missing")
     drains = sum(port_counters[p]["DRAIN"] for p in range(1, tb.local_port + 1))
+    # a packet cut to one data character is dropped and counted by the local node
+    counted += counters["LN_PID_DROP"]
     whole = sum(summary["whole_missing"].values())
     partial = sum(summary["partial"].values())
     if whole + partial > counted + drains:
-        errors.append(f"{whole} packets missing and {partial} cut short, {counted} spills and discards, {drains} drains")
+        errors.append(f"{whole} packets missing and {partial} cut short, {counted} spills, discards and"
+                      f" local drops, {drains} drains")
     receive_losses = sum(counters[n] for n in ("RX_TIMEOUT", "RX_QUEUE_DROP", "RX_NO_CELL"))
     if returned_missing > receive_losses + drains:
         errors.append(f"{returned_missing} looped packets missing, receive losses {receive_losses}, drains {drains}")
