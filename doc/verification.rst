@@ -244,7 +244,8 @@ settle and reads the counters.
    * - counters
      - EEP of every link, SLOT_SYNC_LOST and SLOT_IRRELEVANT from the slot
        model, RX_FRAME, RX_BAD, RX_GAP and RX_EEP_END from the receiver
-       model, no length or overrun cut
+       model, TX_FRAME against the frames the MAC took, no length or
+       overrun cut
      - exact
 
 The test leaves out distribution routes, addresses that spill at an input,
@@ -257,9 +258,11 @@ frame or no bad frame.
 A seed of this test sets both the random initial state of the simulator and
 the stimulus. A run of 30,000 cycles of traffic ends after about 40,900
 simulated cycles (96.3 us) and took 48 to 57 s of wall time per seed, two
-seeds at a time, at a load average of 7 to 20 on eight cores. A run under a
-load average of about 35, before the sinks without a pause generator were
-left idle, took 1,330 s for 76,900 cycles.
+seeds at a time, at a load average of 7 to 20 on eight cores. An earlier
+version with 60,000 cycles of traffic and a pause generator on every local
+sink took 1,330 s for 76,900 cycles at a load average of about 35, which is
+why CI runs 30,000 cycles. The figures come from ``make random-soak`` and
+``dv/top/test_full.py``.
 
 .. list-table:: Seeds run
    :header-rows: 1
@@ -268,7 +271,25 @@ left idle, took 1,330 s for 76,900 cycles.
    * - Seeds
      - Result
      - Failure
-RUNS_TABLE
+   * - 1 and 2 (``dv/top/test_full.py``, in CI)
+     - passed
+     - none, before and after the merge of the checker reset fix
+   * - 101 to 120, first run
+     - 11 passed, 9 failed
+     - 103, 106, 107, 110 and 114: a tunnel receive reader checker
+       (``a_held_bounded`` or ``a_fetch_fits``) fired at 0 ns, before the
+       first reset, because it was not yet held off until reset; the
+       checker has since been given that guard. 101, 119 and 120: one or
+       two more packets missing than counted; 109: one discard more than
+       missing packets at the babbler. Two testbench gaps explain them: a
+       packet cut to one data character and dropped by the local node
+       (LN_PID_DROP) was not added, and the lone EEP owed after reset could
+       stand in for a discarded packet cut right after its deleted address
+   * - 101, 103, 106, 107, 109, 110, 114, 119 and 120, after both fixes
+     - 9 passed
+     - none; the stimulus moved by 100 cycles, so the failing traffic was
+       not replayed
+SOAK_MORE
 
 Coverage
 --------
@@ -664,6 +685,16 @@ weakness found by probing or reasoning, with its reason.
        11 and 12).
    * - Random traffic runs on two fixed seeds at the top level.
      - CI time.
+   * - In the full-size random test, which packets a start-window spill, a
+       head-of-line timeout or a lost tunnel frame removes is not predicted,
+       so the count of packets that left or were counted is checked as a
+       bound, and the start window only as a necessary condition.
+     - The model keeps no output timing, and the grant cycle is not visible
+       at the ports.
+   * - The four accounting failures of the first soak run (seeds 101, 109,
+       119 and 120) were not replayed with the same traffic after the
+       testbench fixes.
+     - The fixes moved the stimulus by 100 cycles.
    * - Mutants M005, M016, M029 and M030 of the tunnel receiver survive
        their test.
      - No test or equivalence proof has been written for them yet. M029
