@@ -289,7 +289,17 @@ why CI runs 30,000 cycles. The figures come from ``make random-soak`` and
      - 9 passed
      - none; the stimulus moved by 100 cycles, so the failing traffic was
        not replayed
-SOAK_MORE
+   * - 121 to 130
+     - 7 passed, 3 failed
+     - 121: one packet more missing than counted, so the accounting gap is
+       not fully explained by the two testbench fixes. 128: packet (19, 33)
+       is matched at output 20 to an output packet whose first character
+       left in cycle 7,160, before its leading character was accepted in
+       cycle 14,476. 130: two packets of fail-closed ports 9 and 21 left
+       although the model has the engine unsynchronized at their leading
+       characters (cycles 21,467 and 22,987), each of those inputs shows one
+       discard more than missing packets, and 5 looped packets are missing
+       against 2 receive losses and 2 drains. None of these is isolated yet
 
 Coverage
 --------
@@ -695,6 +705,11 @@ weakness found by probing or reasoning, with its reason.
        119 and 120) were not replayed with the same traffic after the
        testbench fixes.
      - The fixes moved the stimulus by 100 cycles.
+   * - Soak seeds 121, 128 and 130 of the full-size random test fail, with
+       the messages listed under Full-size random traffic. Whether the
+       design, the slot model or the scoreboard is at fault is not known.
+     - Found at the end of the work on this test, not yet analysed. The CI
+       seeds 1 and 2 pass.
    * - Mutants M005, M016, M029 and M030 of the tunnel receiver survive
        their test.
      - No test or equivalence proof has been written for them yet. M029
