@@ -281,7 +281,8 @@ why CI runs 30,000 cycles. The figures come from ``make random-soak`` and
        first reset, because it was not yet held off until reset; the
        checker has since been given that guard. 101, 119 and 120: one or
        two more packets missing than counted; 109: one discard more than
-       missing packets at the babbler. Two testbench gaps explain them: a
+       missing packets at the babbler. Two testbench gaps that can explain
+       them were found and fixed: a
        packet cut to one data character and dropped by the local node
        (LN_PID_DROP) was not added, and the lone EEP owed after reset could
        stand in for a discarded packet cut right after its deleted address
@@ -289,7 +290,7 @@ why CI runs 30,000 cycles. The figures come from ``make random-soak`` and
      - 9 passed
      - none; the stimulus moved by 100 cycles, so the failing traffic was
        not replayed
-   * - 121 to 130
+   * - 121 to 130, after both fixes
      - 7 passed, 3 failed
      - 121: one packet more missing than counted, so the accounting gap is
        not fully explained by the two testbench fixes. 128: packet (19, 33)
@@ -300,6 +301,10 @@ why CI runs 30,000 cycles. The figures come from ``make random-soak`` and
        characters (cycles 21,467 and 22,987), each of those inputs shows one
        discard more than missing packets, and 5 looped packets are missing
        against 2 receive losses and 2 drains. None of these is isolated yet
+
+Seeds 102, 104, 105, 108, 111, 112, 113 and 115 to 118 ran only before the
+merge and the testbench fixes. Of the 21 runs on the final test (seeds 1, 2,
+the nine reruns and 121 to 130), 18 passed.
 
 Coverage
 --------
