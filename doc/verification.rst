@@ -152,6 +152,10 @@ builds one Verilator model and runs one or more cocotb tests in it.
        ways, a time-code in the first cycle and the tunnel used again after
        it; latency; time-code forwarding and master mode; local node one stream
        each way; tunnel one packet per frame each way
+   * - ``dv/top/test_full.py``
+     - random traffic at ``N_LINKS`` = 24 with scheduling, guards, slave
+       timing, the local node and the tunnel looped back through a lossy MAC
+       all on at once (two seeds), see Full-size random traffic
    * - ``dv/top/test_sched.py``
      - slot timing target; time-code at the last slot's expiry, loops, swap
        timing, range rule; guard invariant under random guarded traffic,
@@ -173,6 +177,140 @@ builds one Verilator model and runs one or more cocotb tests in it.
        with the losses ending at the expected number; the session register;
        a frame with two time-code records; resynchronization after a lost
        time-code
+
+Full-size random traffic
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/top/top_full.py`` runs mixed traffic at ``N_LINKS`` = 24 with every
+feature on at once. Every link port is guarded, and about half of them fail
+open. Link 23 babbles: it sends without regard to its slots and has a bucket
+of two tokens that gains one every 1,500 cycles. The other nodes start their
+packets in slots that the schedule gives them, as estimated from the model,
+so most of their traffic passes. The block is a time slave. Epoch codes
+arrive on link 24 with up to 20 cycles of jitter (D_TS = 1,024 cycles,
+C_TS = 4, K = 2, TOL = 64), and once in the run three irrelevant codes drop
+synchronization, which the next code regains. The local node sends on three
+streams, first in whole-slot sharing and then in priority sharing.
+
+Packets to address 66 enter the tunnel with that address deleted. The MAC
+model takes frames at 10 Gbit/s and hands them back to the receiver, losing
+8% of them and marking another 8% bad, so these packets leave a link a second
+time. Link errors, link stops (on every link but 24), random backpressure on
+every output and on local stream 0, and the MAC throttle run throughout. In
+mid-traffic, scheduling is turned off and on again, two ports change
+FAIL_OPEN, one guard is turned off and on, and the local node switches
+between the sharing modes three times. ``SYW_FULL_CYCLES`` sets the cycles of
+traffic (30,000 by default), after which the test waits for the block to
+settle and reads the counters.
+
+.. list-table:: Checks of the full-size random test
+   :header-rows: 1
+   :widths: 25 55 20
+
+   * - Check
+     - Rule
+     - Strength
+   * - deliveries
+     - every packet at an output, a local stream or the MAC equals its
+       model output form and end marker, at a destination of its route, at
+       most once
+     - exact
+   * - one owner per output
+     - a packet whose characters mixed with another's matches no expected
+       packet, at link outputs, local streams and tunnel records alike
+     - exact
+   * - looped packets
+     - the second delivery equals what the tunnel receiver model emits for
+       the frames that reached the receiver, in their order; a lost or bad
+       frame therefore yields exactly the prefix ended by EEP, or nothing,
+       that the receive rules give
+     - exact for every delivery; the missing ones are bounded by RX_TIMEOUT,
+       RX_QUEUE_DROP, RX_NO_CELL and DRAIN
+   * - every packet leaves or is counted
+     - per input, SPILL beyond the model's static spills plus GUARD is at
+       most the packets missing whole; over all inputs, the packets missing
+       whole or cut by a stop are at most the spills, guard discards and
+       drains
+     - bound, because a start-window spill or a head-of-line timeout depends
+       on output timing that the model does not keep
+   * - slot check
+     - the slot engine model, driven by the codes sent, gives the published
+       row and synced state; the mode bits reach the guards three cycles
+       after their write; a packet whose leading character fails must not
+       leave, and GUARD_SLOT, GUARD_UNSYNC and each port's GUARD follow
+     - exact, except for leading characters in the 64 cycles after a
+       resynchronizing code, where synced may rise late and either verdict
+       is accepted; the babbler's bucket is checked through GUARD_TOKEN only
+   * - start window
+     - a delivered guarded packet must have an open window, by the mode in
+       force from the cycle after the write, in some cycle between its
+       acceptance and its first character at a link output
+     - necessary condition only, because the grant cycle is not visible at
+       the ports; the bound guard checker covers the exact rule
+   * - counters
+     - EEP of every link, SLOT_SYNC_LOST and SLOT_IRRELEVANT from the slot
+       model, RX_FRAME, RX_BAD, RX_GAP and RX_EEP_END from the receiver
+       model, TX_FRAME against the frames the MAC took, no length or
+       overrun cut
+     - exact
+
+The test leaves out distribution routes, addresses that spill at an input,
+the maximum length and slot overrun rules, master mode and a table swap in
+mid-traffic, which other tests cover. Packets delivered to the local node or
+through the tunnel carry no output cycle, so only their slot check is judged.
+The test fails when a run sees no slot discard, no token discard, no lost
+frame or no bad frame.
+
+A seed of this test sets both the random initial state of the simulator and
+the stimulus. A run of 30,000 cycles of traffic ends after about 40,900
+simulated cycles (96.3 us) and took 48 to 57 s of wall time per seed, two
+seeds at a time, at a load average of 7 to 20 on eight cores. An earlier
+version with 60,000 cycles of traffic and a pause generator on every local
+sink took 1,330 s for 76,900 cycles at a load average of about 35, which is
+why CI runs 30,000 cycles. The figures come from ``make random-soak`` and
+``dv/top/test_full.py``.
+
+.. list-table:: Seeds run
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Seeds
+     - Result
+     - Failure
+   * - 1 and 2 (``dv/top/test_full.py``, in CI)
+     - passed
+     - none, before and after the merge of the checker reset fix
+   * - 101 to 120, first run
+     - 11 passed, 9 failed
+     - 103, 106, 107, 110 and 114: a tunnel receive reader checker
+       (``a_held_bounded`` or ``a_fetch_fits``) fired at 0 ns, before the
+       first reset, because it was not yet held off until reset; the
+       checker has since been given that guard. 101, 119 and 120: one or
+       two more packets missing than counted; 109: one discard more than
+       missing packets at the babbler. Two testbench gaps that can explain
+       them were found and fixed: a
+       packet cut to one data character and dropped by the local node
+       (LN_PID_DROP) was not added, and the lone EEP owed after reset could
+       stand in for a discarded packet cut right after its deleted address
+   * - 101, 103, 106, 107, 109, 110, 114, 119 and 120, after both fixes
+     - 9 passed
+     - none; the stimulus moved by 100 cycles, so the failing traffic was
+       not replayed
+   * - 121 to 130, after both fixes
+     - 7 passed, 3 failed
+     - 121: one packet more missing than counted, so the accounting gap is
+       not fully explained by the two testbench fixes. 128: packet (19, 33)
+       is matched at output 20 to an output packet whose first character
+       left in cycle 7,160, before its leading character was accepted in
+       cycle 14,476. 130: two packets of fail-closed ports 9 and 21 left
+       although the model has the engine unsynchronized at their leading
+       characters (cycles 21,467 and 22,987), each of those inputs shows one
+       discard more than missing packets, and 5 looped packets are missing
+       against 2 receive losses and 2 drains. None of these is isolated yet
+
+Seeds 102, 104, 105, 108, 111, 112, 113 and 115 to 118 ran only before the
+merge and the testbench fixes. Of the 21 runs on the final test (seeds 1, 2,
+the nine reruns and 121 to 130), 18 passed.
 
 Coverage
 --------
@@ -568,6 +706,21 @@ weakness found by probing or reasoning, with its reason.
        11 and 12).
    * - Random traffic runs on two fixed seeds at the top level.
      - CI time.
+   * - In the full-size random test, which packets a start-window spill, a
+       head-of-line timeout or a lost tunnel frame removes is not predicted,
+       so the count of packets that left or were counted is checked as a
+       bound, and the start window only as a necessary condition.
+     - The model keeps no output timing, and the grant cycle is not visible
+       at the ports.
+   * - The four accounting failures of the first soak run (seeds 101, 109,
+       119 and 120) were not replayed with the same traffic after the
+       testbench fixes.
+     - The fixes moved the stimulus by 100 cycles.
+   * - Soak seeds 121, 128 and 130 of the full-size random test fail, with
+       the messages listed under Full-size random traffic. Whether the
+       design, the slot model or the scoreboard is at fault is not known.
+     - Found at the end of the work on this test, not yet analysed. The CI
+       seeds 1 and 2 pass.
    * - Mutants M005, M016, M029 and M030 of the tunnel receiver survive
        their test.
      - No test or equivalence proof has been written for them yet. M029
