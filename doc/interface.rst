@@ -813,8 +813,8 @@ Global registers
    * - 0x000
      - ID
      - RO
-     - [31:8] block code ``0x535957`` (``SYW``), [7:4] major version (1),
-       [3:0] minor version (0), so this release reads ``0x53595710``
+     - [31:8] block code ``0x535957`` (``SYW``), [7:4] major version,
+       [3:0] minor version; this version 0.3 reads ``0x53595703``
    * - 0x004
      - PARAMS
      - RO
