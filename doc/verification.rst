@@ -2,9 +2,9 @@ Verification plan
 =================
 
 The router is verified by simulation against one transaction-level reference
-model, by bound SystemVerilog checkers that run in every simulation, by a
-SymbiYosys proof of the crossbar's ownership rules and by Murphi models of the
-tunnel's segment, sequence and commit rules. The reference model
+model, by bound SystemVerilog checkers that run in every simulation, by
+SymbiYosys proofs at small sizes and by Murphi models of the tunnel's
+segment, sequence, session and commit rules. The reference model
 (``dv/model/sywmodel``) and the top-level tests were written from the
 interface specification without reading the RTL. Unit testbenches compute
 their expected values from the specification in the test or take them from
@@ -143,15 +143,12 @@ builds one Verilator model and runs one or more cocotb tests in it.
    * - ``dv/top/test_top.py``
      - spill reasons, header deletion, group-adaptive, distribution and a
        disconnect on one member; random traffic against the model with link
-       errors, stops and backpressure (six seeds); all 24 ports; reset in
-       mid-traffic with an access on every interface in the first cycle;
-       latency; time-code forwarding and master mode; local node one stream
-       errors, stops and backpressure (two seeds); all 24 ports; reset in
-       mid-traffic with an access on every interface in the first cycle,
-       once more with scheduling on, guarded ports and the tunnel busy both
-       ways, a time-code in the first cycle and the tunnel used again after
-       it; latency; time-code forwarding and master mode; local node one stream
-       each way; tunnel one packet per frame each way
+       errors, stops and backpressure (seeds 1, 2, 5, 10, 11 and 12); all 24
+       ports; reset in mid-traffic with an access on every interface in the
+       first cycle, once more with scheduling on, guarded ports and the
+       tunnel busy both ways, a time-code in the first cycle and the tunnel
+       used again after it; latency; time-code forwarding and master mode;
+       local node one stream each way; tunnel one packet per frame each way
    * - ``dv/top/test_full.py``
      - random traffic at ``N_LINKS`` = 24 with scheduling, guards, slave
        timing, the local node and the tunnel looped back through a lossy MAC
@@ -426,43 +423,29 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
    * - disconnect on one destination of a multicast packet
      - ``c_multicast_disconnect``: an input owns two or more outputs and one
        of them is not running
-     - ``test_top.py::test_routing``
+     - ``test_top.py::test_distribution_member_disconnect``,
+       ``test_top.py::test_routing``
    * - reset in mid-traffic, access in the first cycle
      - ``c_reset_mid_traffic``: reset asserted while an input owns an output;
        ``c_access_first_cycle``: a setup phase sampled at the reset release
        edge or the edge after it
-     - ``test_top.py::test_reset``
+     - ``test_top.py::test_reset``,
+       ``test_top.py::test_reset_scheduled_tunnel_busy``
    * - time-code in the cycle the last slot expires
      - ``c_code_at_expiry``: a time-code reaches the slot engine in the cycle
        of the timer's epoch start (the on-time case)
-     - ``test_sched.py::test_time_code_corners``, slot unit
+     - ``test_sched.py::test_code_at_last_slot_expiry``, slot unit
    * - third irrelevant code while a guarded packet is mid-flight
      - ``c_third_code_guarded_packet``: the slot engine takes a third
        irrelevant code while a link port with scheduling and guard on and
        synchronized has a granted packet open
-     - ``test_sched.py::test_guard``
+     - ``test_sched.py::test_third_irrelevant_code_in_flight``
    * - swap requested in the last slot and in an epoch-start cycle
      - ``c_swap_last_slot``: a swap request while synchronized in slot
        C_TS - 1; ``c_swap_epoch_start``: a swap request in an internal epoch
        start cycle
-   * - disconnect on one destination of a distribution packet
-     - ``test_top.py::test_distribution_member_disconnect``
-   * - reset in mid-traffic, access in the first cycle
-     - ``test_top.py::test_reset``,
-       ``test_top.py::test_reset_scheduled_tunnel_busy``
-   * - time-code in the cycle the last slot expires
-     - ``test_sched.py::test_code_at_last_slot_expiry``, slot unit
-   * - third irrelevant code while a guarded packet is mid-flight
-     - ``test_sched.py::test_third_irrelevant_code_in_flight``
-   * - swap requested in the last slot
-     - ``test_sched.py::test_swap_in_last_slot``, slot unit
-   * - swap requested in and around an epoch-start cycle
-     - ``test_sched.py::test_time_code_corners``, slot unit
-   * - guard invariant at the crossbar entry when synchronization is
-       gained, scheduling is turned on or a guard is turned on
-     - ``test_sched.py::test_sync_rise_race``,
-       ``test_sched.py::test_scheduling_on_race``,
-       ``test_sched.py::test_guard_on_race``
+     - ``test_sched.py::test_swap_in_last_slot``,
+       ``test_sched.py::test_time_code_corners``, slot unit
    * - early, late, irrelevant, resynchronization, range rejection
      - ``c_code_early``, ``c_code_late``, ``c_code_irrelevant``,
        ``c_code_third_irrelevant``, ``c_code_resync``, ``c_range_reject``:
@@ -472,8 +455,6 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
      - ``c_lost_frame_mid_packet``: a frame with a sequence gap while a
        source context holds a committed open packet
      - ``test_tunnel.py::test_lost_frame``
-   * - first frame of a new far-end session lost
-     - ``test_tunnel.py::test_restart_first_frame_lost``
    * - bad frame in the middle of a segmented packet
      - ``c_bad_frame_mid_packet``: a rollback while a source context holds a
        committed open packet
@@ -481,12 +462,9 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
    * - full queue drops a whole packet
      - ``c_queue_full_drop``: the receiver's queue drop event
      - ``test_tunnel.py::test_queue_limit``
-   * - segments after a refused later segment are discarded
-     - ``test_tunnel.py::test_refused_segment_followers``,
-       ``test_tunnel.py::test_refused_segment_followers_no_cell``
    * - every receive cell reused
      - ``c_every_cell_reused``: each of the 1,024 cells has been taken from
-       the free map twice
+       the free list twice
      - tun_rx unit ``cells_reused``
 
 Formal and model checking
@@ -602,11 +580,14 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` lists 30 deliberate test bugs, one-line faults
 drawn across the units by ``dv/mutants/draw.py`` and planted in copies by
-``dv/mutants/run.py``. ``make mutants`` runs the rows marked for CI. Of the
-30, 23 are killed by their unit's test, one (M017) is proved equivalent by
-eqy at ``N_LINKS`` = 4, two (M009, M010) are waived with the reasons in the
-table, and four rows of the tunnel receiver (M005, M016, M029, M030) survive
-and stay out of CI until a test kills them.
+``dv/mutants/run.py``. ``make mutants`` runs the rows marked for CI. The
+first draw gave 30 rows. Row M005 left the table when the receive cell
+allocator was rebuilt as a free list and its line was gone, and a second
+draw of one control line added M031. Of the 30 rows, 23 are killed by their
+unit's test, one (M017) is proved equivalent by eqy at ``N_LINKS`` = 4, two
+(M009, M010) are waived with the reasons in the table, and four rows of the
+tunnel receiver (M016, M029, M030, M031) survive and stay out of CI until a
+test kills them or a proof shows them equivalent.
 
 Known issues
 ------------
@@ -620,122 +601,136 @@ weakness found by probing or reasoning, with its reason.
 
    * - Issue
      - Reason
-   * - After a reset of the far end without a write of ``TUN_SESSION``,
-       its first session number is 1 again. If the receiver was in session
-       1 and the first frame, the one with RESTART, is lost as well, a
-       continuation can still join a packet left open before the reset.
-     - No state survives a reset in hardware, so the specification makes
-       the write after reset a software rule. The Murphi message model
-       assumes it.
-   * - A session number repeats after 65,536 turn-ons of the far end
-       without a frame received in between.
+   * - ``make synth`` fails its margin check on the tunnel receiver. Its worst
+       setup slack before placement is 59.2 ps against the required 353 ps (15% of
+       the period), on the path from the parser's item read pointer
+       (``u_parse/item_rd_reg``) through the writer to the address pins of the cell
+       data RAM. Every other unit keeps more than 590 ps.
+     - The shared read path moved the unit's worst path but did not give it the
+       margin (67 ps in a synthesis of the unit alone, -48 ps in the first version
+       of that path). A register on the cell RAM command would add a cycle to the
+       writer, which the readers' wait bound assumes, and was not made.
+   * - ``u_tun_rx`` (81,874 cells) and ``u_tun_tx`` (56,350 cells) are above the
+       45,000 cells that a unit may hold to be laid out on its own at
+       ``N_LINKS`` = 24 (``make synth``).
+     - The 26 readers are about 1,760 cells each after the shared read path, and
+       the parser, writer and state units hold about 30,000 more. A further cut needs
+       reader control shared in time. Both units are to be laid out at
+       ``N_LINKS`` = 4.
+   * - ``make pnr`` has finished for ``syw_route``, ``syw_tcode``, ``syw_port_in``
+       and ``syw_guard`` only, and the last two were laid out from the RTL before
+       the registered start window. ``syw_slot``, ``syw_lnode``, ``syw_xbar``,
+       ``syw_csr``, ``syw_tun_tx`` and ``syw_tun_rx`` have no layout result.
+     - About 30,000 cells route in an hour on this machine when it is not
+       loaded, and the units changed by the timing and area work were not ready
+       before the end of the runs.
+   * - The layout of ``syw_tcode`` needs more hold buffers than the flow allows by
+       default, so its limit is raised by ``syn/pnr/hold_buffers.tcl``, which
+       replaces an internal procedure of OpenROAD-flow-scripts.
+     - Most of its flops load straight from its ports. The override may break
+       with another version of the flow.
+   * - Each unit is timed in layout against its own port budgets with an ideal
+       clock at its ports, and one parasitic extraction is used at both corners.
+       OpenSTA warns (STA-1111) that some XOR, XNOR and half-adder arcs of the fast
+       library have no match in the slow library, and the effect on the BC figures
+       was not examined.
+     - No timing across unit boundaries was run.
+   * - ``make gate`` found ``m_mac_axis_tlast`` unknown after a reset from
+       unknown state. The output is now low while no beat is offered, but
+       ``make gate`` was not run again after that change. The gate-level test runs
+       the ``N_LINKS`` = 4 netlist without cell timing.
+     - The full-size synthesis takes about 25 minutes, and the cell models are
+       used without their timing blocks.
+   * - The crossbar progress proofs for requests other than distribution
+       (``progress-posted`` and ``progress-all``) fail at their bound of 48 cycles at
+       four ports. With the turn rule, bounded runs found a direct lane granted only
+       after 64 cycles, and no violation of 84 cycles up to step 86. No bound is
+       proved for these requests.
+     - The worst wait depends on how many offers at an output pass over a
+       request, and the stated 3L + 4 bound comes from reasoning only. The proofs
+       run as known failing through ``make -C formal known-failing``.
+   * - ``test_top.py::test_random_traffic_seed12`` loses one packet from link 4
+       while ``LN_PID_DROP`` counts one. It runs as an expected failure from
+       ``dv/top/known_failing.py``.
+     - Not yet traced. Either the model misses the local node's discard of a
+       packet with one data character, or the design drops a longer packet.
+   * - Soak seeds 121, 128 and 130 of the full-size random test fail, with the
+       messages listed under Full-size random traffic. In seed 130 two packets of
+       fail-closed ports left while the model has the engine unsynchronized, after
+       scheduling was turned back on.
+     - Not yet isolated. Seed 130 may show a design fault in the fail-closed rule
+       after scheduling is turned on while unsynchronized, and a directed test is
+       needed to decide. The CI seeds 1 and 2 pass.
+   * - The accounting failures of the first soak run (seeds 101, 109, 119 and
+       120) were not replayed with the same traffic after the testbench fixes.
+     - The fixes moved the stimulus by 100 cycles.
+   * - In the full-size random test, which packets a start-window spill, a
+       head-of-line timeout or a lost tunnel frame removes is not predicted, so the
+       count of packets that left or were counted is checked as a bound, and the
+       start window only as a necessary condition.
+     - The model keeps no output timing, and the grant cycle is not visible at
+       the ports.
+   * - ``make coverage`` leaves out the top-level entries at ``N_LINKS`` = 24
+       (``test_top.py::test_all_ports``, the transmit and receive targets and the
+       full-size random test); they are reported as skipped.
+     - An instrumented full-size top model took more than an hour to build on a
+       loaded machine.
+   * - Cover point ``c_every_cell_reused`` may be missed by the tun_rx unit case
+       ``cells_reused``.
+     - It was missed with the bitmap allocator, which gave out the lowest free
+       cell. The free list gives cells out in the order they were freed.
+   * - Mutants M016, M029, M030 and M031 of the tunnel receiver survive their
+       test.
+     - No test or equivalence proof has been written for them. M029 changes a
+       RAM write address while the write enable is low, M031 lets the input FIFO
+       take a beat when full, which only a MAC that breaks its contract reaches, and
+       the others change state that looks unused in the cases they reach.
+   * - The equivalence proof of mutant M017 covers ``N_LINKS`` = 4 only.
+     - At 24 links eqy did not finish.
+   * - After a reset of the far end without a write of ``TUN_SESSION``, its first
+       session number is 1 again. If the receiver was in session 1 and the first
+       frame, the one with RESTART, is lost as well, a continuation can still join
+       a packet left open before the reset.
+     - No state survives a reset in hardware, so the specification makes the
+       write after reset a software rule. The Murphi message model assumes it.
+   * - A session number repeats after 65,536 turn-ons of the far end without a
+       frame received in between.
      - The field is 16 bits wide.
-   * - A new session counts no event of its own. Only the packets it ends
-       and, when its first frame seen is not number 0, a gap are counted.
-       ``TUN_SESSION`` shows the current receive session.
-     - No counter was added.
-   * - A remote restart whose first frame is lost, followed by losses that
-       exactly cover the receiver's expected sequence number, lets a
-       continuation join a packet left open before the restart.
-     - The RESTART flag travels only in the first frame, and the
-       transmitter keeps no state across a restart that could mark later
-       frames. Found by the Murphi message model, reproduced by the tun_rx
-       unit case ``restart_hidden_by_loss``. The session number in every
-       frame closes it. The reference model and the top-level tests already
-       use that frame format (version 2), so every top-level test that sends
-       or receives tunnel frames fails on a design that still sends
-       version 1. These tests run as expected failures from the list in
-       ``dv/top/known_failing.py`` until the design carries the session.
-   * - On a fail-open port, a grant decided while unsynchronized can take
-       effect in the first synchronized cycle, in a slot that does not allow
-       the port. Turning scheduling or the guard on has the same one-cycle
-       race.
-     - The start window of the decision cycle was open. The specification
-       states the exception, and the guard checker asserts only grants
-       decided and taking effect under the slot rules. The top-level tests
-       ``test_sync_rise_race``, ``test_scheduling_on_race`` and
-       ``test_guard_on_race`` check the requirement without the exception
-       and fail at offset 0 on every port they guard. They run as expected
-       failures from the list in ``dv/top/known_failing.py``.
-   * - The crossbar's worst setup slack before placement is 4.6 ps
-       (``make synth``), on the path from the slot engine's closing flag
-       through the guard's start window and the port request into the
-       output arbiters.
-     - The path runs through four units in one cycle, and its slack moves by
-       a few picoseconds with any change of the netlist. The proposed fix
-       publishes the schedule one cycle later and drives the closing flag
-       from registers; it moves the fixed time-code delay by one cycle and
-       was not made.
-   * - ``test_sched.py::test_slot_timing`` (1,024-cycle and mid-size slot
-       cases) and ``test_sched.py::test_time_code_corners`` (code at expiry,
-       swap timing, range rule) fail on their first published epoch start
-       and swap cycle.
-     - The tests take the code-to-publication delay as 4 cycles and the
-       publication delay as 2, which are now 5 and 3. With those two
-       constants changed in a local copy, both entries pass. The constants
-       sit in the top-level test files and are not yet changed.
-   * - No layout or gate-level test.
-     - ``make pnr`` is not built. At 358,192 cells the layout must run unit
-       by unit.
-   * - No layout, gate-level test or coverage target.
-     - ``make pnr`` and ``make coverage`` are not built. At 358,192 cells
-       the layout must run unit by unit.
-   * - The design delivers only the last time-code record of a received
-       frame, where a frame with more than one is to be malformed and
-       rolled back. ``test_tunnel.py::test_time_code_records`` checks the
-       rule and is listed as failing.
-     - The receiver holds one time-code per frame until the commit, and a
-       transmitter never sends more.
+   * - A new session counts no event of its own. Only the packets it ends and,
+       when its first frame seen is not number 0, a gap are counted.
+     - No counter was added. ``TUN_SESSION`` shows the current receive
+       session.
    * - A frame from a MAC that breaks the beat contract loses beats in the
        receive FIFO and is rolled back as bad.
      - The FIFO absorbs only the contracted bursts.
-   * - The two-queue Murphi buffer model is checked to depth 16 only.
-     - The unbounded run did not finish within five minutes.
-   * - ``make model`` stops the message model at its five-minute limit when
-       the machine is heavily loaded (twice at a load average of about 45 on
-       eight cores). It needs about 90 s on two threads.
+   * - A transmitter can idle when a queue holds cells shorter than about 11
+       bytes (for example a packet sent as many 1-byte segments), and the reader
+       toward the local node can fall below one character a cycle when the cell
+       RAM is busy.
+     - Each reader fetch costs one RAM access whatever its length. No target
+       covers these cases.
+   * - The latency with a deleted logical address is exactly the limit of 10
+       cycles (``test_top.py::test_latency``).
+     - The offer stage added one cycle to every grant, so no margin is left on
+       this path.
+   * - A path-addressed packet whose start window closes in the cycle after its
+       grant, with ``OVERRUN`` = 1, leaves the port as a lone EEP.
+     - Found by reasoning about the input port proof, which allows it. Not
+       simulated.
+   * - The two-queue Murphi buffer model is checked to depth 16 only, and the
+       message model uses sequence numbers modulo 3 and treats session numbers as
+       equal or different.
+     - The unbounded and larger runs did not finish within five minutes.
+   * - ``make model`` stops the message model at its five-minute limit when the
+       machine is heavily loaded (twice at a load average of about 45 on eight
+       cores). It needs about 90 s on two threads.
      - The limit is wall-clock time.
-   * - The upper computed D_TS limit (42,925,000 cycles) is checked only in
-       the slot unit bench, which advances the engine's epoch counter by a
-       deposit instead of simulating about 86 million cycles.
+   * - The upper computed D_TS limit (42,925,000 cycles) is checked only in the
+       slot unit bench, which advances the engine's epoch counter by a deposit
+       instead of simulating about 86 million cycles.
      - Simulation time.
-   * - Segments that follow a refused later segment of the same packet are
-       not tested.
-     - Not yet written.
-   * - Random traffic runs on six fixed seeds at the top level (1, 2, 5, 10,
-       11 and 12).
-   * - Random traffic runs on two fixed seeds at the top level.
-     - CI time.
-   * - In the full-size random test, which packets a start-window spill, a
-       head-of-line timeout or a lost tunnel frame removes is not predicted,
-       so the count of packets that left or were counted is checked as a
-       bound, and the start window only as a necessary condition.
-     - The model keeps no output timing, and the grant cycle is not visible
-       at the ports.
-   * - The four accounting failures of the first soak run (seeds 101, 109,
-       119 and 120) were not replayed with the same traffic after the
-       testbench fixes.
-     - The fixes moved the stimulus by 100 cycles.
-   * - Soak seeds 121, 128 and 130 of the full-size random test fail, with
-       the messages listed under Full-size random traffic. Whether the
-       design, the slot model or the scoreboard is at fault is not known.
-     - Found at the end of the work on this test, not yet analysed. The CI
-       seeds 1 and 2 pass.
-   * - Mutants M005, M016, M029 and M030 of the tunnel receiver survive
-       their test.
-     - No test or equivalence proof has been written for them yet. M029
-       changes a RAM write address while the write enable is low, and the
-       others change state that looks unused in the cases they reach.
-   * - The coverage figures leave out ``test_top.py::test_all_ports`` and
-       the entries of ``test_tunnel.py``, and the run time of
-       ``make coverage`` on eight cores has not been measured.
-     - The figures were taken before the 24-link coverage models had
-       finished compiling, which took more than an hour with two workers on
-       a loaded machine.
-   * - Cover point ``c_every_cell_reused`` is missed: the tun_rx unit case
-       ``cells_reused`` does not take every receive cell twice.
-     - The free map gives out the first free cell of the lowest group that
-       has one, so cells above the case's peak buffer use are never taken.
-       The case needs a phase that fills the buffer.
-   * - The equivalence proof of mutant M017 covers ``N_LINKS`` = 4 only.
-     - At 24 links eqy did not finish.
+   * - A bench that never asserts reset gets no checking from the bound
+       checkers, and the cover points of the slot, tunnel receive and top checkers
+       reach internal signals by hierarchical name.
+     - Checkers wait for the design's first reset edge, and the cover conditions
+       are internal events with no port.

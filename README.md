@@ -76,36 +76,41 @@ a virtual environment under `build/` and runs the test command.
 | target | requirement | measured | source |
 | --- | --- | --- | --- |
 | latency, kept logical address | at most 10 cycles | 9 cycles | `make test`, `dv/top/test_top.py::test_latency` |
-| latency, deleted path address | at most 10 cycles | 7 cycles | `make test`, `dv/top/test_top.py::test_latency` |
+| latency, deleted path address | at most 10 cycles | 7 cycles (a deleted logical address takes exactly 10) | `make test`, `dv/top/test_top.py::test_latency` |
 | slot timing after a 200 ppm step, 1,024-cycle slots | within 8 cycles | worst 6.9 cycles | `make test`, `dv/top/test_sched.py::test_slot_timing` |
-| in-slot idle, whole-slot and priority sharing | at most 170 cycles | worst 9 and 4 cycles | `make test`, `dv/top/test_sched.py::test_local_node` |
-| tunnel transmit, 24 links, 100 us | nothing lost, each link within 1% of line rate | every packet once, lowest link at 1.0000 of line rate, MAC 89% busy | `make test`, `dv/top/test_tunnel.py::test_transmit_24_links` |
-| tunnel receive, 95% of link capacity | transmitters 98% busy from 10 to 100 us, no drop | lowest transmitter 100% busy, no drop, 803 cells free at 100 us | `make test`, `dv/top/test_tunnel.py::test_receive_target` |
+| in-slot idle, whole-slot and priority sharing | at most 170 cycles | worst 10 and 5 cycles | `make test`, `dv/top/test_sched.py::test_local_node` |
+| tunnel transmit, 24 links, 100 us | nothing lost, each link within 1% of line rate | every packet once, every link at 1.0000 of line rate, MAC 89% busy | `make test`, `dv/top/test_tunnel.py::test_transmit_24_links` |
+| tunnel receive, 95% of link capacity | transmitters 98% busy from 10 to 100 us, no drop | every transmitter 100% busy, 1,685 of 1,685 packets, no drop | `make test`, `dv/top/test_tunnel.py::test_receive_target` |
+| guard invariant at the crossbar entry | no exception | holds in every cycle in the bound checkers; no grant outside an allowed slot at offsets -4 to +4 around a sync rise, scheduling turned on and a guard turned on | `make test`, `dv/top/test_sched.py` |
 | crossbar ownership at four ports | proved | unbounded k-induction proof passes | `make formal` |
 | guard invariant at the grant cycle | proved | unbounded k-induction proof passes | `make formal` |
 | input port stream, 4-entry FIFO | proved | bounded, BMC to depth 14 passes | `make formal` |
 | receive cell ownership, 4 cells, two queues | proved | unbounded k-induction proof passes | `make formal` |
-| crossbar progress at four ports | progress within a bound | distribution requests within 36 cycles, bounded, BMC to depth 42 passes; other requests exceed 48 cycles, with and without distribution traffic (known issues) | `make formal`, `make -C formal known-failing` |
-| synthesis at 425 MHz, slow corner, before placement | no negative slack | setup met, worst slack 4.6 ps (crossbar); hold met, worst slack 2.6 ps; see `syn/README.md` | `make synth` |
-| cell count, `N_LINKS` = 24 | | 358,956 cells and 32 RAM macros | `make synth` |
-| synthesis at 425 MHz, slow corner, before placement | no negative slack, and at least 353 ps (15% of the period) in every unit | setup met, every unit but the tunnel receiver keeps 353 ps (crossbar 734.6 ps, no near-critical endpoint); tunnel receiver 175.6 ps, so `make synth` fails its margin check; hold met, worst slack 2.6 ps; see `syn/README.md` | `make synth` |
-| cell count, `N_LINKS` = 24 | | 362,099 cells and 32 RAM macros | `make synth` |
+| crossbar progress at four ports | progress within a bound | distribution requests within 36 cycles, bounded, BMC to depth 42; other requests not proved (known issue) | `make formal`, `make -C formal known-failing` |
+| line and branch coverage per unit | at least 90% each | COVERAGE_FIGURE | `make coverage` |
+| mutants | every one killed, proved equivalent or waived (at most two) | 23 killed, 1 equivalent, 2 waived, 4 survivors out of CI (known issue) | `make mutants`, `dv/mutants/mutants.tsv` |
+| synthesis at 425 MHz, slow corner, before placement | no negative slack, at least 353 ps (15% of the period) in every unit | SYNTH_FIGURE | `make synth` |
+| cells per unit, `N_LINKS` = 24 | under about 45,000 | CELLS_FIGURE | `make synth` |
 
-At 362,099 cells the full design is far above what a layout on this flow can
-take in one piece (about 30,000 cells route in an hour, and 60,000 cells need
-18 GB). The reduced size is still 133,027 cells, so a layout must run unit by
-unit. No layout has been run.
+The full block is far above what a layout on this flow can take in one
+piece (about 30,000 cells route in an hour, and 60,000 cells need 18 GB), so
+`make pnr` lays out every unit of `syw_top` as a block of its own, at full
+size where the unit holds under about 45,000 cells and at `N_LINKS` = 4
+otherwise. The units laid out so far close with every net routed, no router
+violation and positive setup and hold slack at both corners:
+
+LAYOUT_TABLE
 
 ## Status
 
-The first three releases' proofs pass: routing end to end with model
-comparison, the latency target and the ownership proof; the slot engine,
-guards and both sharing modes with the timing, in-slot idle and guard
-invariant tests; and the tunnel with both throughput targets. Counters,
-interrupts and fail-open and fail-closed guards are built and tested. The
-place-and-route flow (`make pnr`) and the gate-level test are not built
-yet. `doc/verification.rst` lists the test plan and
-the known issues.
+Routing, the slot engine, guards, both sharing modes, the tunnel, counters,
+interrupts and fail-open and fail-closed guards are built, and the
+requirements' targets for latency, slot timing, in-slot idle and tunnel
+throughput are met in simulation. The block is not yet released as 1.0:
+the layout of the remaining units, the tunnel receiver's timing margin and
+area, the crossbar progress proof for requests other than distribution and
+the failing random seeds are open, and the ID register reads version 0.3.
+`doc/verification.rst` lists the test plan and every known issue.
 
 ## Documents
 
@@ -116,5 +121,5 @@ the known issues.
 | `doc/design_review.rst` | findings of the design review and what covers them |
 | `doc/verification.rst` | test plan, cover points and known issues |
 | `model/README.rst` | the Murphi models and what they leave out |
-| `syn/README.md` | synthesis flow, constraints and reports |
+| `syn/README.md` | synthesis and layout flows, constraints, reports and results |
 | `sw/syw_regs.h` | register header |
