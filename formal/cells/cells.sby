@@ -13,6 +13,7 @@ prep -top syw_tun_rx_cells_formal
 
 [files]
 ../../rtl/include/syw_defs.vh
+../../rtl/include/syw_ram_tiling.vh
 ../../rtl/syw_ram_1r1w.v
 ../../rtl/syw_tun_rx_cells.v
 syw_tun_rx_cells_formal.sv
