@@ -49,6 +49,8 @@ class Bench:
         self.burst = False
         self.fast = fast
         self.cycle = 0
+        self.lookup_hold = False
+        self.flood = []
 
     async def start(self):
         dut = self.dut
@@ -98,6 +100,17 @@ class Bench:
         while True:
             await RisingEdge(dut.clk)
             tokens = min(8.0, tokens + 1 / 2.72)
+
+            # beats beyond the contract, one a cycle
+            if self.flood and not beats:
+                chunk, last, bad = self.flood.pop(0)
+                dut.s_mac_tdata.value = int.from_bytes(chunk.ljust(8, b"\0"), "little")
+                dut.s_mac_tkeep.value = (1 << len(chunk)) - 1
+                dut.s_mac_tlast.value = int(last)
+                dut.s_mac_tuser.value = int(last and bad)
+                dut.s_mac_tvalid.value = 1
+                continue
+
             if not beats and self.frames:
                 raw, bad = self.frames.pop(0)
                 chunks = [raw[i : i + 8] for i in range(0, len(raw), 8)]
@@ -117,7 +130,7 @@ class Bench:
                 dut.s_mac_tuser.value = 0
 
     def idle(self):
-        return not self.frames
+        return not self.frames and not self.flood
 
     # route lookups, lanes and events, sampled once a cycle
     async def environment(self):
@@ -151,7 +164,8 @@ class Bench:
                 dut.resp_multi.value = multi
             else:
                 dut.resp_valid.value = 0
-            dut.lookup_ready.value = int(self.fast or self.rng.random() < 0.7)
+            lookup_ready = int(self.fast or self.rng.random() < 0.7)
+            dut.lookup_ready.value = 0 if self.lookup_hold else lookup_ready
             dut.dir_grant.value = grant_next
             dut.grant.value = in_grant_next
             ready = 0
@@ -658,3 +672,42 @@ async def allowed_mask(dut):
     assert bench.events[EV_SPILL] == 5 and bench.events[EV_ORPHAN] == 0
     assert len(bench.out[1]) == 2 and len(bench.out[3]) == 2
     assert bench.out[denied_path] == [] and bench.out[N_LINKS + 1] == []
+
+
+@cocotb.test()
+async def mac_overrun(dut):
+    """A MAC burst beyond the beat contract while the parser waits on a lookup loses beats of its own
+    frame only. That frame is rolled back as bad, and the frame ahead of it in the input FIFO and the
+    frame after it are delivered whole."""
+    table = {40: Route(1 << 1)}
+    bench = Bench(dut, table=table)
+    await bench.start()
+    rng = bench.rng
+
+    # parser held at the first data unit of the frame ahead
+    bench.lookup_hold = True
+    bench.send(frame(0, [data_record(1, True, True, payload(rng, 40, 120))]))
+    await bench.drain(200)
+
+    # 100 beats back to back, the last 10 after the fifo has drained
+    raw = frame(1, [data_record(2, True, True, payload(rng, 2, 256)) for _ in range(3)])
+    bench.model.receive(raw, bad=True)
+    chunks = [raw[i : i + 8] for i in range(0, len(raw), 8)]
+    beats = [(c, i == len(chunks) - 1, False) for i, c in enumerate(chunks)]
+    assert len(beats) > 100
+    bench.flood = beats[:-10]
+    while bench.flood:
+        await ClockCycles(dut.clk, 10)
+    await ClockCycles(dut.clk, 20)
+    bench.lookup_hold = False
+    await ClockCycles(dut.clk, 400)
+    bench.flood = beats[-10:]
+    while bench.flood:
+        await ClockCycles(dut.clk, 10)
+
+    bench.send(frame(1, [data_record(3, True, True, payload(rng, 3, 50))]))
+    await bench.settle()
+    bench.check()
+    assert bench.model.events[EV_BAD] == 1
+    assert len(bench.out[2]) == 1 and len(bench.out[3]) == 1 and bench.out[1] == []
+    assert int(dut.rx_sequence.value) == 2
