@@ -603,12 +603,14 @@ Mutants
 ``dv/mutants/mutants.tsv`` lists 30 deliberate test bugs, one-line faults
 drawn across the units by ``dv/mutants/draw.py`` and planted in copies by
 ``dv/mutants/run.py``. ``make mutants`` runs the rows marked for CI. Of the
-30, 24 are killed by their unit's test, one (M017) is proved equivalent by
-eqy at ``N_LINKS`` = 4, two (M009, M010) are waived with the reasons in the
-table, and three rows of the tunnel receiver (M016, M029, M030) survive and
-stay out of CI until a test kills them or a proof removes them. M031 is
-killed by the tun_rx case ``mac_overrun``, a MAC burst beyond the beat
-contract while the parser waits on a lookup.
+30, 24 are killed by their unit's test, two (M017, M029) are proved
+equivalent by eqy at ``N_LINKS`` = 4, two (M009, M010) are waived with the
+reasons in the table, and two rows of the tunnel receiver (M016, M030)
+survive and stay out of CI until a test kills them or a proof removes them.
+M031 is killed by the tun_rx case ``mac_overrun``, a MAC burst beyond the
+beat contract while the parser waits on a lookup. M029 changes the cell RAM
+address while the write enable is low, when the RAM takes the reader's
+address.
 
 Known issues
 ------------
@@ -723,11 +725,9 @@ weakness found by probing or reasoning, with its reason.
        design, the slot model or the scoreboard is at fault is not known.
      - Found at the end of the work on this test, not yet analysed. The CI
        seeds 1 and 2 pass.
-   * - Mutants M016, M029 and M030 of the tunnel receiver survive their
-       test.
-     - No test or equivalence proof has been written for them yet. M029
-       changes a RAM write address while the write enable is low, and the
-       others change state that looks unused in the cases they reach.
+   * - Mutants M016 and M030 of the tunnel receiver survive their test.
+     - No test or equivalence proof has been written for them yet. Both
+       change state that looks unused in the cases they reach.
    * - The row of mutant M005 was removed from the mutant table when its
        line went with the free list, where a dropped row is to stay with
        its reason.
@@ -743,5 +743,7 @@ weakness found by probing or reasoning, with its reason.
      - The free map gives out the first free cell of the lowest group that
        has one, so cells above the case's peak buffer use are never taken.
        The case needs a phase that fills the buffer.
-   * - The equivalence proof of mutant M017 covers ``N_LINKS`` = 4 only.
-     - At 24 links eqy did not finish.
+   * - The equivalence proofs of mutants M017 and M029 cover ``N_LINKS`` =
+       4 only.
+     - At 24 links eqy did not finish for M017. M029 was not tried at 24
+       links.
