@@ -726,8 +726,13 @@ weakness found by probing or reasoning, with its reason.
      - Found at the end of the work on this test, not yet analysed. The CI
        seeds 1 and 2 pass.
    * - Mutants M016 and M030 of the tunnel receiver survive their test.
-     - No test or equivalence proof has been written for them yet. Both
-       change state that looks unused in the cases they reach.
+     - Reading the RTL, neither can be seen at the unit's ports. M030
+       changes the reserve cell stored for a context that is not open,
+       which is rewritten before the context opens. M016 changes the route
+       mask in the descriptor of a cell that does not start a packet, and a
+       reader takes the mask only from a packet's first cell. An eqy proof
+       needs these invariants, which its induction from an arbitrary state
+       cannot find, and no other proof has been written.
    * - The row of mutant M005 was removed from the mutant table when its
        line went with the free list, where a dropped row is to stay with
        its reason.
