@@ -578,16 +578,19 @@ runs in CI, ``make model`` does not.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` lists 30 deliberate test bugs, one-line faults
+``dv/mutants/mutants.tsv`` lists deliberate test bugs, one-line faults
 drawn across the units by ``dv/mutants/draw.py`` and planted in copies by
 ``dv/mutants/run.py``. ``make mutants`` runs the rows marked for CI. The
-first draw gave 30 rows. Row M005 left the table when the receive cell
-allocator was rebuilt as a free list and its line was gone, and a second
-draw of one control line added M031. Of the 30 rows, 23 are killed by their
-unit's test, one (M017) is proved equivalent by eqy at ``N_LINKS`` = 4, two
-(M009, M010) are waived with the reasons in the table, and four rows of the
-tunnel receiver (M016, M029, M030, M031) survive and stay out of CI until a
-test kills them or a proof shows them equivalent.
+first draw gave 30 rows. Row M005 is dropped, because its line is gone since
+the receive cell allocator became a free list, and a second draw of one
+control line added M031, so 30 rows are in the set. Of these, 24 are killed
+by their unit's test, two are proved equivalent by eqy at ``N_LINKS`` = 4
+(M017 on the crossbar, M029 on the tunnel receiver), two (M009, M010) are
+waived with the reasons in the table, and two rows of the tunnel receiver
+(M016, M030) survive and stay out of CI until a test kills them or a proof
+shows them equivalent. M031, which lets the receive input FIFO take a beat
+when full, is killed by the tun_rx unit case ``mac_overrun``, in which the
+MAC breaks its beat contract.
 
 Known issues
 ------------
@@ -679,14 +682,15 @@ weakness found by probing or reasoning, with its reason.
        ``cells_reused``.
      - It was missed with the bitmap allocator, which gave out the lowest free
        cell. The free list gives cells out in the order they were freed.
-   * - Mutants M016, M029, M030 and M031 of the tunnel receiver survive their
-       test.
-     - No test or equivalence proof has been written for them. M029 changes a
-       RAM write address while the write enable is low, M031 lets the input FIFO
-       take a beat when full, which only a MAC that breaks its contract reaches, and
-       the others change state that looks unused in the cases they reach.
-   * - The equivalence proof of mutant M017 covers ``N_LINKS`` = 4 only.
-     - At 24 links eqy did not finish.
+   * - Mutants M016 and M030 of the tunnel receiver survive their test.
+     - M030 changes the reserved cell stored for a context that is not open,
+       and M016 the route mask in the descriptor of a continuation cell,
+       which a reader takes only from a packet's first cell. Showing either
+       equivalent needs an invariant that the eqy strategy used here cannot
+       find, and no proof with it was written.
+   * - The equivalence proofs of mutants M017 and M029 cover ``N_LINKS`` = 4
+       only.
+     - At 24 links eqy did not finish for M017, and M029 was not tried.
    * - After a reset of the far end without a write of ``TUN_SESSION``, its first
        session number is 1 again. If the receiver was in session 1 and the first
        frame, the one with RESTART, is lost as well, a continuation can still join
