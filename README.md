@@ -88,9 +88,9 @@ a virtual environment under `build/` and runs the test command.
 | receive cell ownership, 4 cells, two queues | proved | unbounded k-induction proof passes | `make formal` |
 | crossbar progress at four ports | progress within a bound | distribution requests within 36 cycles, bounded, BMC to depth 42; other requests not proved (known issue) | `make formal`, `make -C formal known-failing` |
 | line and branch coverage per unit | at least 90% each | COVERAGE_FIGURE | `make coverage` |
-| mutants | every one killed, proved equivalent or waived (at most two) | 23 killed, 1 equivalent, 2 waived, 4 survivors out of CI (known issue) | `make mutants`, `dv/mutants/mutants.tsv` |
-| synthesis at 425 MHz, slow corner, before placement | no negative slack, at least 353 ps (15% of the period) in every unit | SYNTH_FIGURE | `make synth` |
-| cells per unit, `N_LINKS` = 24 | under about 45,000 | CELLS_FIGURE | `make synth` |
+| mutants | every one killed, proved equivalent or waived (at most two) | of 30 rows, 24 killed, 2 proved equivalent, 2 waived, 2 survivors out of CI (known issue) | `make mutants`, `dv/mutants/mutants.tsv` |
+| synthesis at 425 MHz, slow corner, before placement | no negative slack, at least 353 ps (15% of the period) in every unit | setup and hold met (worst hold slack 2.6 ps), every unit keeps 353 ps but the tunnel receiver, which keeps 59.2 ps (known issue), so `make synth` fails its margin check; crossbar 735.2 ps with no near-critical endpoint; see `syn/README.md` | `make synth` |
+| cells per unit, `N_LINKS` = 24 | under about 45,000 | 287,028 cells and 42 RAM macros; every unit under 45,000 but the tunnel receiver (81,971) and the tunnel transmitter (56,408), known issue | `make synth` |
 
 The full block is far above what a layout on this flow can take in one
 piece (about 30,000 cells route in an hour, and 60,000 cells need 18 GB), so
@@ -99,7 +99,17 @@ size where the unit holds under about 45,000 cells and at `N_LINKS` = 4
 otherwise. The units laid out so far close with every net routed, no router
 violation and positive setup and hold slack at both corners:
 
-LAYOUT_TABLE
+| unit | `N_LINKS` | cells | WC setup / hold WNS (ps) | BC setup / hold WNS (ps) | router violations, unrouted nets | source |
+| --- | --- | --- | --- | --- | --- | --- |
+| `syw_route` | 24 | 7,515 | 367.7 / 50.0 | 678.6 / 11.6 | 0, 0 | `make pnr UNIT=syw_route` |
+| `syw_tcode` | 24 | 2,960 | 410.2 / 13.2 | 708.1 / 9.3 | 0, 0 | `make pnr UNIT=syw_tcode` |
+| `syw_slot` | 24 | 7,439 | 657.6 / 54.7 | 1,153.3 / 20.1 | 0, 0 | `make pnr UNIT=syw_slot` |
+| `syw_port_in` (link 1) | 24 | 1,585 | 518.1 / 10.3 | 746.1 / 10.2 | 0, 0 | `make pnr UNIT=syw_port_in`, RTL before the registered start window |
+| `syw_guard` (link 1) | 24 | 785 | 429.0 / 10.7 | 702.1 / 13.0 | 0, 0 | `make pnr UNIT=syw_guard`, RTL before the registered start window |
+
+`syw_lnode`, `syw_xbar`, `syw_csr`, `syw_tun_tx` and `syw_tun_rx` (the last
+two at `N_LINKS` = 4) are not laid out yet. `syn/README.md` gives the full
+table, the constraints and the gate-level results.
 
 ## Status
 

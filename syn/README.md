@@ -62,59 +62,45 @@ the margin. The period is read from `constraint.sdc`.
 
 ## Area
 
-Every unit of `syw_top` that holds logic is kept under about 45,000 cells, so
-that a unit can be laid out on its own (the flow routes about 60,000 cells in
-18 GB). Two stores of the configuration block and the slot engine are held in
-register file macros to stay below that size.
+Every unit of `syw_top` that holds logic should stay under about 45,000
+cells, so that it can be laid out on its own (the flow routes about 60,000
+cells in 18 GB). Three stores are held in register file macros to that end.
 
 | Unit | Store | Macro |
 | --- | --- | --- |
 | `u_csr` | 137 counters of 32 bits, two to a word, fed by pre-counters of 8 to 12 bits in flops | one `fakeregfile_128x64` (70 words used) |
 | `u_slot` | both schedule banks, one row of each bank to a word | one `fakeregfile_64x64` (56 bits used) |
+| `u_tun_rx` | the free list of the 1,024 receive cells | eight `fakeregfile_128x64` |
 
 The schedule banks hold 3,584 bits, below the 4,096-bit limit under which a
-wrapper uses flops, so their wrapper instance sets `FLOP_LIMIT` to 0.
+wrapper uses flops, so their wrapper instance sets `FLOP_LIMIT` to 0. The
+tunnel receiver and the tunnel transmitter stay above the limit and are laid
+out at `N_LINKS` = 4 (see the known issues of the verification plan).
 
-Cells of the two units and their parts, measured by `make synth` at
-`N_LINKS` = 24:
-
-| Instance | Cells | Contents |
-| --- | --- | --- |
-| `u_csr` | 34,131 | APB decode, windows, read data |
-| `u_csr/u_port` | 18,941 | per-port registers |
-| `u_csr/u_count` | 12,993 | pre-counters, drain and read-modify-write, counter RAM |
-| `u_csr/u_global` | 1,738 | global and tunnel registers, interrupts |
-| `u_slot` | 6,980 | slot engine |
-| `u_slot/u_timer` | 4,185 | slot timer and corrections |
-| `u_slot/u_bank` | 2,031 | schedule register file and held rows |
-| `u_slot/u_div` | 440 | divider |
-
-A unit's figure includes its parts. The per-port registers are now the
-largest part of `u_csr`.
 ## Results
 
-Full size, `make synth`: 362,099 cells and 32 RAM macros. Setup and hold are
-met (worst hold slack 2.6 ps). The setup margin check fails on the tunnel
-receiver only.
+Full size, `make synth`: 287,028 cells and 42 RAM macros, area 68,933 um2.
+Setup and hold are met (worst hold slack 2.6 ps). The setup margin check
+fails on the tunnel receiver only, so `make synth` exits with an error.
 
-| Unit | Endpoints | Near critical | Worst setup slack (ps) | Worst path |
-| --- | --- | --- | --- | --- |
-| `u_tun_rx` | 17,595 | 80 | 175.6 | `u_parse/item_rd_reg` to `u_state/q_count_w_reg` |
-| `syw_top` (outputs) | 750 | 0 | 580.6 | `u_lnode/u_tx/index_reg` to `s_ln3_axis_tready` |
-| `u_csr` | 7,528 | 0 | 680.8 | `m_mac_axis_tready` to a global counter |
-| `u_port_in` (24) | 4,920 | 0 | 729.1 | `s_apb_pwrite` to `hol_expired_reg` |
-| `u_xbar` | 4,232 | 0 | 734.6 | `link_running` to an output arbiter's priority register |
-| `u_route` | 619 | 0 | 934.5 | `s_apb_pwrite` to a lookup index register |
-| `u_slot` | 4,227 | 0 | 964.2 | `s_apb_pwdata` to a schedule bank flop |
-| `u_guard` (24) | 1,728 | 0 | 1,031.6 | `link_error` to `tokens_reg` |
-| `u_tun_tx` | 10,100 | 0 | 1,044.5 | a lane's write position to `u_plan/staged_sum_reg` |
-| `u_lnode` | 909 | 0 | 1,074.6 | `u_tx/index_reg` to `u_tx/cand_valid_reg` |
-| `u_port_in_ln` | 80 | 0 | 1,380.0 | `u_tun_rx/u_parse/beat_phase_reg` to `hol_expired_reg` |
-| `u_tcode` | 269 | 0 | 1,490.0 | `tc_rx_tick` to `pending_reg` |
+| Unit | Cells | Endpoints | Near critical | Worst setup slack (ps) | Worst path |
+| --- | --- | --- | --- | --- | --- |
+| `u_tun_rx` | 81,971 | 13,274 | 220 | 59.2 | `u_parse/item_rd_reg` to the cell data RAM address |
+| `u_tun_tx` | 56,408 | 10,340 | 0 | 1,075.3 | a lane's release count to `u_plan/staged_sum_reg` |
+| `u_xbar` | 39,858 | 4,257 | 0 | 735.2 | `link_running` to an output's owner register |
+| `u_csr` | 34,243 | 4,736 | 0 | 892.4 | `s_apb_psel` to a counter's pending events |
+| `u_port_in` (24) | 34,157 | 4,920 | 0 | 605.3 | `s_apb_pwrite` to `hol_expired_reg` |
+| `u_guard` (24) | 17,352 | 1,728 | 0 | 1,031.6 | `link_error` to `tokens_reg` |
+| `u_lnode` | 7,592 | 909 | 0 | 1,092.3 | `u_tx/index_reg` to `u_tx/cand_reg` |
+| `u_slot` | 7,083 | 995 | 0 | 1,104.9 | `s_apb_psel` to a held schedule row |
+| `u_route` | 5,928 | 619 | 0 | 934.5 | `s_apb_pwrite` to a lookup index register |
+| `u_tcode` | 1,736 | 269 | 0 | 1,490.0 | `tc_rx_tick` to `pending_reg` |
+| `u_port_in_ln` | 698 | 80 | 0 | 1,393.9 | `u_tun_rx/u_parse/beat_first_reg` to `hol_expired_reg` |
+| `syw_top` (outputs) | 2 | 750 | 0 | 618.0 | `u_lnode/u_tx/index_reg` to `s_ln0_axis_tready` |
 
-The crossbar's request path no longer starts at the slot engine. Its worst
-path now runs from a port input through the keep stage into an output
-arbiter's priority register.
+The crossbar's request path no longer starts at the slot engine. The schedule
+is published from registers, each guard registers its start window, and the
+output arbitration is split into an offer and a keep stage.
 
 ## Limits
 
@@ -204,9 +190,13 @@ and utilization is that area over the core area.
 | `syw_tcode` | 24 | 2,960 | 0 | 324 | 56.8 % | 410.2 / 0 | 13.2 / 0 | 708.1 / 0 | 9.3 / 0 | 0 | 0 |
 | `syw_port_in` (link 1) | 24 | 1,585 | 0 | 206 | 43.6 % | 518.1 / 0 | 10.3 / 0 | 746.1 / 0 | 10.2 / 0 | 0 | 0 |
 | `syw_guard` (link 1) | 24 | 785 | 0 | 96 | 44.2 % | 429.0 / 0 | 10.7 / 0 | 702.1 / 0 | 13.0 / 0 | 0 | 0 |
+| `syw_slot` | 24 | 7,439 | 1 | 1,202 | 42.8 % | 657.6 / 0 | 54.7 / 0 | 1,153.3 / 0 | 20.1 / 0 | 0 | 0 |
 
-The units that are not listed (`syw_lnode`, `syw_slot`, `syw_xbar`,
-`syw_tun_tx`, `syw_tun_rx` and `syw_csr`) have not been laid out yet.
+The `syw_port_in` and `syw_guard` rows come from the RTL before the guard's
+start window was registered and the schedule was published from flops, and
+the other rows from the RTL as it stands. The units that are not listed
+(`syw_lnode`, `syw_xbar`, `syw_tun_tx`, `syw_tun_rx` and `syw_csr`) have not
+been laid out yet.
 
 In `syw_route` the worst path that starts at `rst_n` has 1,226 ps of setup
 slack at WC and 21 ps of hold slack at BC.
@@ -215,9 +205,10 @@ The following units are laid out at `N_LINKS` = 4, because their
 synthesized size at `N_LINKS` = 24 is above about 45,000 cells, more than a
 layout on this machine can route in memory and time.
 
-| Unit | Cells at `N_LINKS` = 24 after synthesis |
+| Unit | Cells at `N_LINKS` = 24 after synthesis (`make synth`) |
 | --- | --- |
-| `syw_tun_tx` | 51,949 |
+| `syw_tun_rx` | 81,971 |
+| `syw_tun_tx` | 56,408 |
 
 ### Layout limits
 
@@ -263,10 +254,10 @@ checked for unknowns by the test itself.
 | Check | Result | Target |
 | --- | --- | --- |
 | `dv/gate/test_gate.py` | passes, 9 of 9 packets delivered as the model expects, 5.9 us simulated | `make gate` |
-| `dv/gate/syw_gate_reset_tb.v` | fails, `m_mac_axis_tlast` is unknown in each of the 200 cycles after reset, and every other control output is known | `make gate` |
+| `dv/gate/syw_gate_reset_tb.v` | failed, `m_mac_axis_tlast` was unknown in each of the 200 cycles after reset, and every other control output was known | `make gate` |
 
-The unknown `tlast` comes from the MAC stage of the tunnel transmitter
-(`syw_tun_tx_mac`). It drives `m_mac_axis_tlast` from `abort_reg` and bit 72
-of the beat FIFO's data output, and the FIFO's data is not reset, so after
-reset `tlast` is unknown while `m_mac_axis_tvalid` is low.
-The test stays in and fails until the RTL is changed.
+The unknown `tlast` came from the MAC stage of the tunnel transmitter
+(`syw_tun_tx_mac`), which drove `m_mac_axis_tlast` from bit 72 of the beat
+FIFO's data output, whose contents are not reset. `tlast` is now low while
+no beat is offered. `make gate` has not been run since that change, so both
+results above are from the RTL before it.
