@@ -334,13 +334,12 @@ exclusion that matches nothing, on a cover point of the plan that is in no
 checker and on a missed cover point that is not listed under known issues.
 Missed lines and branches are written to ``build/cov/missed.txt``.
 
-The figures below were measured on ``make coverage`` over the unit, model,
-scheduling and 4-link top-level entries. The entries listed under known
-issues are not counted. Every unit is above
-both limits, and every cover point is hit except ``c_every_cell_reused``
-(see known issues). The remaining misses are mostly ``default`` arms of full
-state ``case`` statements and the receive parser's malformed-record and
-input FIFO overflow paths.
+The figures below were measured on ``make coverage`` over the unit, model
+and top-level entries, without the top-level entries at ``N_LINKS`` = 24,
+which the coverage run skips (see known issues). Every unit is above both
+limits, and every cover point is hit except ``c_every_cell_reused`` (see
+known issues). The remaining misses are mostly ``default`` arms of full
+state ``case`` statements and rare paths of the receive parser.
 
 .. list-table:: Coverage measured on ``make coverage``
    :header-rows: 1
@@ -349,13 +348,13 @@ input FIFO overflow paths.
      - Lines hit
      - Branches hit
    * - csr
-     - 366 of 367 (99.7%)
-     - 135 of 136 (99.3%)
+     - 421 of 422 (99.8%)
+     - 165 of 166 (99.4%)
    * - fifo
      - 24 of 24 (100.0%)
      - 11 of 11 (100.0%)
    * - guard
-     - 55 of 55 (100.0%)
+     - 69 of 69 (100.0%)
      - 27 of 28 (96.4%)
    * - lnode
      - 223 of 223 (100.0%)
@@ -373,23 +372,23 @@ input FIFO overflow paths.
      - 12 of 12 (100.0%)
      - 6 of 6 (100.0%)
    * - slot
-     - 261 of 264 (98.9%)
-     - 111 of 114 (97.4%)
+     - 290 of 293 (99.0%)
+     - 131 of 134 (97.8%)
    * - tcode
      - 60 of 60 (100.0%)
      - 17 of 17 (100.0%)
    * - tun_rx
-     - 909 of 936 (97.1%)
-     - 300 of 316 (94.9%)
+     - 990 of 1,008 (98.2%)
+     - 329 of 340 (96.8%)
    * - tun_tx
-     - 668 of 672 (99.4%)
-     - 192 of 194 (99.0%)
+     - 683 of 687 (99.4%)
+     - 194 of 196 (99.0%)
    * - xbar
-     - 123 of 123 (100.0%)
-     - 30 of 30 (100.0%)
+     - 137 of 137 (100.0%)
+     - 34 of 34 (100.0%)
    * - all units
-     - 2,958 of 2,993 (98.8%)
-     - 1,010 of 1,033 (97.8%)
+     - 3,166 of 3,192 (99.2%)
+     - 1,095 of 1,113 (98.4%)
 
 Cover points
 ------------
@@ -678,10 +677,10 @@ weakness found by probing or reasoning, with its reason.
        full-size random test); they are reported as skipped.
      - An instrumented full-size top model took more than an hour to build on a
        loaded machine.
-   * - Cover point ``c_every_cell_reused`` may be missed by the tun_rx unit case
-       ``cells_reused``.
-     - It was missed with the bitmap allocator, which gave out the lowest free
-       cell. The free list gives cells out in the order they were freed.
+   * - Cover point ``c_every_cell_reused`` is missed: no test takes every
+       receive cell twice.
+     - The tun_rx unit case ``cells_reused`` does not run long enough with
+       the free list, which gives cells out in the order they were freed.
    * - Mutants M016 and M030 of the tunnel receiver survive their test.
      - M030 changes the reserved cell stored for a context that is not open,
        and M016 the route mask in the descriptor of a continuation cell,

@@ -87,7 +87,7 @@ a virtual environment under `build/` and runs the test command.
 | input port stream, 4-entry FIFO | proved | bounded, BMC to depth 14 passes | `make formal` |
 | receive cell ownership, 4 cells, two queues | proved | unbounded k-induction proof passes | `make formal` |
 | crossbar progress at four ports | progress within a bound | distribution requests within 36 cycles, bounded, BMC to depth 42; other requests not proved (known issue) | `make formal`, `make -C formal known-failing` |
-| line and branch coverage per unit | at least 90% each | COVERAGE_FIGURE | `make coverage` |
+| line and branch coverage per unit | at least 90% each | lowest unit 99.0% of lines (slot) and 96.4% of branches (guard), 99.2% and 98.4% over all units; 26 of 27 cover points hit, `c_every_cell_reused` missed (known issue); the 24-link top-level models are left out | `make coverage` |
 | mutants | every one killed, proved equivalent or waived (at most two) | of 30 rows, 24 killed, 2 proved equivalent, 2 waived, 2 survivors out of CI (known issue) | `make mutants`, `dv/mutants/mutants.tsv` |
 | synthesis at 425 MHz, slow corner, before placement | no negative slack, at least 353 ps (15% of the period) in every unit | setup and hold met (worst hold slack 2.6 ps), every unit keeps 353 ps but the tunnel receiver, which keeps 59.2 ps (known issue), so `make synth` fails its margin check; crossbar 735.2 ps with no near-critical endpoint; see `syn/README.md` | `make synth` |
 | cells per unit, `N_LINKS` = 24 | under about 45,000 | 287,028 cells and 42 RAM macros; every unit under 45,000 but the tunnel receiver (81,971) and the tunnel transmitter (56,408), known issue | `make synth` |
