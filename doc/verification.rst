@@ -619,10 +619,11 @@ weakness found by probing or reasoning, with its reason.
        the parser, writer and state units hold about 30,000 more. A further cut needs
        reader control shared in time. Both units are to be laid out at
        ``N_LINKS`` = 4.
-   * - ``make pnr`` has finished for ``syw_route``, ``syw_tcode``, ``syw_port_in``
-       and ``syw_guard`` only, and the last two were laid out from the RTL before
-       the registered start window. ``syw_slot``, ``syw_lnode``, ``syw_xbar``,
-       ``syw_csr``, ``syw_tun_tx`` and ``syw_tun_rx`` have no layout result.
+   * - ``make pnr`` has finished for ``syw_route``, ``syw_tcode``, ``syw_slot``,
+       ``syw_lnode``, ``syw_port_in`` and ``syw_guard`` only, and the last two
+       were laid out from the RTL before the registered start window.
+       ``syw_xbar``, ``syw_csr``, ``syw_tun_tx`` and ``syw_tun_rx`` have no
+       layout result.
      - About 30,000 cells route in an hour on this machine when it is not
        loaded, and the units changed by the timing and area work were not ready
        before the end of the runs.

@@ -104,11 +104,12 @@ violation and positive setup and hold slack at both corners:
 | `syw_route` | 24 | 7,515 | 367.7 / 50.0 | 678.6 / 11.6 | 0, 0 | `make pnr UNIT=syw_route` |
 | `syw_tcode` | 24 | 2,960 | 410.2 / 13.2 | 708.1 / 9.3 | 0, 0 | `make pnr UNIT=syw_tcode` |
 | `syw_slot` | 24 | 7,439 | 657.6 / 54.7 | 1,153.3 / 20.1 | 0, 0 | `make pnr UNIT=syw_slot` |
+| `syw_lnode` | 24 | 8,035 | 189.1 / 41.1 | 571.5 / 20.0 | 0, 0 | `make pnr UNIT=syw_lnode` |
 | `syw_port_in` (link 1) | 24 | 1,585 | 518.1 / 10.3 | 746.1 / 10.2 | 0, 0 | `make pnr UNIT=syw_port_in`, RTL before the registered start window |
 | `syw_guard` (link 1) | 24 | 785 | 429.0 / 10.7 | 702.1 / 13.0 | 0, 0 | `make pnr UNIT=syw_guard`, RTL before the registered start window |
 
-`syw_lnode`, `syw_xbar`, `syw_csr`, `syw_tun_tx` and `syw_tun_rx` (the last
-two at `N_LINKS` = 4) are not laid out yet. `syn/README.md` gives the full
+`syw_xbar`, `syw_csr`, `syw_tun_tx` and `syw_tun_rx` (the last two at
+`N_LINKS` = 4) are not laid out yet. `syn/README.md` gives the full
 table, the constraints and the gate-level results.
 
 ## Status

@@ -191,12 +191,13 @@ and utilization is that area over the core area.
 | `syw_port_in` (link 1) | 24 | 1,585 | 0 | 206 | 43.6 % | 518.1 / 0 | 10.3 / 0 | 746.1 / 0 | 10.2 / 0 | 0 | 0 |
 | `syw_guard` (link 1) | 24 | 785 | 0 | 96 | 44.2 % | 429.0 / 0 | 10.7 / 0 | 702.1 / 0 | 13.0 / 0 | 0 | 0 |
 | `syw_slot` | 24 | 7,439 | 1 | 1,202 | 42.8 % | 657.6 / 0 | 54.7 / 0 | 1,153.3 / 0 | 20.1 / 0 | 0 | 0 |
+| `syw_lnode` | 24 | 8,035 | 0 | 980 | 42.2 % | 189.1 / 0 | 41.1 / 0 | 571.5 / 0 | 20.0 / 0 | 0 | 0 |
 
 The `syw_port_in` and `syw_guard` rows come from the RTL before the guard's
 start window was registered and the schedule was published from flops, and
 the other rows from the RTL as it stands. The units that are not listed
-(`syw_lnode`, `syw_xbar`, `syw_tun_tx`, `syw_tun_rx` and `syw_csr`) have not
-been laid out yet.
+(`syw_xbar`, `syw_tun_tx`, `syw_tun_rx` and `syw_csr`) have not been laid
+out yet.
 
 In `syw_route` the worst path that starts at `rst_n` has 1,226 ps of setup
 slack at WC and 21 ps of hold slack at BC.
