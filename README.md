@@ -62,7 +62,7 @@ make lint test elab formal mutants coverage
 | `make random-soak SEEDS=20` | the full-size random test of `dv/top/test_full.py` (24 links, scheduling, guards, slave timing, local node and the tunnel looped back through a lossy MAC) on seeds 101 onward, two at a time (`SOAK_JOBS`); `SYW_FULL_CYCLES` sets the simulated cycles of traffic per seed (not in CI) |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy and run against its test |
-| `make formal` | SymbiYosys proofs at small sizes: crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership, about 3 minutes; `make -C formal known-failing` runs the proofs that fail on the current RTL |
+| `make formal` | SymbiYosys proofs at small sizes: crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership, about 6 minutes on a loaded machine; `make -C formal known-failing` runs the proofs that fail on the current RTL |
 | `make model` | Murphi models of the tunnel protocol, installs `rumur` (not in CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA at the slow corner, about 25 minutes (not in CI) |
 | `make pnr UNIT=<unit>` | ASAP7 layout of one unit of `syw_top` to the final routed design, timed at the slow and fast corners, see `syn/README.md` (not in CI) |
