@@ -814,7 +814,7 @@ Global registers
      - ID
      - RO
      - [31:8] block code ``0x535957`` (``SYW``), [7:4] major version,
-       [3:0] minor version; this version 0.3 reads ``0x53595703``
+       [3:0] minor version; release 1.0 reads ``0x53595710``
    * - 0x004
      - PARAMS
      - RO

@@ -103,8 +103,8 @@ module syw_csr_global #(
 
   // reset values and limits
   localparam [23:0] ID_CODE = 24'h53_5957;
-  localparam [3:0] VERSION_MAJOR = 4'd0;
-  localparam [3:0] VERSION_MINOR = 4'd3;
+  localparam [3:0] VERSION_MAJOR = 4'd1;
+  localparam [3:0] VERSION_MINOR = 4'd0;
   localparam [31:0] ID_VALUE = {ID_CODE, VERSION_MAJOR, VERSION_MINOR};
   localparam [`SYW_DTS_W-1:0] DTS_RESET = 34'd4250 << `SYW_DTS_FRAC_W;
   localparam [`SYW_CTS_W-1:0] CTS_RESET = 7'd16;

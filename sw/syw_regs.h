@@ -3,7 +3,7 @@
 
 /* global registers */
 #define SYW_ID                0x000u
-#define SYW_ID_VALUE          0x53595703u
+#define SYW_ID_VALUE          0x53595710u
 #define SYW_ID_CODE(v)        (((v) >> 8) & 0xFFFFFFu)
 #define SYW_ID_MAJOR(v)       (((v) >> 4) & 0xFu)
 #define SYW_ID_MINOR(v)       ((v) & 0xFu)

@@ -9,7 +9,7 @@ from tunnel_common import idle_free_errors, tunnel_on
 
 
 RESET_VALUES = [
-    ("ID", 0x53595703),
+    ("ID", 0x53595710),
     ("CTRL", 0),
     ("DTS_INT", 4250),
     ("DTS_FRAC", 0),

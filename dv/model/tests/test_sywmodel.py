@@ -25,8 +25,8 @@ from sywmodel.tunnel import FrameError  # noqa: E402
 
 
 def test_register_header():
-    assert REGS.ID_VALUE == 0x53595703
-    assert (REGS.ID_CODE(REGS.ID_VALUE), REGS.ID_MAJOR(REGS.ID_VALUE), REGS.ID_MINOR(REGS.ID_VALUE)) == (0x535957, 0, 3)
+    assert REGS.ID_VALUE == 0x53595710
+    assert (REGS.ID_CODE(REGS.ID_VALUE), REGS.ID_MAJOR(REGS.ID_VALUE), REGS.ID_MINOR(REGS.ID_VALUE)) == (0x535957, 1, 0)
     assert REGS.PORT_CTRL(26) == 0x720
     assert REGS.PCNT_DRAIN(26) == 0x800 + 0x10 * 25 + 0xC
     assert REGS.GCNT(REGS.GCNT_RX_TIMEOUT) == 0xA88
