@@ -90,7 +90,8 @@ its fix.
        lost, while unscheduled packets behind it pass.
      - medium
      - Loss of synchronization closes the window on fail-closed ports only.
-     - ``test_sched.py::test_guard`` (sync loss in flight)
+     - ``test_sched.py::test_third_irrelevant_code_in_flight``, guard unit
+       ``sync_loss_mid_packet``
    * - 10
      - Two table copies give the tunnel 0.19 lookups a cycle, and a frame of
        short records overflows the 64-beat receive FIFO.
@@ -118,7 +119,8 @@ its fix.
      - low
      - Range check, end-queue backpressure, FIFO behind the RAM wrapper,
        ordering stated.
-     - slot unit range tests, tun_tx unit ``empty_packets_and_late_end``, RAM wrapper tests
+     - slot unit ``range_low`` and ``range_high_and_long_slot``, tun_tx unit
+       ``empty_packets_and_late_end``, ``test_port_route.py::test_ram``
    * - R1
      - 24 long packets arriving interleaved through the tunnel exhaust the
        64 KiB buffer, because each packet stays private until its last
@@ -211,9 +213,11 @@ its fix.
      - The code-to-publication delay grows from 4 to 5 cycles, and the
        top-level slot tests still assume 4.
      - low
-     - None in the design. The top-level constant must follow, and the
-       cases that fail until it does are listed as known issues.
-     - ``test_sched.py`` (see the known issues)
+     - None in the design. The top-level slot tests take the delay as two
+       cycles to the engine plus the reference model's publication delay of
+       3 cycles.
+     - ``test_sched.py::test_code_at_last_slot_expiry``,
+       ``test_time_code_corners`` and ``test_guard``
    * - C1
      - Counter reads wait for the RAM pipeline, while the register map still
        says that every register access completes in its access phase, so
