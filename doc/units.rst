@@ -11,46 +11,60 @@ ports is in the interface specification.
    :header-rows: 1
 
    * - Unit
+     - Parameters
      - Instances
      - Function
    * - ``syw_port_in``
-     - one per link, one for the local node
-     - input FIFO (none on the local node port), leading character, route
-       request, header deletion, EEP on link error, head-of-line timeout,
-       spill
+     - ``N_LINKS``, ``PORT``, ``HAS_FIFO``, ``FIFO_DEPTH_LOG2`` (3)
+     - one per link (``HAS_FIFO`` = 1), one for the local node
+       (``HAS_FIFO`` = 0)
+     - input FIFO of 8 characters (none on the local node port), leading
+       character, route request, header deletion, EEP on link error,
+       head-of-line timeout, spill
    * - ``syw_guard``
+     - ``N_LINKS``, ``PORT``
      - one per link
      - slot check, leaky bucket, start window, maximum length, slot overrun
    * - ``syw_route``
+     - ``N_LINKS``
      - 1
-     - routing table in four RAM copies, lookup arbitration, allowed masks,
-       group-adaptive member filter
+     - routing table in up to four RAM copies, lookup arbitration, allowed
+       masks, group-adaptive member filter
    * - ``syw_xbar``
+     - ``N_LINKS``
      - 1
      - per-output round-robin, data path, distribution reservation, output
        stages, link-down drain, tunnel lanes
    * - ``syw_tcode``
+     - ``N_LINKS``
      - 1
      - time counter, forwarding rule, master generation, enables
    * - ``syw_slot``
+     - ``N_LINKS``
      - 1
      - slot timer, corrections, relevancy window, watchdogs, divider,
        schedule banks
    * - ``syw_lnode``
+     - ``N_LINKS``
      - 1
      - transport scheduler into port 25, protocol map from output 25
    * - ``syw_tun_tx``
+     - ``N_LINKS``
      - 1
      - staging, records, frames built whole in a frame buffer, sequence
        and session numbers, flush
    * - ``syw_tun_rx``
+     - ``N_LINKS``
      - 1
      - filter, parser, sequence and session check, reassembly buffer,
        queues, readers
    * - ``syw_csr``
+     - ``N_LINKS``
      - 1
      - APB slave, registers, table windows, counters, interrupts
    * - ``syw_fifo``, ``syw_rr_arb``, ``syw_ram_1rw``, ``syw_ram_1r1w``
+     - ``WIDTH`` and ``DEPTH_LOG2``, ``N``, ``WORDS``, ``WIDTH`` and
+       ``ADDR_W`` (and ``FLOP_LIMIT`` on ``syw_ram_1r1w``)
      - shared
      - flop FIFO, round-robin arbiter, RAM wrappers
 
@@ -77,13 +91,14 @@ distribution: the whole entry mask), ``resp_multi`` is the distribution bit
 and ``resp_delete`` the header-deletion bit.
 
 Copy 0 serves sources 1 to 8, copy 1 sources 9 to 16, copy 2 sources 17 to
-24 and copy 3 the local node and the tunnel. Each copy accepts at most one
-lookup a cycle, round-robin among its waiting sources.
+24 and copy 3 the local node and the tunnel. A copy with no link source is
+left out, so ``N_LINKS`` = 4 has copies 0 and 3 only. Each copy accepts at
+most one lookup a cycle, round-robin among its waiting sources.
 
 The table window is a request held until a one-cycle ``tbl_ack``.
 ``tbl_addr`` carries the logical address (32 to 255), as ``lookup_addr``
 does. A write
-goes to all four copies in its ack cycle and takes that cycle from their
+goes to every copy in its ack cycle and takes that cycle from their
 lookups. A read uses copy 3, and ``tbl_rdata`` is valid in the ack cycle.
 Entry data is the mask in bits ``N_LINKS+1:0``, then the deletion bit, the
 distribution bit and the valid bit.
