@@ -76,8 +76,8 @@ each time-code value vector and bits 2(*l*-1) to 2*l*-1 of each flag vector.
    * - ``s_apb_*``
      - in
      - APB4 slave: ``psel``, ``penable``, ``pwrite``, ``paddr`` (16 bits),
-       ``pwdata``, ``pstrb``, ``pprot``; out ``prdata``, ``pready``,
-       ``pslverr``
+       ``pwdata`` (32), ``pstrb`` (4), ``pprot`` (3); out ``prdata`` (32),
+       ``pready``, ``pslverr``
    * - ``irq``
      - out
      - level interrupt, high while any enabled status bit is set
