@@ -612,7 +612,7 @@ weakness found by probing or reasoning, with its reason.
        margin (67 ps in a synthesis of the unit alone, -48 ps in the first version
        of that path). A register on the cell RAM command would add a cycle to the
        writer, which the readers' wait bound assumes, and was not made.
-   * - ``u_tun_rx`` (81,874 cells) and ``u_tun_tx`` (56,350 cells) are above the
+   * - ``u_tun_rx`` (81,971 cells) and ``u_tun_tx`` (56,408 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
      - The 26 readers are about 1,760 cells each after the shared read path, and
