@@ -782,7 +782,8 @@ takes effect between frames. A frame that fails the filter is counted as
 ignored even when it is marked bad, and a frame that ends before its Ethernet
 header is complete is ignored. A frame is also malformed if a data record has
 source port 0 or above ``N_LINKS``\ +1 or a length above 256, or if the
-frame holds more than one time-code record. Receive events of a frame are
+frame holds more than one time-code record. The bits that a record header
+keeps at zero are not checked on receive. Receive events of a frame are
 counted after its commit, one a cycle and event.
 
 The receive stream of the throughput target offers about 110% of what the
