@@ -41,7 +41,6 @@
 `define SYW_CTS_W 7
 `define SYW_SLOT_W 6
 `define SYW_SLOT_ROWS 64
-`define SYW_SLOT_LEAD 2
 `define SYW_TOL_W 16
 `define SYW_DTS_CFG_MIN 34'd262144
 `define SYW_DTS_CFG_MAX 34'd10880000000
