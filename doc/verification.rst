@@ -583,13 +583,40 @@ drawn across the units by ``dv/mutants/draw.py`` and planted in copies by
 first draw gave 30 rows. Row M005 is dropped, because its line is gone since
 the receive cell allocator became a free list, and a second draw of one
 control line added M031, so 30 rows are in the set. Of these, 24 are killed
-by their unit's test, two are proved equivalent by eqy at ``N_LINKS`` = 4
-(M017 on the crossbar, M029 on the tunnel receiver), two (M009, M010) are
-waived with the reasons in the table, and two rows of the tunnel receiver
-(M016, M030) survive and stay out of CI until a test kills them or a proof
-shows them equivalent. M031, which lets the receive input FIFO take a beat
-when full, is killed by the tun_rx unit case ``mac_overrun``, in which the
-MAC breaks its beat contract.
+by their unit's test, two are proved equivalent at ``N_LINKS`` = 24 (M017 on
+the crossbar, M029 on the tunnel receiver), two (M009, M010) are waived with
+the reasons in the table, and two rows of the tunnel receiver (M016, M030)
+survive and stay out of CI until a test kills them or a proof shows them
+equivalent. M031, which lets the receive input FIFO take a beat when full, is
+killed by the tun_rx unit case ``mac_overrun``, in which the MAC breaks its
+beat contract.
+
+``make mutants`` runs the proof of an equivalent row in place of its test
+and fails when the proof does not pass. Each proof is a Yosys ``equiv_make``
+and ``equiv_simple`` script in ``dv/mutants/equivalence`` that compares the
+unmutated unit with the planted copy at ``N_LINKS`` = 24. The changed signal
+is left unmatched, so every matched register, output and submodule input of
+the two designs must be shown equal through it. Both faults only change a value
+that is masked where it is read, so no invariant is needed, and each proof
+takes about two minutes on one core (``make mutants``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Why it cannot matter
+   * - M017
+     - bit ``N_LINKS+1`` of ``lane_owned`` in ``syw_xbar``, the tunnel queue
+       input, set to 1
+     - The bit is read only in that input's ready term, together with bit
+       ``N_LINKS+1`` of ``lane_ready``, which is the constant 1 because the
+       tunnel queue has no lane.
+   * - M029
+     - the default cell RAM address of ``syw_tun_rx_write`` set to all ones
+     - The RAM takes the writer's address only while ``data_we`` is
+       asserted, and every path that asserts ``data_we`` also sets the
+       address.
 
 Known issues
 ------------
@@ -686,11 +713,13 @@ weakness found by probing or reasoning, with its reason.
      - M030 changes the reserved cell stored for a context that is not open,
        and M016 the route mask in the descriptor of a continuation cell,
        which a reader takes only from a packet's first cell. Showing either
-       equivalent needs an invariant that the eqy strategy used here cannot
-       find, and no proof with it was written.
-   * - The equivalence proofs of mutants M017 and M029 cover ``N_LINKS`` = 4
-       only.
-     - At 24 links eqy did not finish for M017, and M029 was not tried.
+       equivalent needs an invariant on the receive state, which an
+       equivalence check from matched registers cannot find, and no proof
+       with it was written.
+   * - The equivalence proofs of mutants M017 and M029 are run at
+       ``N_LINKS`` = 24 only.
+     - Both faults are masked at every size for the reasons given under
+       Mutants, but no proof is run at the other sizes from 2 to 23.
    * - After a reset of the far end without a write of ``TUN_SESSION``, its first
        session number is 1 again. If the receiver was in session 1 and the first
        frame, the one with RESTART, is lost as well, a continuation can still join

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -15,6 +16,8 @@ from draw import ROOT, TABLE, read_table, write_table
 COPIED = ("rtl", "dv", "sw")
 IGNORED = shutil.ignore_patterns("__pycache__", ".pytest_cache", "sim_build", "*.xml", "*.pyc")
 KEPT_STATUS = ("equivalent", "waived", "dropped")
+PROOF = re.compile(r"equivalent: (?P<script>\S+) at N_LINKS = (?P<size>\d+)")
+PROVEN = "Equivalence successfully proven!"
 WAIVER_LIMIT = 2
 
 # Written into every copy. It marks a failed build, because cocotb raises the
@@ -44,9 +47,12 @@ live = set()
 live_lock = threading.Lock()
 
 
-def prepare(work, build_jobs):
+def prepare(work, build_jobs, proof=False):
     if work.exists():
         shutil.rmtree(work)
+    if proof:
+        shutil.copytree(ROOT / "rtl", work / "rtl", ignore=IGNORED)
+        return
     for name in COPIED:
         shutil.copytree(ROOT / name, work / name, ignore=IGNORED)
     (work / "conftest.py").write_text(CONFTEST.format(build_jobs=build_jobs))
@@ -67,6 +73,25 @@ def plant(work, row):
     return True
 
 
+def call(command, work, log_name, timeout, environment=None):
+    """Exit code of the command, None when it was stopped at the time-out."""
+    with open(work / log_name, "w") as log:
+        process = subprocess.Popen(
+            command, cwd=work, env=environment, stdout=log, stderr=subprocess.STDOUT, start_new_session=True
+        )
+        with live_lock:
+            live.add(process)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+        finally:
+            with live_lock:
+                live.discard(process)
+
+
 def run_test(work, test, timeout):
     command = [sys.executable, "-m", "pytest", "-q", "-x", "-p", "no:cacheprovider", "-p", "no:xdist", *test.split()]
 
@@ -75,21 +100,7 @@ def run_test(work, test, timeout):
     environment = dict(os.environ, COCOTB_MAX_FAILURES="1")
 
     start = time.monotonic()
-    with open(work / "pytest.log", "w") as log:
-        process = subprocess.Popen(
-            command, cwd=work, env=environment, stdout=log, stderr=subprocess.STDOUT, start_new_session=True
-        )
-        with live_lock:
-            live.add(process)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
-        finally:
-            with live_lock:
-                live.discard(process)
+    code = call(command, work, "pytest.log", timeout, environment)
     seconds = time.monotonic() - start
 
     if code is None:
@@ -103,10 +114,47 @@ def run_test(work, test, timeout):
     return "no-kill", f"pytest exit {code}", seconds
 
 
+def run_proof(work, status, timeout):
+    """Check the equivalence proof named in the status on the planted copy."""
+    match = PROOF.fullmatch(status)
+    if not match:
+        return "not proved", "status names no proof script and size", 0.0
+    script = ROOT / match["script"]
+    if not script.exists():
+        return "not proved", f"no script {match['script']}", 0.0
+    sizes = set(re.findall(r"chparam -set N_LINKS (\d+)", script.read_text()))
+    if sizes != {match["size"]}:
+        return "not proved", f"{script.name} does not run at N_LINKS = {match['size']}", 0.0
+
+    # gold is the unmutated rtl, gate the planted copy
+    (work / "gold").symlink_to(ROOT / "rtl")
+    (work / "gate").symlink_to("rtl")
+
+    start = time.monotonic()
+    try:
+        code = call(["yosys", "-q", "-l", "proof.log", "-s", str(script)], work, "yosys.log", timeout)
+    except FileNotFoundError:
+        return "not proved", "no yosys", 0.0
+    seconds = time.monotonic() - start
+
+    log = work / "proof.log"
+    if code is None:
+        return "not proved", f"time-out after {timeout} s", seconds
+    if code != 0 or not log.exists() or PROVEN not in log.read_text():
+        return "not proved", f"yosys exit {code}, see {log}", seconds
+    return "proved", "", seconds
+
+
 def run_row(row, args):
     work = args.out / row["id"]
-    prepare(work, args.build_jobs)
-    if row.get("baseline"):
+    proof = not row.get("baseline") and row["status"].startswith("equivalent")
+    prepare(work, args.build_jobs, proof)
+    if proof:
+        if plant(work, row):
+            outcome = run_proof(work, row["status"], args.timeout)
+        else:
+            outcome = ("not proved", "line gone", 0.0)
+    elif row.get("baseline"):
         outcome = run_test(work, row["test"], args.timeout)
     elif not plant(work, row):
         outcome = ("no-kill", "line gone", 0.0)
@@ -136,6 +184,9 @@ def failures(rows, results):
         if row.get("baseline"):
             if result != "passed":
                 reasons.append(f"unmutated copy, {row['test']} {outcome}")
+        elif row["status"].startswith("equivalent"):
+            if row["ci"] == "yes" and result != "proved":
+                reasons.append(f"{row['id']} is in CI as equivalent and {outcome}")
         elif row["ci"] == "yes" and result != "killed" and not row["status"].startswith(KEPT_STATUS):
             reasons.append(f"{row['id']} is in CI and {outcome}")
     return reasons
