@@ -10,6 +10,9 @@ VERSION = 0x02
 MIN_FRAME = 60
 SEGMENT_MAX = 256
 HEADER_BYTES = 8
+ETHER_HEADER = 14
+TAG_BYTES = 4
+TPID = 0x8100
 REC_DATA = 0b01
 REC_TCODE = 0b10
 FLAG_RESTART = 0x01
@@ -127,18 +130,24 @@ def build_frame(config, sequence, records, dst=None, src=None, ethertype=None,
     return data
 
 
+class ShortFrame(FrameError):
+    pass
+
+
 def parse_header(data):
     """Ethernet and 802.1Q fields through scapy, and the tunnel payload."""
-    if len(data) < 14:
-        raise FrameError("frame shorter than its Ethernet header")
+    if len(data) < ETHER_HEADER:
+        raise ShortFrame(f"frame of {len(data)} bytes ends in its Ethernet header")
     packet = Ether(bytes(data))
     frame = Frame(mac_value(packet.dst), mac_value(packet.src), packet.type, length=len(data))
+    if packet.type == TPID and len(data) < ETHER_HEADER + TAG_BYTES:
+        raise ShortFrame(f"frame of {len(data)} bytes ends in its 802.1Q tag")
     layer = packet.payload
-    offset = 14
-    if packet.type == 0x8100 and isinstance(layer, Dot1Q):
+    offset = ETHER_HEADER
+    if packet.type == TPID and isinstance(layer, Dot1Q):
         frame.vlan = layer.prio << 13 | layer.dei << 12 | layer.vlan
         frame.ethertype = layer.type
-        offset = 18
+        offset = ETHER_HEADER + TAG_BYTES
     return frame, bytes(data[offset:])
 
 
@@ -167,10 +176,12 @@ def parse_frame(data, strict=False):
         if kind == REC_DATA:
             length = word & 0x7FF
             source = word >> 25 & 0x1F
+            if length > SEGMENT_MAX:
+                raise FrameError(f"data record of {length} bytes")
             if offset + length > len(payload):
                 raise FrameError("record runs past the frame")
             if strict:
-                if length > SEGMENT_MAX or word >> 11 & 0x7FF:
+                if word >> 11 & 0x7FF:
                     raise FrameError(f"bad data record header {word:#010x}")
                 pad = payload[offset + length : offset + length + (-length % 4)]
                 if any(pad):
@@ -342,9 +353,9 @@ class TunnelReceiver:
             return "ignored"
         try:
             header, _ = parse_header(data)
-        except FrameError:
-            self._count("bad")
-            return "bad"
+        except ShortFrame:
+            self._count("ignored")
+            return "ignored"
         config = self.config
         tag_ok = (
             header.vlan is not None and (header.vlan & 0xFFF) == (config.tci & 0xFFF)
@@ -360,6 +371,10 @@ class TunnelReceiver:
         try:
             frame = parse_frame(data)
         except FrameError:
+            self._count("bad")
+            return "bad"
+        sources = [r.source for r in frame.records if isinstance(r, DataRecord)]
+        if any(not 1 <= source <= self.router.local_port for source in sources):
             self._count("bad")
             return "bad"
         self._count("good")

@@ -263,6 +263,116 @@ def test_receive_gap_and_orphan():
     assert receiver.counts["spill"] == 1
 
 
+def receiver_with_open_packet(config):
+    receiver = TunnelReceiver(config, Router(4))
+    receiver.set_on(True)
+    head = DataRecord(2, bytes([3, 1, 2]), first=True, last=False)
+    assert receiver.frame(build_frame(config, 0, [head], dst=config.local, session=1)) == "good"
+    return receiver
+
+
+def state(receiver):
+    return (dict(receiver.counts), receiver.session, receiver.expected, list(receiver.contexts),
+            {port: list(queue) for port, queue in receiver.queues.items()})
+
+
+def test_receive_short_frames():
+    config = TunnelConfig()
+    receiver = receiver_with_open_packet(config)
+    tail = DataRecord(2, bytes([7]), first=False, last=True)
+    whole = build_frame(config, 1, [tail], dst=config.local, session=1)
+    before = state(receiver)
+
+    # frames that end in the Ethernet header are ignored, marked bad or not
+    for length in (1, 6, 12, 13):
+        assert receiver.frame(whole[:length]) == "ignored"
+        assert receiver.frame(whole[:length], bad=True) == "ignored"
+    assert receiver.counts == dict(before[0], ignored=8)
+    assert state(receiver)[1:] == before[1:]
+
+    # the open packet and the sequence carry on as if nothing came
+    assert receiver.frame(whole) == "good"
+    assert receiver.queues[3] == [([1, 2, 7], EOP, receiver.queues[3][0][2])]
+    assert "gap" not in receiver.counts and "eep_end" not in receiver.counts
+
+    # with a tag the Ethernet header ends after the tag
+    tagged = TunnelConfig(vlan_en=True, tci=0x0123)
+    receiver = receiver_with_open_packet(tagged)
+    frame = build_frame(tagged, 1, [tail], dst=tagged.local, session=1)
+    for length in (13, 14, 16, 17):
+        assert receiver.frame(frame[:length], bad=True) == "ignored"
+    assert receiver.counts == {"good": 1, "ignored": 4} and receiver.expected == 1
+
+    # a whole Ethernet header that passes the filter but ends before the
+    # tunnel header is malformed
+    receiver = receiver_with_open_packet(config)
+    before = state(receiver)
+    for length in (14, 21):
+        assert receiver.frame(whole[:length]) == "bad"
+    assert receiver.counts == dict(before[0], bad=2)
+    assert state(receiver)[1:] == before[1:]
+
+
+def test_receive_filter_before_bad_mark():
+    config = TunnelConfig()
+    receiver = receiver_with_open_packet(config)
+    records = [DataRecord(2, bytes([9]), first=False, last=True)]
+    before = state(receiver)
+    foreign = build_frame(config, 1, records, dst=config.local, ethertype=0x0800, session=1)
+    assert receiver.frame(foreign) == "ignored"
+    assert receiver.frame(foreign, bad=True) == "ignored"
+    assert receiver.frame(foreign[:14]) == "ignored"
+    assert receiver.frame(foreign[:14], bad=True) == "ignored"
+    assert receiver.frame(build_frame(config, 1, records, dst=0x1234, session=1), bad=True) == "ignored"
+    assert receiver.frame(build_frame(config, 1, records, dst=config.local, vlan=0, session=1)) == "ignored"
+    assert receiver.counts == dict(before[0], ignored=6)
+    assert state(receiver)[1:] == before[1:]
+
+    # a frame that passes the filter and is marked bad is rolled back whole
+    good = build_frame(config, 1, records, dst=config.local, session=1)
+    assert receiver.frame(good, bad=True) == "bad"
+    assert receiver.counts["bad"] == 1 and state(receiver)[1:] == before[1:]
+
+    # the tunnel state comes first
+    receiver.set_on(False)
+    assert receiver.frame(good, bad=True) == "ignored" and receiver.frame(b"\x02") == "ignored"
+    assert receiver.counts["ignored"] == 8 and receiver.counts["bad"] == 1
+
+
+def test_receive_malformed_frames():
+    config = TunnelConfig()
+    tail = DataRecord(2, bytes([7]), first=False, last=True)
+
+    def frame(records, **options):
+        return build_frame(config, 1, records, dst=config.local, session=1, **options)
+
+    malformed = {
+        "version": frame([tail], version=0x01),
+        "count above the records": frame([tail], count=2),
+        "record past the frame": frame([DataRecord(4, bytes(60))], pad=False)[:-4],
+        "source port 0": frame([tail, DataRecord(0, bytes([40]))]),
+        "source port above N_LINKS + 1": frame([tail, DataRecord(6, bytes([40]))]),
+        "record of 257 bytes": frame([tail, DataRecord(4, bytes([40]) + bytes(256))]),
+        "two time-code records": frame([TimeCodeRecord(1), tail, TimeCodeRecord(2)]),
+    }
+    unknown = bytearray(frame([tail]))
+    unknown[22] = unknown[22] & 0x3F | 0xC0
+    malformed["record type 3"] = bytes(unknown)
+    for name, data in malformed.items():
+        receiver = receiver_with_open_packet(config)
+        before = state(receiver)
+        assert receiver.frame(data) == "bad", name
+        assert receiver.counts == dict(before[0], bad=1), name
+        assert state(receiver)[1:] == before[1:], name
+
+    # the limits themselves are good: source N_LINKS + 1 and 256 bytes
+    receiver = receiver_with_open_packet(config)
+    edge = frame([tail, DataRecord(5, bytes([1]) + bytes(255)), DataRecord(1, bytes([1]))])
+    assert receiver.frame(edge) == "good"
+    assert receiver.counts == {"good": 2}
+    assert [len(chars) for chars, _, _ in receiver.queues[1]] == [255, 0]
+
+
 def test_slot_loss_starts_epoch():
     config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
     engine = run([(100, "seq"), (3100, "seq"), (4100, "seq"), (5100, "seq")], 40000, config)
