@@ -166,7 +166,10 @@ builds one Verilator model and runs one or more cocotb tests in it.
    * - ``dv/top/test_tunnel.py``
      - transmit target with 24, 4 and 1 links; receive target; minimum
        records at the worst burst; 24 interleaved 4,096-character packets;
-       lost and bad frames mid-packet; queue limit; segments that follow a
+       lost and bad frames mid-packet; frames of 1 and 13 bytes, a 14-byte
+       frame of another EtherType and a frame marked bad, each between good
+       frames; data records from source ports 0, ``N_LINKS`` + 2 and 31 and
+       of 257 bytes; queue limit; segments that follow a
        later segment refused by its queue limit or for want of free cells;
        single packets of 1 to
        17 characters; empty packets; tunnel off and on on both sides;

@@ -49,6 +49,14 @@ def test_bad_frame():
     run_tunnel("tunnel_corner", 4, "test_bad_frame")
 
 
+def test_short_and_foreign_frames():
+    run_tunnel("tunnel_corner", 4, "test_short_and_foreign_frames")
+
+
+def test_malformed_records():
+    run_tunnel("tunnel_corner", 4, "test_malformed_records")
+
+
 def test_queue_limit():
     run_tunnel("tunnel_corner", 4, "test_queue_limit")
 

@@ -42,8 +42,11 @@ class Remote:
         self.sequence = (self.sequence + 1) & 0xFFFF
         if lost:
             return
-        self.model.frame(frame, bad=bad)
-        await self.tb.mac_rx.send(frame, bad=bad)
+        await self.send_bytes(frame, bad=bad)
+
+    async def send_bytes(self, data, bad=False):
+        self.model.frame(data, bad=bad)
+        await self.tb.mac_rx.send(data, bad=bad)
         await self.tb.mac_rx.wait()
 
     def expected(self, link):
@@ -164,6 +167,137 @@ async def test_bad_frame(dut):
     errors += await irq_errors(
         tb, REGS.IRQ_TUN_RX_ERROR | REGS.IRQ_TUN_RX_GAP | REGS.IRQ_TUN_RX_DROP, "bad frame"
     )
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def test_short_and_foreign_frames(dut):
+    """A 1-byte and a 13-byte frame, a 14-byte frame of another EtherType and
+    a frame marked bad, each after a good frame and while a segmented packet
+    is open. Counters and the error interrupt are checked against the model
+    after every step."""
+    tb, sb, rng = await setup(dut, seed=112)
+    errors = []
+    if not await tunnel_on(tb):
+        errors.append("STATUS.TUNNEL_RUNNING not set")
+    for link in range(1, tb.n + 1):
+        await tb.set_route(39 + link, [link])
+    remote = Remote(tb)
+    config = tb.tunnel
+    empty = build_frame(config, 0, [], dst=config.local, src=config.remote)
+    foreign = empty[:12] + bytes([0x08, 0x00])
+
+    async def step_errors(name, before):
+        await ClockCycles(tb.dut.clk, 200)
+        found, counters = await rx_counter_errors(tb, remote.model.counts)
+        found = [f"{name}: {error}" for error in found]
+        counts = remote.model.counts
+        flagged = counts.get("bad", 0) + counts.get("ignored", 0) > before
+        status = await tb.read(REGS.IRQ_STATUS)
+        if flagged != bool(status & REGS.IRQ_TUN_RX_ERROR):
+            found.append(f"{name}: IRQ_STATUS {status:#06x}, frame error bit expected "
+                         f"{'set' if flagged else 'clear'}")
+        await tb.write(REGS.IRQ_STATUS, 0xFFFFFFFF)
+        tb.log.info(f"after the {name}: model counts {counts}")
+        return found
+
+    def rejected():
+        return remote.model.counts.get("bad", 0) + remote.model.counts.get("ignored", 0)
+
+    # open packet on source 3 spans every step
+    long_packet = packet(rng, 42, 800)
+    head, second, third, fourth, tail = segments(3, long_packet, [160, 320, 480, 640])
+    cut = packet(rng, 43, 300)
+    cut_head, cut_middle, cut_tail = segments(4, cut, [100, 200])
+    await tb.write(REGS.IRQ_STATUS, 0xFFFFFFFF)
+    await remote.send([head, whole(1, packet(rng, 40, 30))])
+    errors += await step_errors("first frame", 0)
+
+    steps = [
+        ("1-byte frame", empty[:1], [second, whole(2, packet(rng, 41, 20))]),
+        ("13-byte frame", empty[:13], [third, whole(1, packet(rng, 40, 45))]),
+        ("14-byte frame of EtherType 0x0800", foreign, [fourth, cut_head]),
+    ]
+    for name, data, records in steps:
+        before = rejected()
+        await remote.send_bytes(data)
+        await remote.send(records)
+        errors += await step_errors(name, before)
+
+    # marked bad: its records are lost and the next frame is a gap
+    before = rejected()
+    await remote.send([tail, cut_middle, whole(2, packet(rng, 41, 25))], bad=True)
+    await remote.send([cut_tail, whole(1, packet(rng, 40, 35))])
+    errors += await step_errors("frame marked bad", before)
+    await tb.idle(timeout=40000, quiet=400)
+
+    for link in range(1, tb.n + 1):
+        compare_link(tb, link, remote.expected(link), errors, "short and foreign frames")
+    counter_errors, counters = await rx_counter_errors(tb, remote.model.counts)
+    errors += counter_errors
+    errors += await port26_errors(tb, counters)
+    errors += await idle_free_errors(tb)
+    sequence = await rx_sequence(tb)
+    if sequence != remote.sequence:
+        errors.append(f"TUN_SEQ expected receive number {sequence}, expected {remote.sequence}")
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def test_malformed_records(dut):
+    """Frames with one data record from source port 0, N_LINKS + 2 or 31,
+    or of 257 bytes, each after a good record of its own frame and while a
+    segmented packet is open. Each is rolled back and sent again without
+    the record under the same number, and a frame with the limits, source
+    N_LINKS + 1 and 256 bytes, must be good."""
+    tb, sb, rng = await setup(dut, seed=113)
+    errors = []
+    if not await tunnel_on(tb):
+        errors.append("STATUS.TUNNEL_RUNNING not set")
+    for link in range(1, tb.n + 1):
+        await tb.set_route(39 + link, [link])
+    remote = Remote(tb)
+
+    long_packet = packet(rng, 42, 900)
+    head, *middles, tail = segments(3, long_packet, [120, 240, 360, 480, 600, 750])
+    await remote.send([head])
+    cases = [
+        ("source port 0", DataRecord(0, packet(rng, 40, 20))),
+        ("source port N_LINKS + 2", DataRecord(tb.n + 2, packet(rng, 40, 20))),
+        ("source port 31", DataRecord(31, packet(rng, 40, 20))),
+        ("record of 257 bytes", DataRecord(4, packet(rng, 43, 257))),
+    ]
+    for (name, record), middle in zip(cases, middles):
+        good = [middle, whole(2, packet(rng, 41, 30))]
+        before = remote.model.counts.get("bad", 0)
+        retry = remote.sequence
+        await remote.send(good + [record])
+        remote.sequence = retry
+        await remote.send(good)
+        await ClockCycles(tb.dut.clk, 200)
+        if remote.model.counts.get("bad", 0) != before + 1:
+            errors.append(f"{name}: the model does not take the frame as malformed")
+        found, _ = await rx_counter_errors(tb, remote.model.counts)
+        errors += [f"{name}: {error}" for error in found]
+
+    edge = [middles[-1], tail, whole(tb.n + 1, packet(rng, 41, 30)),
+            whole(4, packet(rng, 43, 256))]
+    await remote.send(edge)
+    await tb.idle(timeout=40000, quiet=400)
+    tb.log.info(f"model counts {remote.model.counts}")
+
+    for link in range(1, tb.n + 1):
+        compare_link(tb, link, remote.expected(link), errors, "malformed records")
+    if remote.expected(3) != [(list(long_packet), EOP)]:
+        errors.append("the model does not deliver the long packet whole")
+    counter_errors, counters = await rx_counter_errors(tb, remote.model.counts)
+    errors += counter_errors
+    errors += await port26_errors(tb, counters)
+    errors += await idle_free_errors(tb)
+    sequence = await rx_sequence(tb)
+    if sequence != remote.sequence:
+        errors.append(f"TUN_SEQ expected receive number {sequence}, expected {remote.sequence}")
+    errors += await irq_errors(tb, REGS.IRQ_TUN_RX_ERROR, "malformed records")
     finish(tb, errors)
 
 
@@ -619,6 +753,31 @@ async def test_stopped_link(dut):
     finish(tb, errors)
 
 
+async def refused_packet_errors(tb, remote, rng, link, source, refused, name):
+    """Let the stopped link of a packet cut by a refused segment run, then
+    send one more packet from the same source. The link must take the
+    packet's 64-byte first segment with an EEP and then the new packet, and
+    the counters must show the packet's four frames and the new one as good
+    and the cut packet once, as ended with EEP."""
+    await ClockCycles(tb.dut.clk, 300)
+    tb.links.set_running(link, True)
+    await tb.idle(timeout=40000, quiet=400)
+    after = packet(rng, refused[0], 40)
+    await remote.send([whole(source, after)])
+    await tb.idle(timeout=40000, quiet=400)
+
+    errors = []
+    compare_link(tb, link, [(list(refused[:64]), EEP), (list(after), EOP)], errors, name)
+    counters = await tb.global_counters()
+    want = {"RX_FRAME": 5, "RX_EEP_END": 1}
+    for counter, value in counters.items():
+        if counter.startswith("RX_") and value != want.get(counter, 0):
+            errors.append(f"{name}: counter {counter}: {value}, expected {want.get(counter, 0)}")
+    errors += await port26_errors(tb, counters)
+    errors += await irq_errors(tb, REGS.IRQ_TUN_RX_DROP, name)
+    return errors, counters
+
+
 @cocotb.test()
 async def test_refused_segment_followers(dut):
     """A later segment refused by its queue limit, followed by more segments
@@ -648,28 +807,17 @@ async def test_refused_segment_followers(dut):
     free_after_refusal = await tb.read(REGS.TUN_FREE)
     await remote.send([follower, whole(1, other)])
     await remote.send([tail])
-    await ClockCycles(tb.dut.clk, 300)
-    tb.links.set_running(3, True)
-    await tb.idle(timeout=40000, quiet=400)
-    after = packet(rng, 42, 40)
-    await remote.send([whole(4, after)])
-    await tb.idle(timeout=40000, quiet=400)
+    refused_errors, counters = await refused_packet_errors(tb, remote, rng, 3, 4, refused,
+                                                           "followers")
+    errors += refused_errors
 
-    compare_link(tb, 3, [(list(refused[:64]), EEP), (list(after), EOP)], errors, "followers")
     compare_link(tb, 2, [(list(other), EOP)], errors, "other queue")
     for chars, end, _ in link_packets(tb, 3):
         if len(chars) > 64 and chars[:64] == list(refused[:64]):
             errors.append(f"link 3: {len(chars)} characters, data after the refusal was joined")
-    counters = await tb.global_counters()
     tb.log.info(f"TUN_FREE after the refusal {free_after_refusal}; "
                 + ", ".join(f"{n} {v}" for n, v in counters.items() if n.startswith("RX_")))
-    want = {"RX_FRAME": 5, "RX_EEP_END": 1}
-    for name, value in counters.items():
-        if name.startswith("RX_") and value != want.get(name, 0):
-            errors.append(f"counter {name}: {value}, expected {want.get(name, 0)}")
-    errors += await port26_errors(tb, counters)
     errors += await idle_free_errors(tb)
-    errors += await irq_errors(tb, REGS.IRQ_TUN_RX_DROP, "refused segment")
     finish(tb, errors)
 
 
@@ -731,21 +879,9 @@ async def test_refused_segment_followers_no_cell(dut):
     await remote.send([middle])
     await remote.send([follower])
     await remote.send([tail])
-    await ClockCycles(tb.dut.clk, 300)
-    tb.links.set_running(4, True)
-    await tb.idle(timeout=40000, quiet=400)
-    after = packet(rng, 43, 40)
-    await remote.send([whole(5, after)])
-    await tb.idle(timeout=40000, quiet=400)
-
-    compare_link(tb, 4, [(list(refused[:64]), EEP), (list(after), EOP)], errors, "no cell")
-    counters = await tb.global_counters()
+    refused_errors, counters = await refused_packet_errors(tb, remote, rng, 4, 5, refused,
+                                                           "no cell")
+    errors += refused_errors
     tb.log.info(f"TUN_FREE {free} before the packet, {after_head} after its first segment; "
                 + ", ".join(f"{n} {v}" for n, v in counters.items() if n.startswith("RX_")))
-    want = {"RX_FRAME": 5, "RX_EEP_END": 1}
-    for name, value in counters.items():
-        if name.startswith("RX_") and value != want.get(name, 0):
-            errors.append(f"counter {name}: {value}, expected {want.get(name, 0)}")
-    errors += await port26_errors(tb, counters)
-    errors += await irq_errors(tb, REGS.IRQ_TUN_RX_DROP, "refused segment")
     finish(tb, errors)
