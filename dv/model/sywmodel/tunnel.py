@@ -178,19 +178,22 @@ def parse_frame(data, strict=False):
             source = word >> 25 & 0x1F
             if length > SEGMENT_MAX:
                 raise FrameError(f"data record of {length} bytes")
-            if offset + length > len(payload):
+            # a record ends after its padding, and a frame cut inside the
+            # padding is malformed too
+            padded = length + (-length % 4)
+            if offset + padded > len(payload):
                 raise FrameError("record runs past the frame")
             if strict:
                 if word >> 11 & 0x7FF:
                     raise FrameError(f"bad data record header {word:#010x}")
-                pad = payload[offset + length : offset + length + (-length % 4)]
+                pad = payload[offset + length : offset + padded]
                 if any(pad):
                     raise FrameError("record padding not zero")
             frame.records.append(
                 DataRecord(source, payload[offset : offset + length], bool(word >> 24 & 1),
                            bool(word >> 23 & 1), bool(word >> 22 & 1))
             )
-            offset += length + (-length % 4)
+            offset += padded
         elif kind == REC_TCODE:
             if strict and word & 0x3FFFFF00:
                 raise FrameError(f"bad time-code record {word:#010x}")

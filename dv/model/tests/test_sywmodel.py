@@ -350,6 +350,8 @@ def test_receive_malformed_frames():
         "version": frame([tail], version=0x01),
         "count above the records": frame([tail], count=2),
         "record past the frame": frame([DataRecord(4, bytes(60))], pad=False)[:-4],
+        "record padding past the frame": frame([DataRecord(4, bytes(61))], pad=False)[:-3],
+        "record padding cut short": frame([DataRecord(4, bytes(61))], pad=False)[:-1],
         "source port 0": frame([tail, DataRecord(0, bytes([40]))]),
         "source port above N_LINKS + 1": frame([tail, DataRecord(6, bytes([40]))]),
         "record of 257 bytes": frame([tail, DataRecord(4, bytes([40]) + bytes(256))]),
@@ -365,12 +367,17 @@ def test_receive_malformed_frames():
         assert receiver.counts == dict(before[0], bad=1), name
         assert state(receiver)[1:] == before[1:], name
 
-    # the limits themselves are good: source N_LINKS + 1 and 256 bytes
+    # the limits themselves are good: source N_LINKS + 1, 256 bytes, and a
+    # frame that ends with the last record's padding
     receiver = receiver_with_open_packet(config)
     edge = frame([tail, DataRecord(5, bytes([1]) + bytes(255)), DataRecord(1, bytes([1]))])
     assert receiver.frame(edge) == "good"
     assert receiver.counts == {"good": 2}
     assert [len(chars) for chars, _, _ in receiver.queues[1]] == [255, 0]
+    ending = build_frame(config, 2, [DataRecord(1, bytes([1]) + bytes(60))], dst=config.local,
+                         session=1, pad=False)
+    assert len(ending) == 14 + 8 + 4 + 64
+    assert receiver.frame(ending) == "good" and receiver.counts == {"good": 3}
 
 
 def test_slot_loss_starts_epoch():
