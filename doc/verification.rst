@@ -166,13 +166,13 @@ builds one Verilator model and runs one or more cocotb tests in it.
    * - ``dv/top/test_tunnel.py``
      - transmit target with 24, 4 and 1 links; receive target; minimum
        records at the worst burst; 24 interleaved 4,096-character packets;
-       lost and bad frames mid-packet; frames of 1 and 13 bytes, a 14-byte
-       frame of another EtherType and a frame marked bad, each between good
-       frames; data records from source ports 0, ``N_LINKS`` + 2 and 31 and
-       of 257 bytes; queue limit; segments that follow a
-       later segment refused by its queue limit or for want of free cells;
-       single packets of 1 to
-       17 characters; empty packets; tunnel off and on on both sides;
+       lost and bad frames mid-packet; frames of 1 and 13 bytes, 14-byte
+       frames of another EtherType and of the tunnel's, and a frame marked
+       bad, each between good frames; data records from source ports 0, ``N_LINKS`` + 2 and 31, of
+       257 bytes and with padding past the frame; queue limit; segments that
+       follow a later segment refused by its queue limit or for want of free
+       cells; single packets of 1 to 17 characters; empty packets; tunnel off
+       and on on both sides;
        stopped links; remote restart; first frame of a new session lost,
        with the losses ending at the expected number; the session register;
        a frame with two time-code records; resynchronization after a lost
@@ -707,6 +707,13 @@ weakness found by probing or reasoning, with its reason.
        when its first frame seen is not number 0, a gap are counted.
      - No counter was added. ``TUN_SESSION`` shows the current receive
        session.
+   * - The tunnel receive rules leave two cases open: a frame that passes the
+       filter but ends before its tunnel header, and a data record with bits
+       21:11 set. The model takes the first as malformed and accepts the
+       second. Only the first is tested
+       (``test_tunnel.py::test_short_and_foreign_frames``).
+     - The specification lists the malformed cases without these two, and its
+       record format gives bits 21:11 as zero without a receive rule.
    * - A frame from a MAC that breaks the beat contract loses beats in the
        receive FIFO and is rolled back as bad.
      - The FIFO absorbs only the contracted bursts.

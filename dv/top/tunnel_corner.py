@@ -172,10 +172,10 @@ async def test_bad_frame(dut):
 
 @cocotb.test()
 async def test_short_and_foreign_frames(dut):
-    """A 1-byte and a 13-byte frame, a 14-byte frame of another EtherType and
-    a frame marked bad, each after a good frame and while a segmented packet
-    is open. Counters and the error interrupt are checked against the model
-    after every step."""
+    """A 1-byte and a 13-byte frame, a 14-byte frame of another EtherType, a
+    14-byte frame of the tunnel's EtherType and a frame marked bad, each
+    after a good frame and while a segmented packet is open. Counters and
+    the error interrupt are checked against the model after every step."""
     tb, sb, rng = await setup(dut, seed=112)
     errors = []
     if not await tunnel_on(tb):
@@ -206,7 +206,8 @@ async def test_short_and_foreign_frames(dut):
 
     # open packet on source 3 spans every step
     long_packet = packet(rng, 42, 800)
-    head, second, third, fourth, tail = segments(3, long_packet, [160, 320, 480, 640])
+    head, second, third, fourth, fifth, tail = segments(3, long_packet,
+                                                        [160, 320, 480, 560, 640])
     cut = packet(rng, 43, 300)
     cut_head, cut_middle, cut_tail = segments(4, cut, [100, 200])
     await tb.write(REGS.IRQ_STATUS, 0xFFFFFFFF)
@@ -217,6 +218,7 @@ async def test_short_and_foreign_frames(dut):
         ("1-byte frame", empty[:1], [second, whole(2, packet(rng, 41, 20))]),
         ("13-byte frame", empty[:13], [third, whole(1, packet(rng, 40, 45))]),
         ("14-byte frame of EtherType 0x0800", foreign, [fourth, cut_head]),
+        ("14-byte frame of the tunnel's EtherType", empty[:14], [fifth]),
     ]
     for name, data, records in steps:
         before = rejected()
@@ -246,10 +248,10 @@ async def test_short_and_foreign_frames(dut):
 @cocotb.test()
 async def test_malformed_records(dut):
     """Frames with one data record from source port 0, N_LINKS + 2 or 31,
-    or of 257 bytes, each after a good record of its own frame and while a
-    segmented packet is open. Each is rolled back and sent again without
-    the record under the same number, and a frame with the limits, source
-    N_LINKS + 1 and 256 bytes, must be good."""
+    of 257 bytes, or whose padding runs past the end of the frame, each
+    after good records of its own frame and while a segmented packet is
+    open. The good records follow in a frame of the same number, and a
+    frame at the limits (source N_LINKS + 1, 256 bytes) must be good."""
     tb, sb, rng = await setup(dut, seed=113)
     errors = []
     if not await tunnel_on(tb):
@@ -257,22 +259,24 @@ async def test_malformed_records(dut):
     for link in range(1, tb.n + 1):
         await tb.set_route(39 + link, [link])
     remote = Remote(tb)
+    config = tb.tunnel
 
     long_packet = packet(rng, 42, 900)
-    head, *middles, tail = segments(3, long_packet, [120, 240, 360, 480, 600, 750])
+    head, *middles, tail = segments(3, long_packet, [120, 240, 360, 480, 600, 700, 800])
     await remote.send([head])
     cases = [
-        ("source port 0", DataRecord(0, packet(rng, 40, 20))),
-        ("source port N_LINKS + 2", DataRecord(tb.n + 2, packet(rng, 40, 20))),
-        ("source port 31", DataRecord(31, packet(rng, 40, 20))),
-        ("record of 257 bytes", DataRecord(4, packet(rng, 43, 257))),
+        ("source port 0", DataRecord(0, packet(rng, 40, 20)), 0),
+        ("source port N_LINKS + 2", DataRecord(tb.n + 2, packet(rng, 40, 20)), 0),
+        ("source port 31", DataRecord(31, packet(rng, 40, 20)), 0),
+        ("record of 257 bytes", DataRecord(4, packet(rng, 43, 257)), 0),
+        ("record padding past the frame", DataRecord(4, packet(rng, 43, 61)), 3),
     ]
-    for (name, record), middle in zip(cases, middles):
+    for (name, record, cut), middle in zip(cases, middles):
         good = [middle, whole(2, packet(rng, 41, 30))]
+        data = build_frame(config, remote.sequence, good + [record], dst=config.local,
+                           src=config.remote, session=remote.session, pad=False)
         before = remote.model.counts.get("bad", 0)
-        retry = remote.sequence
-        await remote.send(good + [record])
-        remote.sequence = retry
+        await remote.send_bytes(data[: len(data) - cut])
         await remote.send(good)
         await ClockCycles(tb.dut.clk, 200)
         if remote.model.counts.get("bad", 0) != before + 1:
