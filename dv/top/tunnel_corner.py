@@ -189,7 +189,7 @@ async def test_short_and_foreign_frames(dut):
 
     async def step_errors(name, before):
         await ClockCycles(tb.dut.clk, 200)
-        found, counters = await rx_counter_errors(tb, remote.model.counts)
+        found, _ = await rx_counter_errors(tb, remote.model.counts)
         found = [f"{name}: {error}" for error in found]
         counts = remote.model.counts
         flagged = counts.get("bad", 0) + counts.get("ignored", 0) > before
