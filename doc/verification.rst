@@ -50,14 +50,16 @@ Environment
 
 The scoreboard checks the three invariants at the block's ports. Every
 accepted packet leaves each destination once, ended by EOP or EEP, or is
-counted as spilled in the counters. Packets never interleave at an output,
-which is what one owner per output looks like from outside. No guarded
-port's leading character is delivered unless an allowed start window lies
-between its acceptance and its first output character. The exact grant cycle
-is not visible at the ports, and the bound guard and local node checkers
-cover it: every grant of a guarded port in a cycle with the slot rules in
-force lies in a cycle whose published row allows the port, or published as
-unsynchronized on a fail-open port.
+counted as spilled in the counters. At the local node the model's protocol
+map decides, so a packet with one data character or an identifier whose
+entry is not valid must not arrive and is expected in LN_PID_DROP. Packets
+never interleave at an output, which is what one owner per output looks
+like from outside. No guarded port's leading character is delivered unless
+an allowed start window lies between its acceptance and its first output
+character. The exact grant cycle is not visible at the ports, and the bound
+guard and local node checkers cover it: every grant of a guarded port in a
+cycle with the slot rules in force lies in a cycle whose published row
+allows the port, or published as unsynchronized on a fail-open port.
 
 Tests
 -----
@@ -148,7 +150,9 @@ builds one Verilator model and runs one or more cocotb tests in it.
        first cycle, once more with scheduling on, guarded ports and the
        tunnel busy both ways, a time-code in the first cycle and the tunnel
        used again after it; latency; time-code forwarding and master mode;
-       local node one stream each way; tunnel one packet per frame each way
+       local node one stream each way, and packets cut by a link error to
+       one data character on their way to the local node, after a kept
+       address and after a deleted one; tunnel one packet per frame each way
    * - ``dv/top/test_full.py``
      - random traffic at ``N_LINKS`` = 24 with scheduling, guards, slave
        timing, the local node and the tunnel looped back through a lossy MAC
@@ -225,9 +229,10 @@ settle and reads the counters.
        RX_QUEUE_DROP, RX_NO_CELL and DRAIN
    * - every packet leaves or is counted
      - per input, SPILL beyond the model's static spills plus GUARD is at
-       most the packets missing whole; over all inputs, the packets missing
-       whole or cut by a stop are at most the spills, guard discards and
-       drains
+       most the packets missing whole plus those that the model's local node
+       drops; over all inputs, the packets missing whole, dropped by the
+       model's local node or cut by a stop are at most the spills, guard
+       discards, LN_PID_DROP and drains
      - bound, because a start-window spill or a head-of-line timeout depends
        on output timing that the model does not keep
    * - slot check
@@ -652,11 +657,6 @@ weakness found by probing or reasoning, with its reason.
      - The worst wait depends on how many offers at an output pass over a
        request, and the stated 3L + 4 bound comes from reasoning only. The proofs
        run as known failing through ``make -C formal known-failing``.
-   * - ``test_top.py::test_random_traffic_seed12`` loses one packet from link 4
-       while ``LN_PID_DROP`` counts one. It runs as an expected failure from
-       ``dv/top/known_failing.py``.
-     - Not yet traced. Either the model misses the local node's discard of a
-       packet with one data character, or the design drops a longer packet.
    * - Soak seeds 121, 128 and 130 of the full-size random test fail, with the
        messages listed under Full-size random traffic. In seed 130 two packets of
        fail-closed ports left while the model has the engine unsynchronized, after
@@ -664,6 +664,14 @@ weakness found by probing or reasoning, with its reason.
      - Not yet isolated. Seed 130 may show a design fault in the fail-closed rule
        after scheduling is turned on while unsynchronized, and a directed test is
        needed to decide. The CI seeds 1 and 2 pass.
+   * - The stimulus of a top-level test is drawn from cocotb's seed for that
+       test, which cocotb derives from the seed of the pytest entry and the
+       test's module and name. Only the simulator's random initial state
+       follows the entry's seed alone, so a renamed module or test gets other
+       traffic under the same seed.
+     - cocotb 2.1 seeds every test this way. The random-traffic seeds 5, 10
+       and 11 were kept for their initial state, which a rename does not
+       change.
    * - The accounting failures of the first soak run (seeds 101, 109, 119 and
        120) were not replayed with the same traffic after the testbench fixes.
      - The fixes moved the stimulus by 100 cycles.

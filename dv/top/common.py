@@ -37,10 +37,10 @@ async def spill_checks(tb, summary, exact_dynamic=True):
                 f"port {port}: SPILL {counters['SPILL']}, expected {static} from the model"
                 f" and {dynamic} packets that never left"
             )
-        if not exact_dynamic and not static <= counters["SPILL"] <= static + dynamic:
-            errors.append(
-                f"port {port}: SPILL {counters['SPILL']} outside {static} to {static + dynamic}"
-            )
+        # a packet the local node would drop may be spilled before it gets there
+        high = static + dynamic + summary["ln_discards"].get(port, 0)
+        if not exact_dynamic and not static <= counters["SPILL"] <= high:
+            errors.append(f"port {port}: SPILL {counters['SPILL']} outside {static} to {high}")
         eep = summary["eep_link"].get(port, 0)
         if port <= tb.n and counters["EEP"] != eep:
             errors.append(f"port {port}: EEP {counters['EEP']}, expected {eep}")

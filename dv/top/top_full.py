@@ -526,20 +526,21 @@ async def test_full_random(dut):
     # every packet left or was counted
     counted = 0
     for port in range(1, tb.local_port + 1):
-        whole = summary["whole_missing"].get(port, 0)
+        # a packet the local node would drop may be spilled or discarded before it gets there
+        whole = summary["whole_missing"].get(port, 0) + summary["ln_discards"].get(port, 0)
         dynamic = port_counters[port]["SPILL"] - summary["static_spills"].get(port, 0)
         vanished = dynamic + port_counters[port]["GUARD"]
         counted += vanished
         if vanished > whole:
             errors.append(f"input {port}: {vanished} spills and discards, only {whole} packets missing")
     drains = sum(port_counters[p]["DRAIN"] for p in range(1, tb.local_port + 1))
-    # a packet cut to one data character is dropped and counted by the local node
+    # LN_PID_DROP also counts looped packets cut to one data character, so it is a bound only
     counted += counters["LN_PID_DROP"]
-    whole = sum(summary["whole_missing"].values())
+    whole = sum(summary["whole_missing"].values()) + sum(summary["ln_discards"].values())
     partial = sum(summary["partial"].values())
     if whole + partial > counted + drains:
-        errors.append(f"{whole} packets missing and {partial} cut short, {counted} spills, discards and"
-                      f" local drops, {drains} drains")
+        errors.append(f"{whole} packets missing or dropped by the model's local node and {partial} cut short,"
+                      f" {counted} spills, discards and local drops, {drains} drains")
     receive_losses = sum(counters[n] for n in ("RX_TIMEOUT", "RX_QUEUE_DROP", "RX_NO_CELL"))
     if returned_missing > receive_losses + drains:
         errors.append(f"{returned_missing} looped packets missing, receive losses {receive_losses}, drains {drains}")

@@ -1,4 +1,5 @@
 import cocotb
+from cocotb.triggers import RisingEdge
 
 from common import finish, setup, spill_checks
 from sywmodel import REGS
@@ -64,4 +65,41 @@ async def test_receive_stream(dut):
         errors.append("protocol map entry 1 reads back wrong")
     if int(await tb.read(REGS.PIDMAP(7))) != REGS.PIDMAP_VALID:
         errors.append("protocol map entry 7 not at its reset value")
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def test_receive_cut_to_one_character(dut):
+    tb, sb, rng = await setup(dut, seed=63)
+    local = tb.local_port
+    await tb.set_route(44, [local])
+    await tb.set_route(43, [1, 2, local], distribution=True, delete=True)
+
+    # a link error after the kept address, then after the character behind a
+    # deleted address, so output 25 gets one data character and an EEP each time
+    cut = []
+    for address, accepted in ((44, 1), (43, 2)):
+        packet = sb.send_link(4, address, 30, rng).link_packet
+        while len(packet.accepted) < accepted:
+            await RisingEdge(tb.dut.clk)
+        tb.links.error(4)
+        await tb.idle()
+        cut.append(packet.cut)
+    sb.send_link(4, 44, 8, rng)
+    await tb.idle()
+
+    summary = sb.check()
+    errors = list(sb.errors)
+    if cut != [1, 2]:
+        errors.append(f"packets cut after {cut} characters, expected 1 and 2")
+    drops = sum(summary["ln_discards"].values())
+    tb.log.info(f"{summary['delivered']} deliveries, model drops {drops} at the local node")
+    if sb.missing(summary) or summary["delivered"] != 3:
+        errors.append(
+            f"{summary['delivered']} deliveries and {sb.missing(summary)} missing, expected 3 and none: {summary}"
+        )
+    counter = await tb.global_counter("LN_PID_DROP")
+    if counter != drops:
+        errors.append(f"LN_PID_DROP {counter}, the model drops {drops}")
+    errors += await spill_checks(tb, summary)
     finish(tb, errors)

@@ -92,6 +92,7 @@ async def test_random_traffic(dut):
         "SPILL_UNMAPPED": reasons.get("unmapped", 0),
         "SPILL_DENIED": reasons.get("denied", 0),
         "EEP_LINK": sum(summary["eep_link"].values()),
+        "LN_PID_DROP": sum(summary["ln_discards"].values()),
     }
     counter_errors, counters = await tb.expect_counters(
         expected, names=list(expected) + ["SPILL_NO_MEMBER", "SPILL_TIMEOUT", "DRAIN", "MCAST_REMOVED"]
@@ -125,13 +126,26 @@ async def test_random_traffic(dut):
         counters = await tb.port_counters(port)
         spill_dynamic += counters["SPILL"] - summary["static_spills"].get(port, 0)
     whole = sum(summary["whole_missing"].values())
+    local_drops = sum(summary["ln_discards"].values())
+    counted_drops = await tb.global_counter("LN_PID_DROP")
     tb.log.info(
         f"phase 2: {summary['delivered']} deliveries, {whole} packets never left,"
-        f" {spill_dynamic} spills beyond the model's, {drains} drains, partial {summary['partial']}"
+        f" {spill_dynamic} spills beyond the model's, {drains} drains, partial {summary['partial']},"
+        f" LN_PID_DROP {counted_drops} of {local_drops} in the model"
     )
-    if spill_dynamic < 0 or spill_dynamic > whole:
-        errors.append(f"phase 2: {spill_dynamic} dynamic spills for {whole} packets that never left")
-    if whole > spill_dynamic + drains:
-        errors.append(f"phase 2: {whole} packets never left, only {spill_dynamic} spills and {drains} drains")
+
+    # a packet the local node would drop either reaches it or is spilled first
+    if counted_drops > local_drops:
+        errors.append(f"phase 2: LN_PID_DROP {counted_drops}, the model drops {local_drops}")
+    if spill_dynamic < 0 or spill_dynamic > whole + local_drops - counted_drops:
+        errors.append(
+            f"phase 2: {spill_dynamic} dynamic spills for {whole} packets that never left"
+            f" and {local_drops - counted_drops} the local node did not drop"
+        )
+    if whole + local_drops > spill_dynamic + drains + counted_drops:
+        errors.append(
+            f"phase 2: {whole} packets never left and {local_drops} dropped by the model's local node,"
+            f" only {spill_dynamic} spills, {drains} drains and LN_PID_DROP {counted_drops}"
+        )
     errors += await spill_checks(tb, summary, exact_dynamic=False)
     finish(tb, errors)

@@ -20,18 +20,27 @@ class ProtocolMap:
     def word(stream, valid):
         return stream & 3 | valid << 2
 
+    def outcome(self, chars):
+        """What output 25 does with a packet of these data characters:
+        "deliver", "discard" (counted) or "empty" (an end marker alone,
+        dropped uncounted)."""
+        if not chars:
+            return "empty"
+        if len(chars) < 2 or not self.entry(chars[1])[0]:
+            return "discard"
+        return "deliver"
+
     def deliver(self, chars, end):
         """Stream and beats for a packet at output 25, or None when discarded.
 
-        A beat is (tdata, tkeep, tlast, tuser). An end marker alone is dropped
-        uncounted, and every other discard adds one to `discards`."""
-        if not chars:
-            return None
-        valid, stream = self.entry(chars[1]) if len(chars) > 1 else (False, 0)
-        if not valid:
+        A beat is (tdata, tkeep, tlast, tuser). Every counted discard adds one
+        to `discards`."""
+        outcome = self.outcome(chars)
+        if outcome == "discard":
             self.discards += 1
+        if outcome != "deliver":
             return None
-        return stream, pack_beats(chars, end == EEP)
+        return self.entry(chars[1])[1], pack_beats(chars, end == EEP)
 
 
 def pack_beats(chars, eep):

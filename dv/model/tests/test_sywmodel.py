@@ -449,6 +449,9 @@ def test_protocol_map_discards():
     assert pid_map.discards == 1
     assert pid_map.deliver([40, 7, 1], EEP) is None
     assert pid_map.discards == 2
+    assert [pid_map.outcome(c) for c in ([], [40], [40, 7], [40, 9])] == [
+        "empty", "discard", "discard", "deliver"]
+    assert pid_map.discards == 2
     stream, beats = pid_map.deliver([40, 9, 1, 2, 3], EEP)
     assert stream == 0 and beats == [(0x0201_0928, 0xF, False, False), (0x03, 0x1, True, True)]
     assert pid_map.discards == 2

@@ -178,6 +178,7 @@ class Scoreboard:
             "partial": {},
             "member_missing": {},
             "eep_link": {},
+            "ln_discards": {},
             "delivered": 0,
             "reasons": {},
         }
@@ -207,11 +208,17 @@ class Scoreboard:
             want = router.output_chars(chars, result)
             allowed = set(result.ports)
             silent = set()
+            local = self.tb.local_port
+            outcome = self.tb.pid_map.outcome(want) if local in allowed else "deliver"
+            if outcome != "deliver":
+                silent.add(local)
+            if outcome == "discard" and (result.kind != "group" or not entry.deliveries):
+                # a group packet that left at no member is taken to have gone
+                # to the local node, and LN_PID_DROP must then account for it
+                summary["ln_discards"][entry.source] = summary["ln_discards"].get(entry.source, 0) + 1
             if not want and not entry.deliveries:
                 # cut right after a deleted address, so it leaves as a lone
-                # EEP, which observe() books with the EEPs owed after reset.
-                # The local node drops it as an empty packet.
-                silent = allowed & {self.tb.local_port}
+                # EEP, which observe() books with the EEPs owed after reset
                 lone = [port for port in sorted(allowed - silent) if self.reset_eeps.get(port, 0) > 0]
                 for port in lone[:1] if result.kind == "group" else lone:
                     self.reset_eeps[port] -= 1
@@ -219,6 +226,9 @@ class Scoreboard:
             for port, seen in entry.deliveries.items():
                 if port not in allowed:
                     self.errors.append(f"packet {entry.key}: left at {port}, route {result}")
+                    continue
+                if port in silent:
+                    self.errors.append(f"packet {entry.key}: left at {port}, the local node drops it ({outcome})")
                     continue
                 if seen.stopped:
                     if seen.chars != want[: len(seen.chars)]:
