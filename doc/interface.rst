@@ -726,8 +726,8 @@ A frame is ignored and counted when the tunnel is off, when its destination
 address is not ``TUN_MAC_LOCAL``, when its EtherType is not ``ETHERTYPE``, or
 when its tag does not match: with ``VLAN.EN`` set the frame must carry a tag
 whose VID equals ``VLAN.TCI[11:0]``, and without it the frame must carry no
-tag. A frame marked bad, or malformed (wrong version, a record running past
-the frame, an unknown record type, fewer records than its count), is rolled
+tag. A frame marked bad, or malformed (wrong version, a tunnel header or a
+record running past the frame, an unknown record type, fewer records than its count), is rolled
 back whole and counted. An ignored or rolled-back frame has no other effect.
 
 A good frame takes effect at its last beat (commit). The first good frame

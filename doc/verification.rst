@@ -744,13 +744,11 @@ weakness found by probing or reasoning, with its reason.
        when its first frame seen is not number 0, a gap are counted.
      - No counter was added. ``TUN_SESSION`` shows the current receive
        session.
-   * - The tunnel receive rules leave two cases open: a frame that passes the
-       filter but ends before its tunnel header, and a data record with bits
-       21:11 set. The model takes the first as malformed and accepts the
-       second. Only the first is tested
-       (``test_tunnel.py::test_short_and_foreign_frames``).
-     - The specification lists the malformed cases without these two, and its
-       record format gives bits 21:11 as zero without a receive rule.
+   * - No test sends a data record with any of bits 21:11 set, which the
+       receiver must accept because the zero bits of a record header are not
+       checked on receive.
+     - The random and directed frames are built by the model's frame
+       builder, which keeps those bits at zero.
    * - A frame from a MAC that breaks the beat contract loses beats in the
        receive FIFO and is rolled back as bad.
      - The FIFO absorbs only the contracted bursts.
