@@ -4,6 +4,7 @@ ASPECT ?= $(or $(ASPECT_$(UNIT)),1)
 
 # hold buffers past the resizer's default limit
 HOLD_BUFFER_PERCENT_syw_tcode = 100
+HOLD_BUFFER_PERCENT_syw_xbar = 100
 HOLD_BUFFER_PERCENT ?= $(HOLD_BUFFER_PERCENT_$(UNIT))
 ifneq ($(HOLD_BUFFER_PERCENT),)
 export HOLD_BUFFER_PERCENT
