@@ -514,6 +514,50 @@ async def minimum_records_burst(dut):
 
 
 @cocotb.test()
+async def every_cell_taken_twice(dut):
+    """Minimum-size records until every cell has been taken from the free list at least twice."""
+    table = {60: Route(1 << 0), 61: Route(0b1001, multi=True)}
+    bench = Bench(dut, table=table, fast=True)
+    bench.burst = True
+    await bench.start()
+    rng = bench.rng
+
+    # takes seen at the writer's port to the free list
+    takes = [0] * 1024
+
+    async def count_takes():
+        writer = dut.u_write
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            count = int(writer.take_count.value)
+            if count >= 1:
+                takes[int(writer.take_cell0.value)] += 1
+            if count == 2:
+                takes[int(writer.take_cell1.value)] += 1
+
+    cocotb.start_soon(count_takes())
+
+    # One take per record, and about 2,100 takes pass every cell twice. A queue
+    # without packets keeps its first reserved cell, so address 61 is a
+    # distribution route to feed the routed queue.
+    addresses = [1, 2, 3, 4, 5, 60, 61]
+    for seq in range(16):
+        records = [
+            data_record(rng.randrange(1, N_LINKS + 2), True, True, bytes([rng.choice(addresses), 1, 2, 3]))
+            for _ in range(180)
+        ]
+        bench.send(frame(seq, records))
+    await bench.settle()
+    bench.check()
+    assert bench.masks and all(m == (0b1001, 1) for m in bench.masks)
+    assert sum(takes) >= 16 * 180
+    missed = [cell for cell, count in enumerate(takes) if count < 2]
+    assert not missed, f"{len(missed)} cells taken fewer than twice, first {missed[:8]}"
+    assert int(dut.free_cells.value) == 1024 - N_Q
+
+
+@cocotb.test()
 async def reader_timeout(dut):
     """A packet whose output never grants is spilled by the head-of-line timeout."""
     bench = Bench(dut, hold=[3], hol=4)
