@@ -75,6 +75,7 @@ gate:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --ci
+	$(PYTHON) dv/mutants/equivalence/prove.py --all
 
 clean:
 	rm -rf $(BUILD_DIR)

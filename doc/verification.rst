@@ -130,7 +130,8 @@ builds one Verilator model and runs one or more cocotb tests in it.
        run, minimum records at the worst burst, reader timeout, session
        changes and the RESTART flag with rollback, session after the tunnel
        is turned on, one and two time-code records a frame, allowed mask,
-       the Murphi counterexample (a restart whose first frame is lost)
+       the Murphi counterexample (a restart whose first frame is lost),
+       every cell taken from the free list at least twice
    * - ``dv/model/tests``
      - self-tests of the reference model
 
@@ -337,9 +338,13 @@ Missed lines and branches are written to ``build/cov/missed.txt``.
 The figures below were measured on ``make coverage`` over the unit, model
 and top-level entries, without the top-level entries at ``N_LINKS`` = 24,
 which the coverage run skips (see known issues). Every unit is above both
-limits, and every cover point is hit except ``c_every_cell_reused`` (see
-known issues). The remaining misses are mostly ``default`` arms of full
-state ``case`` statements and rare paths of the receive parser.
+limits, and every cover point is hit. The table was measured before the
+tun_rx unit case ``every_cell_taken_twice`` was added, and
+``c_every_cell_reused`` was then hit 4,801 times in a coverage run of the
+tun_rx unit test alone (``SYW_COVERAGE=1`` on ``test_tun_rx.py``, then
+``dv/coverage/report.py`` over ``build/cov``). The remaining misses are
+mostly ``default`` arms of full state ``case`` statements and rare paths of
+the receive parser.
 
 .. list-table:: Coverage measured on ``make coverage``
    :header-rows: 1
@@ -464,7 +469,7 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
    * - every receive cell reused
      - ``c_every_cell_reused``: each of the 1,024 cells has been taken from
        the free list twice
-     - tun_rx unit ``cells_reused``
+     - tun_rx unit ``every_cell_taken_twice``
 
 Formal and model checking
 -------------------------
@@ -579,17 +584,54 @@ Mutants
 
 ``dv/mutants/mutants.tsv`` lists deliberate test bugs, one-line faults
 drawn across the units by ``dv/mutants/draw.py`` and planted in copies by
-``dv/mutants/run.py``. ``make mutants`` runs the rows marked for CI. The
-first draw gave 30 rows. Row M005 is dropped, because its line is gone since
-the receive cell allocator became a free list, and a second draw of one
-control line added M031, so 30 rows are in the set. Of these, 24 are killed
-by their unit's test, two are proved equivalent by eqy at ``N_LINKS`` = 4
-(M017 on the crossbar, M029 on the tunnel receiver), two (M009, M010) are
-waived with the reasons in the table, and two rows of the tunnel receiver
-(M016, M030) survive and stay out of CI until a test kills them or a proof
-shows them equivalent. M031, which lets the receive input FIFO take a beat
+``dv/mutants/run.py``. The first draw gave 30 rows. Row M005 is dropped,
+because its line is gone since the receive cell allocator became a free
+list, and a second draw of one control line added M031, so 30 rows are in
+the set. Of these, 24 are killed by their unit's test, three are proved
+equivalent at ``N_LINKS`` = 4 (M017 on the crossbar and M029 on the tunnel
+receiver by eqy, M030 on the tunnel receiver by an sby miter), two (M009,
+M010) are waived with the reasons in the table, and M016 of the tunnel
+receiver survives and stays out of CI until a test kills it or a proof
+shows it equivalent. M031, which lets the receive input FIFO take a beat
 when full, is killed by the tun_rx unit case ``mac_overrun``, in which the
 MAC breaks its beat contract.
+
+``make mutants`` runs the rows marked for CI and then every equivalence
+proof through ``dv/mutants/equivalence/prove.py``. A proof that fails or
+has no result within 30 minutes fails the target. ``prove.py --all`` took
+8 min 45 s for the three proofs (M017 224 s, M029 272 s, M030 27 s) at a
+load average of about 19 on eight cores.
+
+M030 stores all ones instead of zero as the reserved cell of a context
+that the writer leaves idle or dropping. The stored values differ, so eqy
+cannot match the designs. The miter ``M030.sby`` runs the unmutated and the
+mutated writer, each with its own state unit, from the same inputs, and
+every other unit of the receiver is replaced by free inputs. It asserts
+that every signal toward the rest of the receiver is equal, where a
+context's committed reserved cell is compared only while the context is
+open, because the descriptor port reads it only then. The induction is
+strengthened by the invariant that every register of the two sides is
+equal except the reserved cell, working or committed, of a context that is
+not open, and that the state unit's entry index stays within the entries
+it walks. The proof passes by k-induction of length 2 with bitwuzla in 30 s of
+wall time (``prove.py M030``, load average 12 to 17 on eight cores). The same
+miter with the committed reserved cells compared unmasked fails its
+induction step, so the difference is visible to it.
+
+M016 writes an all-ones route mask into the descriptors of the cells of a
+later segment. Only the reader of the routed queue keeps a route, and it
+takes the mask only from the descriptor that it reads in its head state.
+That cell was the queue's reserved cell when the packet's first segment
+arrived, and the first segment writes its descriptor before the frame
+commits. The writer, the state unit, the readers and the descriptor port
+were read for a path on which a later segment's cell is read as a head
+(a rollback, a gap, a new session, the tunnel turned off, a context
+reopened), and none was found. A rollback restores the reserved cells and
+returns the frame's cells to the free list, and a gap, a new session and
+the tunnel turned off close open packets with a descriptor of zero mask in
+the context's reserved cell. A proof needs the invariant that no cell last written by a
+later segment is reachable as a packet head, which spans the cell
+allocator, the descriptor RAM and the readers, and it was not written.
 
 Known issues
 ------------
@@ -678,19 +720,20 @@ weakness found by probing or reasoning, with its reason.
        full-size random test); they are reported as skipped.
      - An instrumented full-size top model took more than an hour to build on a
        loaded machine.
-   * - Cover point ``c_every_cell_reused`` is missed: no test takes every
-       receive cell twice.
-     - The tun_rx unit case ``cells_reused`` does not run long enough with
-       the free list, which gives cells out in the order they were freed.
-   * - Mutants M016 and M030 of the tunnel receiver survive their test.
-     - M030 changes the reserved cell stored for a context that is not open,
-       and M016 the route mask in the descriptor of a continuation cell,
-       which a reader takes only from a packet's first cell. Showing either
-       equivalent needs an invariant that the eqy strategy used here cannot
-       find, and no proof with it was written.
-   * - The equivalence proofs of mutants M017 and M029 cover ``N_LINKS`` = 4
-       only.
-     - At 24 links eqy did not finish for M017, and M029 was not tried.
+   * - Mutant M016 of the tunnel receiver survives its test and is out of
+       CI.
+     - It changes the route mask in the descriptors of a later segment's
+       cells, which a reader takes only from a packet's first cell. Reading
+       the RTL found no path to an output (see Mutants), so no test was
+       written, and the proof of equivalence, which needs an invariant over
+       the cell allocator, the descriptor RAM and the readers, was not
+       written either.
+   * - The equivalence proofs of mutants M017, M029 and M030 cover
+       ``N_LINKS`` = 4 only. The miter of M030 leaves out every unit of the
+       receiver but the writer and the state unit, whose inputs are free.
+     - At 24 links eqy did not finish for M017, and M029 and M030 were not
+       tried. Free inputs include every sequence that the left-out units can
+       produce, so they weaken no claim of the M030 proof.
    * - After a reset of the far end without a write of ``TUN_SESSION``, its first
        session number is 1 again. If the receiver was in session 1 and the first
        frame, the one with RESTART, is lost as well, a continuation can still join
