@@ -629,9 +629,15 @@ were read for a path on which a later segment's cell is read as a head
 reopened), and none was found. A rollback restores the reserved cells and
 returns the frame's cells to the free list, and a gap, a new session and
 the tunnel turned off close open packets with a descriptor of zero mask in
-the context's reserved cell. A proof needs the invariant that no cell last written by a
-later segment is reachable as a packet head, which spans the cell
-allocator, the descriptor RAM and the readers, and it was not written.
+the context's reserved cell. The receive checker asserts the property that
+equivalence rests on (``a_route_from_head``). It marks each descriptor
+write as written by a first segment for its head cell or not, and fails
+when the routed reader takes its route from a cell whose last descriptor
+was not. The assertion runs in every simulation that contains the
+receiver, but it covers only the states that the tests reach. A proof needs
+the invariant that no cell last written by a later segment is reachable as
+a packet head, which spans the cell allocator, the descriptor RAM and the
+readers, and it was not written.
 
 Known issues
 ------------
@@ -725,9 +731,12 @@ weakness found by probing or reasoning, with its reason.
      - It changes the route mask in the descriptors of a later segment's
        cells, which a reader takes only from a packet's first cell. Reading
        the RTL found no path to an output (see Mutants), so no test was
-       written, and the proof of equivalence, which needs an invariant over
-       the cell allocator, the descriptor RAM and the readers, was not
-       written either.
+       written. The checker assertion ``a_route_from_head`` passed in the
+       tun_rx unit test, the 4-link entries of ``test_tunnel.py`` and
+       ``test_top.py::test_random_traffic``, ``test_tunnel`` and
+       ``test_reset``, and the 24-link top-level tests were not run with it.
+       The proof of equivalence, which needs an invariant over the cell
+       allocator, the descriptor RAM and the readers, was not written.
    * - The equivalence proofs of mutants M017, M029 and M030 cover
        ``N_LINKS`` = 4 only. The miter of M030 leaves out every unit of the
        receiver but the writer and the state unit, whose inputs are free.

@@ -197,6 +197,33 @@ module syw_tun_rx_check #(
   a_session_sweep :
   assert property (session_sweep);
 
+  // Only the reader of the routed queue keeps a route, and it must take it
+  // from the descriptor that a first segment wrote into the queue's reserved
+  // cell, never from one written for a later segment or by a sweep.
+  localparam int N_Q = N_LINKS + 2;
+  localparam [2:0] ITEM_DATA = 3'd2;
+  localparam [1:0] REC_ROUTE = 2'd1;
+  localparam [1:0] REC_STORE = 2'd2;
+  localparam [2:0] R_HEAD = 3'd1;
+
+  logic [1023:0] head_written;
+  wire head_write = u_write.running && u_write.s_item_kind == ITEM_DATA &&
+      (u_write.rec_mode_reg == REC_ROUTE || u_write.rec_mode_reg == REC_STORE && u_write.rec_head_reg);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_written <= '0;
+    end else if (u_write.desc_we) begin
+      head_written[u_write.desc_waddr] <= head_write;
+    end
+  end
+
+  wire route_taken = g_reader[N_Q-1].u_reader.state_reg == R_HEAD && g_reader[N_Q-1].u_reader.desc_done;
+  wire [9:0] route_cell = g_reader[N_Q-1].u_reader.cell_reg;
+
+  a_route_from_head :
+  assert property (@(posedge clk) disable iff (!rst_n) !route_taken || head_written[route_cell]);
+
   // cover points
   // A cell counts as reused when it is taken a second time.
   logic [1023:0] cell_taken;
