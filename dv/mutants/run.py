@@ -114,34 +114,63 @@ def run_test(work, test, timeout):
     return "no-kill", f"pytest exit {code}", seconds
 
 
-def run_proof(work, status, timeout):
+def rename_modules(path, suffix):
+    """Give every module of a file a suffix, so that both versions elaborate together."""
+    text, count = re.subn(r"^(\s*)module\s+(\w+)", rf"\1module \2{suffix}", path.read_text(), flags=re.M)
+    path.write_text(text)
+    return count
+
+
+def proof_size(script):
+    """The N_LINKS values that a Yosys script or an sby miter sets."""
+    if script.suffix == ".ys":
+        return set(re.findall(r"chparam -set N_LINKS (\d+)", script.read_text()))
+    miters = script.parent.glob(f"{script.stem}_miter.sv")
+    return {size for miter in miters for size in re.findall(r"parameter N_LINKS = (\d+)", miter.read_text())}
+
+
+def run_proof(work, row, timeout):
     """Check the equivalence proof named in the status on the planted copy."""
-    match = PROOF.fullmatch(status)
+    match = PROOF.fullmatch(row["status"])
     if not match:
         return "not proved", "status names no proof script and size", 0.0
     script = ROOT / match["script"]
     if not script.exists():
         return "not proved", f"no script {match['script']}", 0.0
-    sizes = set(re.findall(r"chparam -set N_LINKS (\d+)", script.read_text()))
-    if sizes != {match["size"]}:
+    if proof_size(script) != {match["size"]}:
         return "not proved", f"{script.name} does not run at N_LINKS = {match['size']}", 0.0
 
     # gold is the unmutated rtl, gate the planted copy
     (work / "gold").symlink_to(ROOT / "rtl")
     (work / "gate").symlink_to("rtl")
 
+    if script.suffix == ".ys":
+        command = ["yosys", "-q", "-l", "proof.log", "-s", str(script)]
+        output, log, passed = "yosys.log", work / "proof.log", PROVEN
+    else:
+        # a bounded run proves nothing about equivalence
+        if not re.search(r"^mode\s+prove\s*$", script.read_text(), flags=re.M):
+            return "not proved", f"{script.name} is not in prove mode", 0.0
+
+        # the miter instantiates the mutated modules under their name with _gate
+        if rename_modules(work / row["file"], "_gate") == 0:
+            return "not proved", f"no module in {row['file']}", 0.0
+        for source in sorted(script.parent.glob(f"{script.stem}*")):
+            shutil.copy(source, work / source.name)
+        command = ["sby", "-f", script.name, "-d", "proof"]
+        output, log, passed = "sby.log", work / "sby.log", "DONE (PASS, rc=0)"
+
     start = time.monotonic()
     try:
-        code = call(["yosys", "-q", "-l", "proof.log", "-s", str(script)], work, "yosys.log", timeout)
+        code = call(command, work, output, timeout)
     except FileNotFoundError:
-        return "not proved", "no yosys", 0.0
+        return "not proved", f"no {command[0]}", 0.0
     seconds = time.monotonic() - start
 
-    log = work / "proof.log"
     if code is None:
         return "not proved", f"time-out after {timeout} s", seconds
-    if code != 0 or not log.exists() or PROVEN not in log.read_text():
-        return "not proved", f"yosys exit {code}, see {log}", seconds
+    if code != 0 or not log.exists() or passed not in log.read_text():
+        return "not proved", f"{command[0]} exit {code}, see {log}", seconds
     return "proved", "", seconds
 
 
@@ -151,7 +180,7 @@ def run_row(row, args):
     prepare(work, args.build_jobs, proof)
     if proof:
         if plant(work, row):
-            outcome = run_proof(work, row["status"], args.timeout)
+            outcome = run_proof(work, row, args.timeout)
         else:
             outcome = ("not proved", "line gone", 0.0)
     elif row.get("baseline"):
