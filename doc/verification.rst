@@ -643,8 +643,8 @@ open, because the descriptor port reads it only then. The induction is
 strengthened by the invariant that every register of the two sides is
 equal except the reserved cell, working or committed, of a context that is
 not open, and that the state unit's entry index stays within the entries
-it walks. The proof passes by k-induction of length 2 with bitwuzla in 30 s of
-wall time (``dv/mutants/run.py M030``, load average 12 to 17 on eight cores). The same
+it walks. The proof passes by k-induction of length 2 with bitwuzla in 36 s of
+wall time (``make mutants``, load average about 25 on eight cores). The same
 miter with the committed reserved cells compared unmasked fails its
 induction step, so the difference is visible to it.
 
