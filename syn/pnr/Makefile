@@ -28,6 +28,7 @@ pnr:
 	     $(PNR_DIR)/constraint.sdc -nt $(RESULTS)/1_synth.odb ]; then \
 	  $(ORFS) clean_all; fi
 	$(ORFS) print-CORE_UTILIZATION print-PLACE_DENSITY print-CORE_ASPECT_RATIO \
+	  print-MACRO_PLACE_HALO \
 	  > $(RESULTS)/floorplan.new
 	if ! cmp -s $(RESULTS)/floorplan.new $(RESULTS)/floorplan.txt; then \
 	  $(ORFS) clean_floorplan; mv $(RESULTS)/floorplan.new $(RESULTS)/floorplan.txt; fi

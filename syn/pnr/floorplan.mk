@@ -11,3 +11,10 @@ export HOLD_BUFFER_PERCENT
 export PRE_CTS_TCL = $(SYW_ROOT)/syn/pnr/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYW_ROOT)/syn/pnr/hold_buffers.tcl
 endif
+
+# wider macro halos where the default leaves power channels between
+# macros too narrow for the M2 rails
+HALO_syw_tun_rx = 4 4
+ifneq ($(HALO_$(UNIT)),)
+export MACRO_PLACE_HALO = $(HALO_$(UNIT))
+endif
