@@ -6,7 +6,7 @@ PROOFS := xbar guard port-in cells \
 
 # proofs that fail on the current RTL, each a known issue in the
 # verification plan; they stay out of CI until the RTL is fixed
-KNOWN_FAILING := progress-posted progress-all
+KNOWN_FAILING :=
 
 CI_PROOFS := $(filter-out $(KNOWN_FAILING),$(PROOFS))
 

@@ -254,7 +254,8 @@ module syw_xbar_check #(
   // running and ready, sources that never stall and packets of at most
   // three characters. The checks run only while all of that has held since
   // reset, so at other sizes and under backpressure they stay silent.
-  localparam int FORMAL_BOUND_POSTED = 48;
+  localparam int FORMAL_BOUND_POSTED = 23;
+  localparam int FORMAL_BOUND_MIXED = 78;
   localparam int FORMAL_BOUND_DIST = 36;
   localparam int FORMAL_CHARS = 3;
 
@@ -315,10 +316,12 @@ module syw_xbar_check #(
     formal_held <= !rst_n || (formal_held && formal_env);
   end
 
+  wire [6:0] formal_posted_bound = formal_dist_seen ? 7'(FORMAL_BOUND_MIXED) : 7'(FORMAL_BOUND_POSTED);
+
   for (genvar i = 0; i < NI; i++) begin : g_formal_progress
     a_formal_posted_bound :
     assert property (@(posedge clk) disable iff (!checking)
-      !formal_held || formal_dist_seen || formal_wait[i] < 7'(FORMAL_BOUND_POSTED));
+      !formal_held || !(in_req_valid[i] && !formal_multi[i]) || formal_wait[i] < formal_posted_bound);
     a_formal_dist_bound :
     assert property (@(posedge clk) disable iff (!checking)
       !formal_held || !(in_req_valid[i] && formal_multi[i]) || formal_wait[i] < 7'(FORMAL_BOUND_DIST));
@@ -326,7 +329,7 @@ module syw_xbar_check #(
   for (genvar o = 0; o < NO; o++) begin : g_formal_direct
     a_formal_direct_bound :
     assert property (@(posedge clk) disable iff (!checking)
-      !formal_held || formal_dist_seen || formal_dir_wait[o] < 7'(FORMAL_BOUND_POSTED));
+      !formal_held || formal_dir_wait[o] < formal_posted_bound);
   end
 
   // an output taken by a distribution grant owes the offer stage its next
