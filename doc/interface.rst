@@ -217,27 +217,52 @@ each output, distribution packets and other packets therefore alternate at
 worst, and neither kind can hold an output indefinitely. With every port
 running and ready, every request held until its grant, every source
 presenting its characters without gaps and packets of at most *L*
-characters, the following bounds hold.
+characters, the following bounds hold. *R* is the number of requesters of
+an output (every input and the output's direct lane, 27 at full size) and
+*I* the number of inputs. A grant counts from the cycle in which the
+request is first presented.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Bound
+   * - reservation waiting for its members
+     - 2\ *L* + 1 cycles
    * - distribution grant after the previous distribution grant, when the
        next reservation is waiting
      - 2\ *L* + 3 cycles
+   * - grant of a distribution request
+     - *I*\ (2\ *L* + 3) - 1 cycles
+   * - two offer stages of an output
+     - *L* + 2 cycles apart without distribution traffic, 4\ *L* + 4 with it
    * - grant of a unicast, group-adaptive or direct-lane request with no
        other such requester at its output, after a distribution packet
        there has ended
      - *L* + 3 cycles from the request
    * - grant of such a request in any other state of its output
-     - 3\ *L* + 4 cycles from the request
-   * - turns of an output in which a waiting unicast, group-adaptive or
-       direct-lane request is passed over
-     - the number of other such requesters of that output
+     - 4\ *L* + 5 cycles from the request
+   * - offer stages of an output that pass over a waiting unicast,
+       group-adaptive or direct-lane request
+     - the number of other requesters of that output, at most *R* - 1
+   * - grant of a unicast, group-adaptive or direct-lane request with
+       other requesters at its output
+     - (*R* - 1)(*L* + 2) + 2 cycles without distribution traffic,
+       (*R* - 1)(4\ *L* + 4) + 3\ *L* + 4 with it
    * - packets carried by one output between two offer stages
      - one distribution packet and one other packet
+
+Distribution traffic makes the wait of the other requests long, because
+every offer that passes over a request can cost a full gap between offer
+stages. The offered requester sends its packet (*L* + 2 cycles with the
+offer), a reservation then holds the free output while another member
+serves its own turn (up to 2\ *L* + 1 cycles), and the distribution packet
+follows (*L* + 1 cycles) before the output's next turn. The first offer
+stage after a request can be 3\ *L* + 2 cycles away, and the grant follows
+an offer by two cycles. At four ports (*R* = 5, *I* = 4) with *L* = 3 the
+grant bounds are 22 cycles without distribution traffic, 77 cycles with it
+and 35 cycles for distribution requests, proved by ``make -C formal
+progress-posted``, ``progress-all`` and ``progress-distribution``.
 
 Between two distribution packets an output has no owner for two cycles, as
 between two other packets.

@@ -62,7 +62,7 @@ make lint test elab formal mutants coverage
 | `make random-soak SEEDS=20` | the full-size random test of `dv/top/test_full.py` (24 links, scheduling, guards, slave timing, local node and the tunnel looped back through a lossy MAC) on seeds 101 onward, two at a time (`SOAK_JOBS`); `SYW_FULL_CYCLES` sets the simulated cycles of traffic per seed (not in CI) |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy and run against its test |
-| `make formal` | SymbiYosys proofs at small sizes: crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership, about 6 minutes on a loaded machine; `make -C formal known-failing` runs the proofs that fail on the current RTL |
+| `make formal` | SymbiYosys proofs at small sizes: crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership, about 6 minutes on a loaded machine; `make -C formal known-failing` runs the proofs that fail on the current RTL, none at present |
 | `make model` | Murphi models of the tunnel protocol, installs `rumur` (not in CI) |
 | `make synth` | ASAP7 synthesis and OpenSTA at the slow corner, about 25 minutes (not in CI) |
 | `make pnr UNIT=<unit>` | ASAP7 layout of one unit of `syw_top` to the final routed design, timed at the slow and fast corners, see `syn/README.md` (not in CI) |
@@ -86,7 +86,7 @@ a virtual environment under `build/` and runs the test command.
 | guard invariant at the grant cycle | proved | unbounded k-induction proof passes | `make formal` |
 | input port stream, 4-entry FIFO | proved | bounded, BMC to depth 14 passes | `make formal` |
 | receive cell ownership, 4 cells, two queues | proved | unbounded k-induction proof passes | `make formal` |
-| crossbar progress at four ports | progress within a bound | distribution requests within 36 cycles, bounded, BMC to depth 42; other requests not proved (known issue) | `make formal`, `make -C formal known-failing` |
+| crossbar progress at four ports | progress within a bound | unbounded k-induction proofs pass: unicast, group-adaptive and direct-lane requests granted within 22 cycles without distribution traffic and 77 with it, distribution requests within 35 | `make formal` |
 | line and branch coverage per unit | at least 90% each | lowest unit 99.0% of lines (slot) and 96.4% of branches (guard), 99.2% and 98.4% over all units; 26 of 27 cover points hit, `c_every_cell_reused` missed (known issue); the 24-link top-level models are left out | `make coverage` |
 | mutants | every one killed, proved equivalent or waived (at most two) | of 30 rows, 24 killed, 2 proved equivalent, 2 waived, 2 survivors out of CI (known issue) | `make mutants`, `dv/mutants/mutants.tsv` |
 | synthesis at 425 MHz, slow corner, before placement | no negative slack, at least 353 ps (15% of the period) in every unit | setup and hold met (worst hold slack 2.6 ps), every unit keeps 353 ps but the tunnel receiver, which keeps 59.2 ps (known issue), so `make synth` fails its margin check; crossbar 735.2 ps with no near-critical endpoint; see `syn/README.md` | `make synth` |
@@ -119,8 +119,7 @@ interrupts and fail-open and fail-closed guards are built, and the
 requirements' targets for latency, slot timing, in-slot idle and tunnel
 throughput are met in simulation. The block is not yet released as 1.0:
 the layout of the remaining units, the tunnel receiver's timing margin and
-area, the crossbar progress proof for requests other than distribution and
-the failing random seeds are open, and the ID register reads version 0.3.
+area and the failing random seeds are open, and the ID register reads version 0.3.
 `doc/verification.rst` lists the test plan and every known issue.
 
 ## Documents
