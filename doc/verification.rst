@@ -576,8 +576,11 @@ outputs and lanes that never stall, a live reservation that waits at most
 These invariants read harness counters and stay in the harness, so the bound
 checker carries only the grant bounds. With the posted limit lowered to 21
 cycles, a BMC run of the posted harness to depth 26 fails with a direct lane
-granted 22 cycles after its request, so that bound is reached. Whether waits
-of 77 cycles occur is not known.
+granted 22 cycles after its request, so that bound is reached. BMC runs of
+the ``progress-all`` harness with abc bmc3 and the limit lowered find a
+direct lane granted 73 cycles after its request (limit 72, depth 80) and a
+unicast request granted 75 cycles after it (limit 74, depth 86). Whether
+waits of 76 or 77 cycles occur is not known.
 
 The progress bounds are checked in simulation only where the proof's
 environment has held since reset (``N_LINKS`` = 2, nothing stalled), so the
