@@ -275,5 +275,9 @@ its fix.
        bounded run to 72 cycles).
      - high
      - Every offer moves the output's priority past the offered requester,
-       kept or not.
-     - xbar unit ``test_dist_alternation_mixed``
+       kept or not. A request then waits for at most one offer to each other
+       requester of its output. With distribution traffic each such offer can
+       cost up to 4\ *L* + 4 cycles, so waits of more than 64 cycles remain
+       possible at four ports within the bound of the Crossbar section.
+     - xbar unit ``test_dist_alternation_mixed``, proofs ``progress-posted``
+       and ``progress-all``
