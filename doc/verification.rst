@@ -576,11 +576,14 @@ outputs and lanes that never stall, a live reservation that waits at most
 These invariants read harness counters and stay in the harness, so the bound
 checker carries only the grant bounds. With the posted limit lowered to 21
 cycles, a BMC run of the posted harness to depth 26 fails with a direct lane
-granted 22 cycles after its request, so that bound is reached. BMC runs of
-the ``progress-all`` harness with abc bmc3 and the limit lowered find a
-direct lane granted 73 cycles after its request (limit 72, depth 80) and a
-unicast request granted 75 cycles after it (limit 74, depth 86). Whether
-waits of 76 or 77 cycles occur is not known.
+granted 22 cycles after its request, so that bound is reached. With the
+limit lowered to 76 cycles, a BMC run of the ``progress-all`` harness with
+abc bmc3 to depth 92 fails after 7 minutes with a unicast request granted
+77 cycles after it was raised, so that bound is reached too. Its output
+passes over it for offers to the other three inputs and the direct lane,
+each 16 cycles after the previous one, and the first of them comes 11
+cycles after the request. The distribution limit of 35 cycles was not
+probed this way.
 
 The progress bounds are checked in simulation only where the proof's
 environment has held since reset (``N_LINKS`` = 2, nothing stalled), so the
