@@ -262,8 +262,8 @@ stage after a request can be 3\ *L* + 2 cycles away, and the grant follows
 an offer by two cycles. At four ports (*R* = 5, *I* = 4) with *L* = 3 the
 grant bounds are 22 cycles without distribution traffic, 77 cycles with it
 and 35 cycles for distribution requests, proved by ``make -C formal
-progress-posted``, ``progress-all`` and ``progress-distribution``. The
-first two are reached.
+progress-posted``, ``progress-all`` and ``progress-distribution``. All
+three are reached.
 
 Between two distribution packets an output has no owner for two cycles, as
 between two other packets.

@@ -582,8 +582,9 @@ abc bmc3 to depth 92 fails after 7 minutes with a unicast request granted
 77 cycles after it was raised, so that bound is reached too. Its output
 passes over it for offers to the other three inputs and the direct lane,
 each 16 cycles after the previous one, and the first of them comes 11
-cycles after the request. The distribution limit of 35 cycles was not
-probed this way.
+cycles after the request. With the distribution limit lowered to 34
+cycles, a BMC run of the ``progress-distribution`` harness to depth 46 fails
+with a distribution request granted 35 cycles after it was raised.
 
 The progress bounds are checked in simulation only where the proof's
 environment has held since reset (``N_LINKS`` = 2, nothing stalled), so the
