@@ -490,7 +490,7 @@ unit's neighbours by free inputs constrained only by their documented
 contract, listed below. An undecided or failing proof fails ``make formal``.
 A proof that fails on the current RTL stays in the tree and is left out of CI
 only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
-``make -C formal known-failing`` runs.
+``make -C formal known-failing`` runs. The list is empty.
 
 .. list-table:: Proofs
    :header-rows: 1
@@ -548,35 +548,63 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
        the queue that releases it.
      - k-induction, length 2, unbounded, passes
    * - ``progress-posted``
-     - a unicast or group-adaptive request and a direct-lane request held
-       for 48 cycles has been granted
+     - a unicast, group-adaptive or direct-lane request is granted at most
+       22 cycles after it is first presented
      - ``syw_xbar`` at ``N_LINKS`` = 2, every output, lane and the tunnel
        running and ready, sources that always have their next character,
        packets of at most 3 characters, requests held with their mask until
        the grant and raised only between packets, no distribution traffic
-     - BMC, depth 52, fails (known issue)
+     - k-induction, length 6, unbounded, passes
    * - ``progress-distribution``
-     - a distribution request held for 36 cycles has been granted
+     - a distribution request is granted at most 35 cycles after it is
+       first presented
      - as above, with every kind of traffic
-     - BMC, depth 42 cycles from reset, bounded, passes
+     - k-induction, length 6, unbounded, passes
    * - ``progress-all``
-     - every request, of every kind, held for 48 cycles has been granted
+     - a unicast, group-adaptive or direct-lane request is granted at most
+       77 cycles after it is first presented, a distribution request at most
+       35 cycles
      - as above, with every kind of traffic
-     - BMC, depth 52, fails (known issue)
+     - k-induction, length 6, unbounded, passes
 
 A bounded proof covers only behaviour that starts close enough to reset. The
-input port proof covers the first 14 cycles after reset. The distribution
-progress proof checks only requests raised in the first 6 cycles (depth minus
-bound). Runs of the input port proof and of the posted and distribution
-progress proofs with abc pdr were stopped after 30 to 50 minutes without a
+input port proof covers the first 14 cycles after reset. Runs of the input
+port proof with abc pdr were stopped after 30 to 50 minutes without a
 result. All proofs run on the RTL that holds the
 two-stage crossbar, the registered start window and the free-list cell
 allocator.
 
+The progress limits are the bounds of the Crossbar section of the interface
+specification at four ports and *L* = 3. The harness gives every waiting
+request a ranking, its wait so far plus an upper bound of the cycles still to
+come. That bound is computed from the state of the request's output (owner
+and characters sent, pending offer, reservation and the readiness of its
+members) and from the number of requesters ahead of the request in the
+output's rotation. The harness asserts that the ranking never exceeds the
+limit, together with the invariants that make it inductive. Among them are
+one owner and one offer per output, the priority above the last offer,
+outputs and lanes that never stall, a live reservation that waits at most
+2\ *L* + 1 cycles for its members, and offer stages of an output at most
+*L* + 2 cycles apart without distribution traffic and 4\ *L* + 4 with it.
+These invariants read harness counters and stay in the harness, so the bound
+checker carries only the grant bounds. With the posted limit lowered to 21
+cycles, a BMC run of the posted harness to depth 26 fails with a direct lane
+granted 22 cycles after its request, so that bound is reached. With the
+limit lowered to 76 cycles, a BMC run of the ``progress-all`` harness with
+abc bmc3 to depth 92 fails after 7 minutes with a unicast request granted
+77 cycles after it was raised, so that bound is reached too. Its output
+passes over it for offers to the other three inputs and the direct lane,
+each 16 cycles after the previous one, and the first of them comes 11
+cycles after the request. With the distribution limit lowered to 34
+cycles, a BMC run of the ``progress-distribution`` harness to depth 46 fails
+with a distribution request granted 35 cycles after it was raised.
+
 The progress bounds are checked in simulation only where the proof's
 environment has held since reset (``N_LINKS`` = 2, nothing stalled), so the
 existing unit benches, which run at 4 and 24 links with backpressure, never
-enable them. The cell properties in the receive checker compare the
+enable them. A unicast, group-adaptive or direct-lane request is held to 22
+cycles until a distribution request has been seen since reset, and to 77
+cycles after. The cell properties in the receive checker compare the
 allocator with the checker's shadow maps at the full 1,024 cells, and the
 input port checker follows one expected FIFO entry after another instead of
 a freely chosen one.
@@ -722,14 +750,6 @@ weakness found by probing or reasoning, with its reason.
        the ``N_LINKS`` = 4 netlist without cell timing.
      - The full-size synthesis takes about 25 minutes, and the cell models are
        used without their timing blocks.
-   * - The crossbar progress proofs for requests other than distribution
-       (``progress-posted`` and ``progress-all``) fail at their bound of 48 cycles at
-       four ports. With the turn rule, bounded runs found a direct lane granted only
-       after 64 cycles, and no violation of 84 cycles up to step 86. No bound is
-       proved for these requests.
-     - The worst wait depends on how many offers at an output pass over a
-       request, and the stated 3L + 4 bound comes from reasoning only. The proofs
-       run as known failing through ``make -C formal known-failing``.
    * - Soak seeds 121, 128 and 130 of the full-size random test fail, with the
        messages listed under Full-size random traffic. In seed 130 two packets of
        fail-closed ports left while the model has the engine unsynchronized, after
