@@ -6,6 +6,8 @@ from cocotb.triggers import Timer
 from sched_common import (
     CODE_TO_ENGINE,
     CODE_TO_PUBLISHED,
+    WRITE_TO_GUARD_EFFECT,
+    ApbWatch,
     SlotWatch,
     configure_slots,
     finish,
@@ -16,7 +18,7 @@ from sched_common import (
 )
 from sched_timing import send_code, to_cycle
 from sywmodel import REGS
-from sywmodel.slot import FRACTION, SlotConfig, SlotEngine
+from sywmodel.slot import FRACTION, SLOT_LEAD, SlotConfig, SlotEngine
 from sywtb import EEP, EOP
 from sywtb.links import CLOCK_PS
 
@@ -340,4 +342,121 @@ async def test_sync_loss_in_flight(dut):
     for name, value in want.items():
         if counters[name] != value:
             errors.append(f"counter {name} {counters[name]}, expected {value}")
+    finish(tb, errors)
+
+
+def rule_verdict(sched, guard, fail_open, synced, allowed):
+    """Slot check of a leading character as the guard rules state it."""
+    if not (sched and guard):
+        return "pass"
+    if not synced:
+        return "pass" if fail_open else "unsync"
+    return "pass" if allowed else "slot"
+
+
+@cocotb.test()
+async def test_scheduling_on_unsynchronized(dut):
+    """Scheduling turned on while the engine is unsynchronized. Sync is lost
+    once with scheduling off and once with it on, and scheduling is turned
+    on again in each case before the resynchronizing code."""
+    tb, sb, rng = await setup(dut, seed=84)
+    apb = ApbWatch(dut)
+    errors = []
+    await routes(tb)
+    ports = {1: True, 2: False}
+    await guards(tb, ports, fail_open=[p for p, o in ports.items() if o])
+    rows = [mask(1, 2, 3, 4, 5)] * 4
+    await configure_slots(tb, 1024, 4, k=2)
+    await write_rows(tb, rows)
+    await swap_tables(tb)
+    engine = SlotEngine(SlotConfig(dts=1024 * FRACTION, cts=4, k=2, tol=16))
+    changes = []
+    sched = {"on": False}
+
+    async def set_sched(on):
+        await tb.set_ctrl(sched=on)
+        changes.append(apb.last_write(REGS.CTRL) + WRITE_TO_GUARD_EFFECT)
+        sched["on"] = on
+        await tb.clocks(50)
+
+    def published_synced(cycle):
+        value = False
+        for changed, state in engine.sync_changes:
+            if changed + SLOT_LEAD <= cycle:
+                value = state
+        return value
+
+    async def lose_sync():
+        # codes in slots 1 and 2 of an epoch are irrelevant
+        engine.advance(tb.cycle)
+        base = engine.epoch.start + 4096 * ((tb.cycle + 200 - engine.epoch.start) // 4096 + 1)
+        for offset in (1500, 1700, 1900):
+            sampled = await send_code(tb, 3, base + offset - CODE_TO_ENGINE, engine)
+        await tb.clocks(200)
+        return sampled + CODE_TO_ENGINE
+
+    async def resync(third):
+        # measured from the third irrelevant code, dt gives D_TS = 1,024 again
+        await send_code(tb, 3, third + 4096 - CODE_TO_ENGINE, engine)
+        await tb.clocks(200)
+
+    phases = []
+
+    async def probes(name):
+        before = await tb.global_counters()
+        entries = {p: sb.send_link(p, ADDRESS + 3 + p % 2, 8, rng) for p in ports}
+        for entry in entries.values():
+            await wait_accepted(entry.link_packet, tb.dut.clk)
+        await tb.clocks(300)
+        after = await tb.global_counters()
+        phases.append((name, sched["on"], entries, {n: after[n] - before[n] for n in after}))
+
+    await set_sched(True)
+    await send_code(tb, 3, tb.cycle + 10, engine)
+    await tb.clocks(200)
+    await probes("synchronized, scheduling on")
+    await set_sched(False)
+    third = await lose_sync()
+    await probes("lost with scheduling off")
+    await set_sched(True)
+    await probes("scheduling turned on while unsynchronized")
+    await resync(third)
+    await probes("resynchronized")
+    third = await lose_sync()
+    await probes("lost with scheduling on")
+    await set_sched(False)
+    await set_sched(True)
+    await probes("scheduling off and on while unsynchronized")
+    await resync(third)
+    await probes("resynchronized again")
+    await tb.idle(timeout=20000)
+    sb.check()
+    errors += sb.errors
+
+    for name, on, entries, moved in phases:
+        want = {"unsync": 0, "slot": 0}
+        outcome = {}
+        for port, entry in entries.items():
+            lead = entry.link_packet.lead_cycle
+            near_sync = any(abs(lead - c - SLOT_LEAD) < 100 for c, _ in engine.sync_changes)
+            if near_sync or any(abs(lead - c) < 20 for c in changes):
+                errors.append(f"{name}: port {port} lead in {lead} too close to a change to judge")
+                continue
+            synced = published_synced(lead)
+            verdict = rule_verdict(on, True, ports[port], synced, rows[0] >> (port - 1) & 1)
+            if verdict != "pass":
+                want[verdict] += 1
+            delivered = bool(entry.deliveries)
+            outcome[port] = (verdict, "synced" if synced else "unsynced",
+                             "delivered" if delivered else "not delivered")
+            if delivered != (verdict == "pass"):
+                errors.append(f"{name}: port {port} lead in {lead}, rule gives {verdict},"
+                              f" {'delivered' if delivered else 'not delivered'}")
+        report(tb, name, outcome)
+        if moved["GUARD_UNSYNC"] != want["unsync"] or moved["GUARD_SLOT"] != want["slot"]:
+            errors.append(f"{name}: GUARD_UNSYNC +{moved['GUARD_UNSYNC']} GUARD_SLOT +{moved['GUARD_SLOT']},"
+                          f" rule gives {want}")
+    counts = engine.counts()
+    if counts.get("sync_lost") != 2 or counts.get("range"):
+        errors.append(f"the codes did not take the engine model through two losses: {counts}")
     finish(tb, errors)

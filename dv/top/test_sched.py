@@ -60,5 +60,9 @@ def test_third_irrelevant_code_in_flight():
     run_sched("sched_guard", testcase="test_sync_loss_in_flight")
 
 
+def test_scheduling_on_unsynchronized():
+    run_sched("sched_guard", testcase="test_scheduling_on_unsynchronized")
+
+
 def test_swap_in_last_slot():
     run_sched("sched_codes", testcase="test_swap_in_last_slot")
