@@ -55,7 +55,7 @@ class LoopScoreboard(Scoreboard):
     def observe(self, port, chars, end, stopped=False, cycle=None):
         if port != self.tb.tunnel_port:
             key = self._identify(chars)
-            unnamed = key is None and chars and not stopped and self._cut_short(port, chars) is None
+            unnamed = key is None and chars and not stopped and self._cut_short(port, chars, cycle) is None
             if key in self.looped or unnamed:
                 self.returned.append((port, list(chars), end, stopped, key))
                 return
@@ -465,14 +465,16 @@ async def test_full_random(dut):
     tb.log.info(f"simulated cycles: traffic {CYCLES}, settled after {end - start}, "
                 f"wall {time.monotonic() - wall:.0f} s")
 
-    # deliveries against the model
+    # deliveries against the model, where a packet cut before its name is
+    # matched only to a candidate that passes the slot check
+    judge = Judge(engine, modes)
+    sb.may_leave = lambda entry: "pass" in judge.lead(entry.source, entry.link_packet.lead_cycle)
     summary = sb.check()
     errors += sb.errors
     returned_errors, returned_missing, returned_drained = returned_check(tb, sb, loop)
     errors += returned_errors
 
     # slot check and start window of every guarded packet
-    judge = Judge(engine, modes)
     certain = {}
     possible = {}
     for entry in sb.expected.values():
@@ -535,8 +537,10 @@ async def test_full_random(dut):
     drains = sum(port_counters[p]["DRAIN"] for p in range(1, tb.local_port + 1))
     # a packet cut to one data character is dropped and counted by the local node
     counted += counters["LN_PID_DROP"]
+    # a drained output too short to name its packet stands for a packet that
+    # is already missing whole, or for a looped packet, so it is not added
     whole = sum(summary["whole_missing"].values())
-    partial = sum(summary["partial"].values())
+    partial = sum(summary["partial"].values()) - sum(summary["unnamed_partial"].values())
     if whole + partial > counted + drains:
         errors.append(f"{whole} packets missing and {partial} cut short, {counted} spills, discards and"
                       f" local drops, {drains} drains")

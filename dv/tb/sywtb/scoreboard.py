@@ -46,6 +46,9 @@ class Scoreboard:
         self.unknown = []
         self.reset_eeps = {}
         self.unnamed_partial = {}
+        # optional filter from a test that models the guards: whether a
+        # packet's leading character may pass its slot check
+        self.may_leave = None
         self.tunnel_checker = TunnelTxChecker(tb.tunnel, tb.n)
 
     def payload(self, source, address, length, rng, delete_path=True):
@@ -82,7 +85,7 @@ class Scoreboard:
         key = self._identify(chars)
         entry = self.expected.get(key)
         if entry is None and end == EEP and not stopped:
-            entry = self._cut_short(port, chars)
+            entry = self._cut_short(port, chars, cycle)
         if entry is None and stopped and key is None:
             # an output that stopped after fewer characters than the packet's
             # name carries: drained, and counted against DRAIN as partial
@@ -99,16 +102,25 @@ class Scoreboard:
             return
         entry.deliveries[port] = Observed(port, list(chars), end, stopped, cycle)
 
-    def _cut_short(self, port, chars):
+    def _cut_short(self, port, chars, cycle=None):
         """A link error can end a packet before its sequence number has
         arrived, so the packet cannot name itself. It is matched by content
-        against the packets cut at their source that may leave at this port."""
+        against the packets cut at their source that may leave at this port.
+
+        Another packet can leave with the same content, such as a second one
+        cut after the same address or a looped packet cut by a lost frame. So
+        a candidate whose leading character was accepted after the output
+        packet began, or which the guard model discards, is passed over."""
         for entry in self.expected.values():
             packet = entry.link_packet
             if packet is None or packet.cut is None or port in entry.deliveries:
                 continue
             data, _, exists = self.sent_form(entry)
             if not exists or entry.result.spilled or port not in entry.result.ports:
+                continue
+            if cycle is not None and packet.lead_cycle >= cycle:
+                continue
+            if self.may_leave is not None and not self.may_leave(entry):
                 continue
             if self.tb.router.output_chars(data, entry.result) == chars:
                 return entry
@@ -176,6 +188,7 @@ class Scoreboard:
             "static_spills": {},
             "whole_missing": {},
             "partial": {},
+            "unnamed_partial": dict(self.unnamed_partial),
             "member_missing": {},
             "eep_link": {},
             "delivered": 0,
