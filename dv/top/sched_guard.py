@@ -363,8 +363,8 @@ async def test_scheduling_on_unsynchronized(dut):
     apb = ApbWatch(dut)
     errors = []
     await routes(tb)
-    ports = {1: True, 2: False}
-    await guards(tb, ports, fail_open=[p for p, o in ports.items() if o])
+    fail_open = {1: True, 2: False}
+    await guards(tb, fail_open, fail_open=[p for p, o in fail_open.items() if o])
     rows = [mask(1, 2, 3, 4, 5)] * 4
     await configure_slots(tb, 1024, 4, k=2)
     await write_rows(tb, rows)
@@ -404,7 +404,7 @@ async def test_scheduling_on_unsynchronized(dut):
 
     async def probes(name):
         before = await tb.global_counters()
-        entries = {p: sb.send_link(p, ADDRESS + 3 + p % 2, 8, rng) for p in ports}
+        entries = {p: sb.send_link(p, ADDRESS + 3 + p % 2, 8, rng) for p in fail_open}
         for entry in entries.values():
             await wait_accepted(entry.link_packet, tb.dut.clk)
         await tb.clocks(300)
@@ -443,7 +443,7 @@ async def test_scheduling_on_unsynchronized(dut):
                 errors.append(f"{name}: port {port} lead in {lead} too close to a change to judge")
                 continue
             synced = published_synced(lead)
-            verdict = rule_verdict(on, True, ports[port], synced, rows[0] >> (port - 1) & 1)
+            verdict = rule_verdict(on, True, fail_open[port], synced, rows[0] >> (port - 1) & 1)
             if verdict != "pass":
                 want[verdict] += 1
             delivered = bool(entry.deliveries)
