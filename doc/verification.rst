@@ -157,7 +157,9 @@ builds one Verilator model and runs one or more cocotb tests in it.
      - slot timing target; time-code at the last slot's expiry, loops, swap
        timing, range rule; guard invariant under random guarded traffic,
        leading characters at slot ends, third irrelevant code mid-packet on
-       fail-open and fail-closed ports; in-slot idle target and protocol
+       fail-open and fail-closed ports; scheduling turned on while
+       unsynchronized, after sync was lost with scheduling off and with it
+       on; in-slot idle target and protocol
        slots of the local node; mode changes in mid-traffic; swap requested
        early, midway and late in the last published slot; the guard invariant
        at the crossbar entry (the grant pulse) for waiting requests released
@@ -210,7 +212,9 @@ settle and reads the counters.
    * - deliveries
      - every packet at an output, a local stream or the MAC equals its
        model output form and end marker, at a destination of its route, at
-       most once
+       most once; a packet cut at its source before its name is matched by
+       content, and only to a candidate whose leading character was accepted
+       before the output packet began and passes the slot check in the model
      - exact
    * - one owner per output
      - a packet whose characters mixed with another's matches no expected
@@ -227,7 +231,8 @@ settle and reads the counters.
      - per input, SPILL beyond the model's static spills plus GUARD is at
        most the packets missing whole; over all inputs, the packets missing
        whole or cut by a stop are at most the spills, guard discards and
-       drains
+       drains, where an output drained before the packet's name had left
+       stands for a packet already missing whole and is not counted again
      - bound, because a start-window spill or a head-of-line timeout depends
        on output timing that the model does not keep
    * - slot check
@@ -276,7 +281,8 @@ why CI runs 30,000 cycles. The figures come from ``make random-soak`` and
      - Failure
    * - 1 and 2 (``dv/top/test_full.py``, in CI)
      - passed
-     - none, before and after the merge of the checker reset fix
+     - none, before and after the merge of the checker reset fix, and after
+       the matching and drain fixes
    * - 101 to 120, first run
      - 11 passed, 9 failed
      - 103, 106, 107, 110 and 114: a tunnel receive reader checker
@@ -303,11 +309,34 @@ why CI runs 30,000 cycles. The figures come from ``make random-soak`` and
        although the model has the engine unsynchronized at their leading
        characters (cycles 21,467 and 22,987), each of those inputs shows one
        discard more than missing packets, and 5 looped packets are missing
-       against 2 receive losses and 2 drains. None of these is isolated yet
+       against 2 receive losses and 2 drains. All three were testbench
+       faults. In 128 and 130 the packet named had been cut by a link error
+       right after its address, and the scoreboard matched it by content to
+       an earlier output packet of the same content (a looped packet cut to
+       its address by a lost or bad frame), so the looped packet went missing
+       and the discarded packet seemed to have left. In 121 a group packet
+       was drained at output 17 before its name had left, and the drained
+       part was counted as a second missing packet beside the packet itself
+   * - 121 to 130, after the matching and drain fixes
+     - 10 passed
+     - none
+   * - 101 to 120, after the matching and drain fixes
+     - 20 passed
+     - none
 
-Seeds 102, 104, 105, 108, 111, 112, 113 and 115 to 118 ran only before the
-merge and the testbench fixes. Of the 21 runs on the final test (seeds 1, 2,
-the nine reruns and 121 to 130), 18 passed.
+All 32 runs on the final test (seeds 1, 2 and 101 to 130) passed. They took
+58 to 174 s of wall time per seed, two at a time, at a load average of 9 to
+29. The failing runs of seeds 101, 109, 119 and 120 in the first soak run had
+other stimulus, so their causes were not shown, but their messages match those
+of seeds 121 and 130.
+
+Seed 130 looked like a fault of the fail-closed rule after scheduling is
+turned on again while unsynchronized. The directed case
+``test_scheduling_on_unsynchronized`` of ``dv/top/test_sched.py`` decides it
+from the slot check and the slot engine model. A fail-closed port discards
+and a fail-open port passes while the engine is unsynchronized, whether sync
+was lost with scheduling off or on, and both pass again after the
+resynchronizing code.
 
 Coverage
 --------
@@ -657,16 +686,23 @@ weakness found by probing or reasoning, with its reason.
        ``dv/top/known_failing.py``.
      - Not yet traced. Either the model misses the local node's discard of a
        packet with one data character, or the design drops a longer packet.
-   * - Soak seeds 121, 128 and 130 of the full-size random test fail, with the
-       messages listed under Full-size random traffic. In seed 130 two packets of
-       fail-closed ports left while the model has the engine unsynchronized, after
-       scheduling was turned back on.
-     - Not yet isolated. Seed 130 may show a design fault in the fail-closed rule
-       after scheduling is turned on while unsynchronized, and a directed test is
-       needed to decide. The CI seeds 1 and 2 pass.
+   * - In the full-size random test, a packet cut at its source before its
+       name is matched by content. When two candidates were both accepted
+       before the output packet began and both pass the slot check in the
+       model, the first is taken, which can move a missing packet from one
+       input to another in the accounting. The babbler's token discards are
+       not predicted per packet, so a packet that the bucket discarded stays
+       a candidate.
+     - The output packet carries nothing else to tell the candidates apart.
+       A wrong choice can fail the per-input bound. A packet that the model
+       discards is never a candidate, so if it leaves it matches nothing,
+       unless a looped packet of the same content is missing at that output.
    * - The accounting failures of the first soak run (seeds 101, 109, 119 and
        120) were not replayed with the same traffic after the testbench fixes.
-     - The fixes moved the stimulus by 100 cycles.
+       Their messages match those of seeds 121 and 130, whose causes were
+       testbench faults, but this was not shown for them.
+     - The earlier fixes moved the stimulus by 100 cycles, and every seed
+       from 101 to 130 passes on the final test.
    * - In the full-size random test, which packets a start-window spill, a
        head-of-line timeout or a lost tunnel frame removes is not predicted, so the
        count of packets that left or were counted is checked as a bound, and the
