@@ -5,7 +5,9 @@ PYTEST    ?= $(PYTHON) -m pytest
 RTL_FILES := $(shell grep -v '^[+#]' $(RTL_DIR)/syw.f)
 CHECK_FILES := $(shell grep -v '^[+#]' $(RTL_DIR)/syw_check.f)
 LINT_SIZES := 24 4
-COVERAGE_JOBS ?= 8
+COVERAGE_JOBS ?= 6
+COVERAGE_BUILD_JOBS ?= 2
+COVERAGE_BUILD_TIMEOUT ?= 40m
 SEEDS ?= 20
 SOAK_JOBS ?= 2
 
@@ -46,11 +48,23 @@ test-top:
 random-soak:
 	SYW_SOAK_SEEDS=$(SEEDS) $(PYTEST) -q -n $(SOAK_JOBS) dv/top/soak_full.py
 
-# a failing test still leaves its coverage, so the report runs either way
+# The full-size model is built in the background while every other test runs,
+# and its tests run once it is built. A failing test still leaves its coverage,
+# so the report runs either way.
 coverage:
 	rm -rf $(BUILD_DIR)/cov/*/coverage $(BUILD_DIR)/cov/merged.dat
-	SYW_COVERAGE=1 $(PYTEST) -q -n $(COVERAGE_JOBS) --dist loadgroup dv/units dv/model/tests dv/top; \
+	mkdir -p $(BUILD_DIR)/cov
+	SYW_COVERAGE=1 timeout $(COVERAGE_BUILD_TIMEOUT) $(PYTHON) dv/sywrun.py --build-top 24 \
+	  --jobs $(COVERAGE_BUILD_JOBS) > $(BUILD_DIR)/cov/top24_build.log 2>&1 & build=$$!; \
+	SYW_COVERAGE=1 $(PYTEST) -q -n $(COVERAGE_JOBS) --dist loadgroup -m "not full_size" \
+	  dv/units dv/model/tests dv/top; \
 	tests=$$?; \
+	if wait $$build; then \
+	  SYW_COVERAGE=1 $(PYTEST) -q -n $(COVERAGE_JOBS) -m full_size dv/top || tests=1; \
+	else \
+	  echo "full-size coverage model failed to build within $(COVERAGE_BUILD_TIMEOUT), see $(BUILD_DIR)/cov/top24_build.log"; \
+	  tests=1; \
+	fi; \
 	$(PYTHON) dv/coverage/report.py --build $(BUILD_DIR)/cov || exit 1; \
 	exit $$tests
 

@@ -1,9 +1,10 @@
+import argparse
 import fcntl
 import os
 import uuid
 from pathlib import Path
 
-import pytest
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 from cocotb_tools.check_results import get_results
@@ -14,8 +15,12 @@ RTL = ROOT / "rtl"
 # SYW_COVERAGE=1 builds into build/cov with line, branch and cover property
 # counters and writes one coverage file per run
 COVERAGE = os.environ.get("SYW_COVERAGE", "0") == "1"
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
-COVERAGE_TOP_LINKS = 4
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "--output-split", "5000", "--output-split-cfuncs", "500"]
+
+# the instrumented models are compiled at -O1 in place of the -Os of
+# verilated.mk, which takes far longer on the full-size model
+if COVERAGE:
+    os.environ["MAKEFLAGS"] = "OPT_FAST=-O1 OPT_GLOBAL=-O1"
 
 
 def rtl_files(list_name="syw.f"):
@@ -28,39 +33,19 @@ def rtl_files(list_name="syw.f"):
     return files
 
 
-def run(
-    name,
-    toplevel,
-    sources,
-    test_module,
-    test_dir,
-    parameters=None,
-    testcase=None,
-    seed=1,
-    extra_args=(),
-    extra_env=None,
-):
-    """Build `toplevel` into build/<name> and run `test_module` from `test_dir`.
-
-    Fails (raises) when the build fails, when the simulator stops early or when
-    any test in the module fails."""
+def build(name, toplevel, sources, parameters=None, extra_args=(), jobs=None):
+    """Build `toplevel` into build/<name>, or build/cov/<name> under
+    SYW_COVERAGE=1, and return its runner. Runs that share a folder take
+    turns, and every one after the first finds the model up to date."""
     build_dir = ROOT / "build" / ("cov" if COVERAGE else "") / name
     build_dir.mkdir(parents=True, exist_ok=True)
-    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     if COVERAGE:
         # Verilator 5.052 records branch points under --coverage-line
         extra_args = [*COVERAGE_ARGS, *extra_args]
-        coverage_dir = build_dir / "coverage"
-        coverage_dir.mkdir(exist_ok=True)
-        # a list of test cases would make an overlong file name, so it is counted
-        cases = testcase if isinstance(testcase, str) else f"{len(testcase)}cases" if testcase else "all"
-        stem = f"{test_module}.{cases}.seed{seed}.{uuid.uuid4().hex[:8]}"
-        coverage_file = coverage_dir / f"{stem}.dat"
-        (coverage_dir / f"{stem}.expected").write_text(f"{toplevel} {test_module} {testcase or 'all'}\n")
-        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     runner = get_runner("verilator")
-    # tests that share a build folder run in parallel workers: one builds,
-    # the others wait for it and find the model up to date
+    if jobs:
+        # the runner takes its make -j from this module constant
+        cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = jobs
     with open(build_dir / ".build.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         runner.build(
@@ -81,6 +66,37 @@ def run(
             build_dir=build_dir,
             always=False,
         )
+    return runner
+
+
+def run(
+    name,
+    toplevel,
+    sources,
+    test_module,
+    test_dir,
+    parameters=None,
+    testcase=None,
+    seed=1,
+    extra_args=(),
+    extra_env=None,
+):
+    """Build `toplevel` into build/<name> and run `test_module` from `test_dir`.
+
+    Fails (raises) when the build fails, when the simulator stops early or when
+    any test in the module fails."""
+    runner = build(name, toplevel, sources, parameters, extra_args)
+    build_dir = runner.build_dir
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+    if COVERAGE:
+        coverage_dir = build_dir / "coverage"
+        coverage_dir.mkdir(exist_ok=True)
+        # a list of test cases would make an overlong file name, so it is counted
+        cases = testcase if isinstance(testcase, str) else f"{len(testcase)}cases" if testcase else "all"
+        stem = f"{test_module}.{cases}.seed{seed}.{uuid.uuid4().hex[:8]}"
+        coverage_file = coverage_dir / f"{stem}.dat"
+        (coverage_dir / f"{stem}.expected").write_text(f"{toplevel} {test_module} {testcase or 'all'}\n")
+        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     env = {"PYTHONPATH": os.pathsep.join([str(test_dir), str(ROOT / "dv")])}
     env.update(extra_env or {})
     results = runner.test(
@@ -101,19 +117,25 @@ def run(
     assert failed == 0, f"{test_module}: {failed} of {total} tests failed"
 
 
-def run_top(name, test_module, test_dir, n_links, seed=1, testcase=None):
+def top_sources():
+    return rtl_files() + rtl_files("syw_check.f")
+
+
+def build_top(n_links, jobs=None):
+    """Build the syw_top model that run_top uses for `n_links` links."""
+    return build(f"top{n_links}", "syw_top", top_sources(), {"N_LINKS": n_links}, jobs=jobs)
+
+
+def run_top(test_module, test_dir, n_links, seed=1, testcase=None):
     """Run a cocotb module against syw_top with every bound checker, with the
-    model and testbench packages on the path."""
-    if COVERAGE and n_links > COVERAGE_TOP_LINKS:
-        # the instrumented full-size top models take longer to build than
-        # the whole coverage run, so make coverage leaves them out
-        pytest.skip(f"coverage run builds syw_top only up to {COVERAGE_TOP_LINKS} links")
+    model and testbench packages on the path. Every module of one size shares
+    the model in build/top<n_links>."""
     dv = ROOT / "dv"
     path = os.pathsep.join(str(p) for p in (test_dir, dv, dv / "model", dv / "tb"))
     run(
-        name=name,
+        name=f"top{n_links}",
         toplevel="syw_top",
-        sources=rtl_files() + rtl_files("syw_check.f"),
+        sources=top_sources(),
         test_module=test_module,
         test_dir=test_dir,
         parameters={"N_LINKS": n_links},
@@ -121,3 +143,12 @@ def run_top(name, test_module, test_dir, n_links, seed=1, testcase=None):
         seed=seed,
         extra_env={"PYTHONPATH": path, "SYW_N_LINKS": str(n_links)},
     )
+
+
+# make coverage builds the full-size model ahead of its tests
+if __name__ == "__main__":
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build-top", type=int, required=True, metavar="N_LINKS")
+    parser.add_argument("--jobs", type=int, default=None)
+    arguments = parser.parse_args()
+    build_top(arguments.build_top, arguments.jobs)

@@ -1,6 +1,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 HERE = Path(__file__).resolve().parent
 DV = HERE.parent
 for path in (DV, DV / "model", DV / "tb"):
@@ -11,12 +13,14 @@ import sywrun  # noqa: E402
 
 
 def run_full(seed):
-    sywrun.run_top("top24", "top_full", HERE, 24, seed=seed)
+    sywrun.run_top("top_full", HERE, 24, seed=seed)
 
 
+@pytest.mark.full_size
 def test_full_random_seed1():
     run_full(1)
 
 
+@pytest.mark.full_size
 def test_full_random_seed2():
     run_full(2)

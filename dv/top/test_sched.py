@@ -11,11 +11,7 @@ import sywrun  # noqa: E402
 
 
 def run_sched(module, n_links=4, seed=1, testcase=None):
-    sywrun.run_top(f"sched{n_links}_{module}", module, HERE, n_links, seed=seed, testcase=testcase)
-
-
-def run_shared(module, testcase=None):
-    sywrun.run_top("top4", module, HERE, 4, testcase=testcase)
+    sywrun.run_top(module, HERE, n_links, seed=seed, testcase=testcase)
 
 
 def test_slot_timing():
@@ -40,15 +36,15 @@ def test_mode_changes():
 
 # guard invariant at the crossbar entry around mode and sync changes
 def test_sync_rise_race():
-    run_shared("sched_races", "test_sync_rise_race")
+    run_sched("sched_races", testcase="test_sync_rise_race")
 
 
 def test_scheduling_on_race():
-    run_shared("sched_races", "test_scheduling_on_race")
+    run_sched("sched_races", testcase="test_scheduling_on_race")
 
 
 def test_guard_on_race():
-    run_shared("sched_races", "test_guard_on_race")
+    run_sched("sched_races", testcase="test_guard_on_race")
 
 
 # corner cases of the requirements

@@ -13,7 +13,7 @@ import sywrun  # noqa: E402
 
 
 def run_top(module, n_links, seed=1, testcase=None):
-    sywrun.run_top(f"top{n_links}", module, HERE, n_links, seed=seed, testcase=testcase)
+    sywrun.run_top(module, HERE, n_links, seed=seed, testcase=testcase)
 
 
 def test_routing():
@@ -50,6 +50,7 @@ def test_random_traffic_seed12():
     run_top("top_random", 4, seed=12)
 
 
+@pytest.mark.full_size
 def test_all_ports():
     run_top("top_ports", 24)
 

@@ -1,6 +1,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 HERE = Path(__file__).resolve().parent
 DV = HERE.parent
 for path in (DV, DV / "model", DV / "tb"):
@@ -11,31 +13,37 @@ import sywrun  # noqa: E402
 
 
 def run_tunnel(module, n_links, testcase=None, seed=1):
-    sywrun.run_top(f"tunnel{n_links}", module, HERE, n_links, seed=seed, testcase=testcase)
+    sywrun.run_top(module, HERE, n_links, seed=seed, testcase=testcase)
 
 
 # transmit target
+@pytest.mark.full_size
 def test_transmit_24_links():
     run_tunnel("tunnel_tx", 24, "test_transmit_24_links")
 
 
+@pytest.mark.full_size
 def test_transmit_4_links():
     run_tunnel("tunnel_tx", 24, "test_transmit_4_links")
 
 
+@pytest.mark.full_size
 def test_transmit_1_link():
     run_tunnel("tunnel_tx", 24, "test_transmit_1_link")
 
 
 # receive target and loads
+@pytest.mark.full_size
 def test_receive_target():
     run_tunnel("tunnel_rx", 24, "test_receive_target")
 
 
+@pytest.mark.full_size
 def test_minimum_records():
     run_tunnel("tunnel_rx", 24, "test_minimum_records")
 
 
+@pytest.mark.full_size
 def test_interleaved_long_packets():
     run_tunnel("tunnel_rx", 24, "test_interleaved_long_packets")
 
