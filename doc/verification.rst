@@ -65,8 +65,11 @@ Tests
 -----
 
 ``make test`` runs the unit tests (``dv/units``), the model self-tests
-(``dv/model/tests``) and the top-level tests (``dv/top``). Each pytest entry
-builds one Verilator model and runs one or more cocotb tests in it.
+(``dv/model/tests``) and the top-level tests (``dv/top``). Each unit entry
+builds its own Verilator model and runs one or more cocotb tests in it. The
+top-level entries share one model of ``syw_top`` for each size
+(``build/top4`` and ``build/top24``), which the first entry builds and the
+others find up to date.
 
 .. list-table:: Unit tests
    :header-rows: 1
@@ -328,6 +331,18 @@ Coverage
 sums each point of ``rtl/*.v`` over instances and runs. Checkers, benches and
 testbench code are not counted.
 
+The instrumented models are compiled at ``-O1`` (``OPT_FAST`` and
+``OPT_GLOBAL``) in place of the ``-Os`` of Verilator's makefile, with
+``--output-split 5000 --output-split-cfuncs 500``, because gcc spends far
+longer on the large functions of the full-size model at ``-Os``. Toggle
+coverage is not collected. The full-size model (``N_LINKS`` = 24) is built
+in the background with two make jobs (``COVERAGE_BUILD_JOBS``) while the
+other entries run on six pytest workers (``COVERAGE_JOBS``), so the target
+keeps to the eight cores of CI. The nine entries marked ``full_size`` run
+once that build is done. A build that fails or runs past
+``COVERAGE_BUILD_TIMEOUT`` (40 minutes) fails the target, and its log is
+kept in ``build/cov/top24_build.log``.
+
 A line is hit when any point that lists it was hit. Branches are the arms of
 every ``if``, ``case`` and conditional operator, which Verilator 5.052 reports
 partly as branch points and partly as line points of the arm. A unit is the
@@ -342,12 +357,12 @@ exclusion that matches nothing, on a cover point of the plan that is in no
 checker and on a missed cover point that is not listed under known issues.
 Missed lines and branches are written to ``build/cov/missed.txt``.
 
-The figures below were measured on ``make coverage`` over the unit, model
-and top-level entries, without the top-level entries at ``N_LINKS`` = 24,
-which the coverage run skips (see known issues). Every unit is above both
-limits, and every cover point is hit except ``c_every_cell_reused`` (see
-known issues). The remaining misses are mostly ``default`` arms of full
-state ``case`` statements and rare paths of the receive parser.
+The figures below were measured with the commands of ``make coverage``,
+each pytest run on two workers, over the unit, model and top-level entries
+at both sizes. Every unit is above both limits, and every cover point is hit except
+``c_every_cell_reused`` (see known issues). The remaining misses are mostly
+``default`` arms of full state ``case`` statements and rare paths of the
+receive parser.
 
 .. list-table:: Coverage measured on ``make coverage``
    :header-rows: 1
@@ -386,8 +401,8 @@ state ``case`` statements and rare paths of the receive parser.
      - 60 of 60 (100.0%)
      - 17 of 17 (100.0%)
    * - tun_rx
-     - 990 of 1,008 (98.2%)
-     - 329 of 340 (96.8%)
+     - 995 of 1,008 (98.7%)
+     - 331 of 340 (97.4%)
    * - tun_tx
      - 683 of 687 (99.4%)
      - 194 of 196 (99.0%)
@@ -395,8 +410,8 @@ state ``case`` statements and rare paths of the receive parser.
      - 137 of 137 (100.0%)
      - 34 of 34 (100.0%)
    * - all units
-     - 3,166 of 3,192 (99.2%)
-     - 1,095 of 1,113 (98.4%)
+     - 3,171 of 3,192 (99.3%)
+     - 1,097 of 1,113 (98.6%)
 
 Cover points
 ------------
@@ -711,11 +726,22 @@ weakness found by probing or reasoning, with its reason.
        start window only as a necessary condition.
      - The model keeps no output timing, and the grant cycle is not visible at
        the ports.
-   * - ``make coverage`` leaves out the top-level entries at ``N_LINKS`` = 24
-       (``test_top.py::test_all_ports``, the transmit and receive targets and the
-       full-size random test); they are reported as skipped.
-     - An instrumented full-size top model took more than an hour to build on a
-       loaded machine.
+   * - The time that the full-size entries add to ``make coverage`` at its
+       default of six workers was not measured. With a load average near 20
+       from other jobs on eight cores, the instrumented full-size build ran
+       for 17 minutes (450 s of CPU time) beside the other entries, which took
+       46 minutes on two workers. The nine full-size entries, started on two
+       more workers once the model was built, took 20 minutes. Their per-entry
+       times packed onto six workers come to about 8 minutes, which is what
+       they should add when the other entries outlast the build.
+     - The machine was shared with other jobs, so the run was limited to two
+       workers.
+   * - At ``-Os`` with the default output split, the instrumented full-size
+       build had not finished after 15 minutes with four make jobs, two of its
+       files still compiling, where the model of ``make test`` took 17 minutes
+       (1,140 s of CPU time) on the same machine.
+     - The build was stopped at its 15-minute limit to free the machine, so
+       its full time is not known.
    * - Cover point ``c_every_cell_reused`` is missed: no test takes every
        receive cell twice.
      - The tun_rx unit case ``cells_reused`` does not run long enough with

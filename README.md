@@ -74,7 +74,7 @@ make lint test elab formal mutants coverage
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs at small sizes (crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership), about 6 minutes on a loaded machine. `make -C formal known-failing` runs the proofs that fail on the current RTL. |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy of the RTL and run against its test, or against its Yosys equivalence proof at `N_LINKS` = 24 when the row is marked equivalent |
-| `make coverage` | the tests of `make test` again with line, branch and cover-property counters, merged by `verilator_coverage`. It fails below 90% of the lines or branches of a unit or on a missed cover point that is not a known issue. Exclusions are in `dv/coverage/exclusions.txt`, each with its reason. |
+| `make coverage` | the tests of `make test` again with line, branch and cover-property counters, merged by `verilator_coverage`. The full-size model is built in the background while the other tests run, and a build that fails or exceeds 40 minutes fails the target. It also fails below 90% of the lines or branches of a unit or on a missed cover point that is not a known issue. Exclusions are in `dv/coverage/exclusions.txt`, each with its reason. |
 | `make random-soak SEEDS=20` | the full-size random test of `dv/top/test_full.py`, every feature on at once, on seeds 101 onward, two at a time (`SOAK_JOBS`), not in CI |
 | `make model` | Murphi models of the tunnel protocol, installs `rumur`, not in CI |
 | `make synth` | ASAP7 synthesis at full size and OpenSTA at the slow corner, about 25 minutes, not in CI |
@@ -108,8 +108,8 @@ limits (see `syn/README.md`).
 | receive cell ownership, 4 cells, two queues | proved | unbounded k-induction proof passes | `make formal` | `formal/cells` |
 | crossbar progress, distribution requests, four ports | granted within a bound | granted within 36 cycles, bounded, BMC to depth 42 passes | `make formal` | `formal/progress` |
 | crossbar progress, other requests, four ports | granted within a bound | not proved, fails at its bound of 48 cycles (known issue) | `make -C formal known-failing` | `formal/progress` |
-| line coverage per unit | at least 90% | lowest 99.0% (slot), 99.2% over all units | `make coverage` | verification plan, Coverage |
-| branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.4% over all units | `make coverage` | verification plan, Coverage |
+| line coverage per unit | at least 90% | lowest 99.0% (slot), 99.3% over all units | `make coverage` | verification plan, Coverage |
+| branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.6% over all units | `make coverage` | verification plan, Coverage |
 | cover points of the test plan | every one hit | 26 of 27 hit, `c_every_cell_reused` missed (known issue) | `make coverage` | verification plan, Cover points |
 | mutants | every one killed or proved equivalent, at most two waived | of 30, 24 killed, 2 proved equivalent, 2 waived, 2 survive out of CI (known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
 | full-size random test, seeds on the final test | every seed passes | 18 of 21 runs pass, seeds 121, 128 and 130 fail (known issue) | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
