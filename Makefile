@@ -48,9 +48,8 @@ test-top:
 random-soak:
 	SYW_SOAK_SEEDS=$(SEEDS) $(PYTEST) -q -n $(SOAK_JOBS) dv/top/soak_full.py
 
-# The full-size model is built in the background while every other test runs,
-# and its tests run once it is built. A failing test still leaves its coverage,
-# so the report runs either way.
+# the full-size model is built in the background while the other tests run
+# a failing test still leaves its coverage, so the report runs either way
 coverage:
 	rm -rf $(BUILD_DIR)/cov/*/coverage $(BUILD_DIR)/cov/merged.dat
 	mkdir -p $(BUILD_DIR)/cov
