@@ -166,7 +166,17 @@ layout stopped in clock tree synthesis at that limit (432 buffers, hold WNS
 -57 ps at that point), and the second inserted 979 hold buffers, which
 raised the utilization from 40 % to 56.8 %. For such a unit `HOLD_BUFFER_PERCENT` in
 `syn/pnr/floorplan.mk` raises the limit, through
-`syn/pnr/hold_buffers.tcl`, and `syw_tcode` is given 100 %.
+`syn/pnr/hold_buffers.tcl`, and `syw_tcode` is given 100 %. The crossbar
+is in the same position, because its offer registers load the requests of
+all 26 inputs from its ports. Its first layout stopped in clock tree
+synthesis after 7,931 hold buffers with a hold WNS of -165 ps, so `syw_xbar`
+is given 100 % as well.
+
+The macros are placed with a halo of 2 um on every side. The tunnel
+receiver holds 26 macros at `N_LINKS` = 4, and with that halo its first layout stopped in
+power grid generation, which could not repair a channel of about 1.1 um
+between macros for the M2 rails (PDN-0179). `syw_tun_rx` is therefore given
+a halo of 4 um (`HALO_syw_tun_rx` in `syn/pnr/floorplan.mk`).
 
 ### Layout reports
 
