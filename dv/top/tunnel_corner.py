@@ -78,6 +78,20 @@ async def rx_sequence(tb):
     return await tb.read(REGS.TUN_SEQ) >> 16
 
 
+async def receiver_errors(tb, remote, sequence=True):
+    """Receive counters, port 26, free cells and, unless told not to, the
+    expected receive number, each against the receiver model."""
+    errors, counters = await rx_counter_errors(tb, remote.model.counts)
+    errors += await port26_errors(tb, counters)
+    errors += await idle_free_errors(tb)
+    if sequence is not False:
+        expected = remote.sequence if sequence is True else sequence
+        seen = await rx_sequence(tb)
+        if seen != expected:
+            errors.append(f"TUN_SEQ receive number {seen}, expected {expected}")
+    return errors
+
+
 async def irq_errors(tb, bits, name):
     status = await tb.read(REGS.IRQ_STATUS)
     missing = bits & ~status
@@ -110,14 +124,8 @@ async def test_lost_frame(dut):
     compare_link(tb, 3, remote.expected(3), errors, "lost frame")
     if remote.expected(2)[0] != (list(first[:200]), EEP):
         errors.append(f"model gives {remote.expected(2)[0][1]:#x} for the packet that lost its middle")
-    counter_errors, counters = await rx_counter_errors(tb, remote.model.counts)
-    errors += counter_errors
-    errors += await port26_errors(tb, counters)
-    errors += await idle_free_errors(tb)
     tb.log.info(f"model counts {remote.model.counts}")
-    sequence = await rx_sequence(tb)
-    if sequence != 3:
-        errors.append(f"TUN_SEQ expected receive number {sequence}, expected 3")
+    errors += await receiver_errors(tb, remote, sequence=3)
     errors += await irq_errors(tb, REGS.IRQ_TUN_RX_GAP | REGS.IRQ_TUN_RX_DROP, "lost frame")
     finish(tb, errors)
 
@@ -160,10 +168,7 @@ async def test_bad_frame(dut):
     for link in (2, 3, 4):
         compare_link(tb, link, remote.expected(link), errors, "bad frame")
     tb.log.info(f"model counts {remote.model.counts}")
-    counter_errors, counters = await rx_counter_errors(tb, remote.model.counts)
-    errors += counter_errors
-    errors += await port26_errors(tb, counters)
-    errors += await idle_free_errors(tb)
+    errors += await receiver_errors(tb, remote, sequence=False)
     errors += await irq_errors(
         tb, REGS.IRQ_TUN_RX_ERROR | REGS.IRQ_TUN_RX_GAP | REGS.IRQ_TUN_RX_DROP, "bad frame"
     )
@@ -235,13 +240,7 @@ async def test_short_and_foreign_frames(dut):
 
     for link in range(1, tb.n + 1):
         compare_link(tb, link, remote.expected(link), errors, "short and foreign frames")
-    counter_errors, counters = await rx_counter_errors(tb, remote.model.counts)
-    errors += counter_errors
-    errors += await port26_errors(tb, counters)
-    errors += await idle_free_errors(tb)
-    sequence = await rx_sequence(tb)
-    if sequence != remote.sequence:
-        errors.append(f"TUN_SEQ expected receive number {sequence}, expected {remote.sequence}")
+    errors += await receiver_errors(tb, remote)
     finish(tb, errors)
 
 
@@ -294,13 +293,7 @@ async def test_malformed_records(dut):
         compare_link(tb, link, remote.expected(link), errors, "malformed records")
     if remote.expected(3) != [(list(long_packet), EOP)]:
         errors.append("the model does not deliver the long packet whole")
-    counter_errors, counters = await rx_counter_errors(tb, remote.model.counts)
-    errors += counter_errors
-    errors += await port26_errors(tb, counters)
-    errors += await idle_free_errors(tb)
-    sequence = await rx_sequence(tb)
-    if sequence != remote.sequence:
-        errors.append(f"TUN_SEQ expected receive number {sequence}, expected {remote.sequence}")
+    errors += await receiver_errors(tb, remote)
     errors += await irq_errors(tb, REGS.IRQ_TUN_RX_ERROR, "malformed records")
     finish(tb, errors)
 
@@ -487,10 +480,7 @@ async def test_empty_packets(dut):
     await tb.idle(timeout=40000, quiet=400)
     compare_link(tb, 2, remote.expected(2), errors, "received empty packets")
     tb.log.info(f"received empty packets: model counts {remote.model.counts}")
-    counter_errors, counters = await rx_counter_errors(tb, remote.model.counts)
-    errors += counter_errors
-    errors += await port26_errors(tb, counters)
-    errors += await idle_free_errors(tb)
+    errors += await receiver_errors(tb, remote, sequence=False)
     finish(tb, errors)
 
 
@@ -529,14 +519,8 @@ async def test_receive_off_on(dut):
     for chars, end, _ in link_packets(tb, 2):
         if len(chars) > 256:
             errors.append(f"link 2: packet of {len(chars)} chars joins data across the off period")
-    counter_errors, counters = await rx_counter_errors(tb, remote.model.counts)
-    errors += counter_errors
-    errors += await port26_errors(tb, counters)
-    errors += await idle_free_errors(tb)
     tb.log.info(f"model counts {remote.model.counts}")
-    sequence = await rx_sequence(tb)
-    if sequence != remote.sequence:
-        errors.append(f"TUN_SEQ expected receive number {sequence}, expected {remote.sequence}")
+    errors += await receiver_errors(tb, remote)
     finish(tb, errors)
 
 
@@ -578,13 +562,7 @@ async def test_remote_restart(dut):
 
     for link in (3, 4):
         compare_link(tb, link, remote.expected(link), errors, "restart")
-    counter_errors, counters = await rx_counter_errors(tb, remote.model.counts)
-    errors += counter_errors
-    errors += await port26_errors(tb, counters)
-    errors += await idle_free_errors(tb)
-    sequence = await rx_sequence(tb)
-    if sequence != remote.sequence:
-        errors.append(f"TUN_SEQ expected receive number {sequence}, expected {remote.sequence}")
+    errors += await receiver_errors(tb, remote)
     finish(tb, errors)
 
 
