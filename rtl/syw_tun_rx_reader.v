@@ -344,6 +344,7 @@ module syw_tun_rx_reader #(
       release_pending_reg <= 1'b0;
       desc_wait_reg <= 1'b0;
       held_reg <= 5'd0;
+      ring_head_reg <= 4'd0;
       fetch_wait_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
@@ -353,6 +354,7 @@ module syw_tun_rx_reader #(
       release_pending_reg <= release_pending_next;
       desc_wait_reg <= desc_wait_next;
       held_reg <= held_next;
+      ring_head_reg <= ring_head_next;
       fetch_wait_reg <= fetch_wait_next;
     end
   end
@@ -371,7 +373,6 @@ module syw_tun_rx_reader #(
     succ_eep_reg <= succ_eep_next;
     succ_next_reg <= succ_next_next;
     release_cell_reg <= release_cell_next;
-    ring_head_reg <= ring_head_next;
     if (fetch_grant) begin
       fill_count_reg <= target_count;
     end
