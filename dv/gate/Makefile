@@ -8,32 +8,49 @@ BUILD := $(ROOT)/build/gate
 CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 MACROS := $(ROOT)/dv/units/port_route/asap7_macro_models.v
+SOURCES = $(addprefix $(ROOT)/,$(shell grep -v '^[+#]' $(ROOT)/rtl/syw.f)) \
+  $(wildcard $(ROOT)/rtl/include/*.vh) $(ROOT)/syn/config.mk
 PYTHON ?= python3
 
 export TMPDIR := /tmp
 
-.PHONY: gate netlist reset top
+.PHONY: gate harness netlist reset top
 
-gate: reset top
+gate: harness reset top
+
+harness:
+	$(PYTHON) -m pytest -q -p no:cacheprovider test_harness.py
 
 netlist:
+	@for tool in iverilog vvp $(PYTHON); do \
+	  command -v $$tool > /dev/null || { echo "$$tool not found"; exit 1; }; \
+	done
 	@test -f $(NETLIST) || { echo "$(NETLIST) is missing, run make -C syn synth N_LINKS=$(N_LINKS)"; exit 1; }
-	@for source in $$(grep -v '^[+#]' $(ROOT)/rtl/syw.f); do \
-	  if [ $(ROOT)/$$source -nt $(NETLIST) ]; then \
+	@for source in $(SOURCES); do \
+	  test -f $$source || { echo "$$source is missing"; exit 1; }; \
+	  if [ $$source -nt $(NETLIST) ]; then \
 	    echo "$$source is newer than the netlist, run make -C syn synth N_LINKS=$(N_LINKS)"; exit 1; fi; \
 	done
 	@test -n "$(FLOW_HOME)" -a "$(words $(CELLS))" = 6 || { echo "ASAP7 cell models not found"; exit 1; }
+	@for model in $(CELLS) $(MACROS); do \
+	  test -f $$model || { echo "$$model is missing"; exit 1; }; \
+	done
 
 # without -gspecify Icarus skips the timing checks of the cell models, whose
 # delays are zero anyway
 reset: netlist
 	mkdir -p $(BUILD)
-	rm -f $(BUILD)/reset.vvp $(BUILD)/reset.log
-	iverilog -g2005 -o $(BUILD)/reset.vvp -s syw_gate_reset_tb -I $(ROOT)/rtl/include \
+	rm -f $(BUILD)/reset.vvp $(BUILD)/reset.log $(BUILD)/syw_gate_watch.vh
+	$(PYTHON) netlist_ports.py $(NETLIST) --links $(N_LINKS) --bench syw_gate_reset_tb.v \
+	  --watch $(BUILD)/syw_gate_watch.vh
+	iverilog -g2005 -o $(BUILD)/reset.vvp -s syw_gate_reset_tb -P syw_gate_reset_tb.N_LINKS=$(N_LINKS) \
+	  -I $(ROOT)/rtl/include -I $(BUILD) \
 	  syw_gate_reset_tb.v $(NETLIST) $(CELLS) $(MACROS) 2> $(BUILD)/reset_compile.log || \
 	  { cat $(BUILD)/reset_compile.log; exit 1; }
+	@# a port of the wrong width is only a warning in Icarus
+	@if grep 'warning: Port .* expects' $(BUILD)/reset_compile.log; then exit 1; fi
 	vvp -n $(BUILD)/reset.vvp | tee $(BUILD)/reset.log
 	grep -q '^PASS' $(BUILD)/reset.log
 
 top: netlist
-	SYW_NETLIST=$(NETLIST) $(PYTHON) -m pytest -q -s test_gate.py
+	SYW_NETLIST=$(NETLIST) SYW_N_LINKS=$(N_LINKS) $(PYTHON) -m pytest -q -s -p no:cacheprovider test_gate.py

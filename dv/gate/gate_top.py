@@ -1,3 +1,5 @@
+import os
+
 import cocotb
 from cocotb.triggers import RisingEdge, Timer
 
@@ -5,23 +7,11 @@ from common import finish, setup, spill_checks
 from sywmodel import REGS, DataRecord, build_frame
 
 
-INPUTS = [
-    "rst_n", "s_link_valid", "s_link_data", "m_link_ready", "link_running", "link_error",
-    "tc_rx_tick", "tc_rx_value", "tc_rx_flags", "m_mac_axis_tready",
-    "s_apb_psel", "s_apb_penable", "s_apb_pwrite", "s_apb_paddr", "s_apb_pwdata", "s_apb_pstrb",
-    "s_apb_pprot",
-]
-INPUTS += [f"s_mac_axis_{name}" for name in ("tdata", "tkeep", "tvalid", "tlast", "tuser")]
-for stream in range(4):
-    INPUTS += [f"s_ln{stream}_axis_{name}" for name in ("tdata", "tkeep", "tvalid", "tlast", "tuser")]
-    INPUTS.append(f"m_ln{stream}_axis_tready")
-
-CONTROLS = ["s_link_ready", "m_link_valid", "tc_tx_tick", "m_mac_axis_tvalid", "s_mac_axis_tready",
-            "s_apb_pready", "s_apb_pslverr", "irq"]
-CONTROLS += [f"s_ln{stream}_axis_tready" for stream in range(4)]
-CONTROLS += [f"m_ln{stream}_axis_tvalid" for stream in range(4)]
-LASTS = [("m_mac_axis_tlast", "m_mac_axis_tvalid")]
-LASTS += [(f"m_ln{stream}_axis_tlast", f"m_ln{stream}_axis_tvalid") for stream in range(4)]
+# the ports come from the netlist, so every input is driven and every control output watched
+INPUTS = os.environ.get("SYW_GATE_INPUTS", "").split()
+CONTROLS = os.environ.get("SYW_GATE_CONTROLS", "").split()
+LASTS = [(name, name[:-len("tlast")] + "tvalid") for name in CONTROLS if name.endswith("tlast")]
+STATES = [name for name in CONTROLS if not name.endswith("tlast")]
 
 
 async def watch_unknown(dut, found):
@@ -31,7 +21,7 @@ async def watch_unknown(dut, found):
     while True:
         await RisingEdge(dut.clk)
         cycle += 1
-        for name in CONTROLS:
+        for name in STATES:
             if not getattr(dut, name).value.is_resolvable:
                 found.append(f"cycle {cycle}: {name} is {getattr(dut, name).value}")
         for last, valid in LASTS:
@@ -41,6 +31,11 @@ async def watch_unknown(dut, found):
 
 @cocotb.test()
 async def test_link_node_tunnel(dut):
+    assert INPUTS and CONTROLS, "SYW_GATE_INPUTS and SYW_GATE_CONTROLS must list the netlist's ports"
+    for last, valid in LASTS:
+        assert valid in CONTROLS, f"{last} has no {valid}"
+    dut._log.info(f"watching {len(CONTROLS)} control outputs: {', '.join(CONTROLS)}")
+
     # Icarus starts undriven inputs at z and the link model samples rst_n in
     # its first step, so every input is driven low before the testbench starts
     for name in INPUTS:

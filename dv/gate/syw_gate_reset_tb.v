@@ -3,7 +3,7 @@
 
 module syw_gate_reset_tb;
 
-  localparam N_LINKS = 4;
+  parameter N_LINKS = 4;
   localparam CW = `SYW_CHAR_W;
   localparam RESET_CYCLES = 8;
   localparam WATCH_CYCLES = 200;
@@ -134,21 +134,31 @@ module syw_gate_reset_tb;
 
   integer errors = 0;
   integer cycle;
+  integer watched_ports = 0;
+  integer watched_bits = 0;
 
   task check;
     input [255:0] name;
-    input [31:0] value;
+    input [63:0] value;
     input [31:0] width;
-    integer bit;
+    integer index;
     begin
-      for (bit = 0; bit < width; bit = bit + 1) begin
-        if (value[bit] !== 1'b0 && value[bit] !== 1'b1) begin
-          if (errors < 50) $display("cycle %0d: %0s[%0d] is %b", cycle, name, bit, value[bit]);
+      if (cycle == 1) begin
+        $display("watching %0s, width %0d", name, width);
+        watched_ports = watched_ports + 1;
+        watched_bits  = watched_bits + width;
+      end
+      for (index = 0; index < width; index = index + 1) begin
+        if (value[index] !== 1'b0 && value[index] !== 1'b1) begin
+          if (errors < 50) $display("cycle %0d: %0s[%0d] is %b", cycle, name, index, value[index]);
           errors = errors + 1;
         end
       end
     end
   endtask
+
+  // control outputs of the netlist, listed from its port declarations
+  `include "syw_gate_watch.vh"
 
   initial begin
     repeat (RESET_CYCLES) @(posedge clk);
@@ -156,20 +166,17 @@ module syw_gate_reset_tb;
     for (cycle = 1; cycle <= WATCH_CYCLES; cycle = cycle + 1) begin
       @(posedge clk);
       #1.0;
-      check("s_link_ready", s_link_ready, N_LINKS);
-      check("m_link_valid", m_link_valid, N_LINKS);
-      check("tc_tx_tick", tc_tx_tick, N_LINKS);
-      check("s_ln_axis_tready", s_ln_axis_tready, 4);
-      check("m_ln_axis_tvalid", m_ln_axis_tvalid, 4);
-      check("m_ln_axis_tlast", m_ln_axis_tlast, 4);
-      check("m_mac_axis_tvalid", m_mac_axis_tvalid, 1);
-      check("m_mac_axis_tlast", m_mac_axis_tlast, 1);
-      check("s_mac_axis_tready", s_mac_axis_tready, 1);
-      check("s_apb_pready", s_apb_pready, 1);
-      check("s_apb_pslverr", s_apb_pslverr, 1);
-      check("irq", irq, 1);
+      watch;
     end
-    if (errors == 0) $display("PASS: every control output known for %0d cycles after reset", WATCH_CYCLES);
+    if (watched_ports == 0 || watched_ports != WATCH_PORTS)
+      $display("FAIL: %0d control outputs watched, %0d listed", watched_ports, WATCH_PORTS);
+    else if (errors == 0)
+      $display(
+          "PASS: %0d control outputs (%0d bits) known in each of %0d cycles after reset",
+          watched_ports,
+          watched_bits,
+          WATCH_CYCLES
+      );
     else $display("FAIL: %0d unknown control output bits", errors);
     $finish;
   end

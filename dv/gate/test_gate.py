@@ -1,14 +1,16 @@
 import os
 import sys
 from pathlib import Path
+from xml.etree import ElementTree
 
-from cocotb_tools.check_results import get_results
 from cocotb_tools.runner import get_runner
+
+from netlist_ports import check_links, control_outputs, read_ports
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[1]
 DV = ROOT / "dv"
-N_LINKS = 4
+N_LINKS = int(os.environ.get("SYW_N_LINKS", "4"))
 NETLIST = Path(os.environ.get(
     "SYW_NETLIST", ROOT / "build" / "syn" / "results" / "asap7" / f"syw_top_n{N_LINKS}" / "base" / "1_2_yosys.v"))
 
@@ -26,8 +28,21 @@ def cell_models():
     return models
 
 
+def passed_tests(results_file):
+    """Names of the tests that passed. A skipped test has not passed."""
+    passed = []
+    for case in ElementTree.parse(results_file).getroot().iter("testcase"):
+        if not any(case.find(outcome) is not None for outcome in ("failure", "error", "skipped")):
+            passed.append(case.get("name"))
+    return passed
+
+
 def test_link_node_tunnel():
     assert NETLIST.exists(), f"{NETLIST} is missing, run make -C syn synth N_LINKS={N_LINKS}"
+    ports = read_ports(NETLIST)
+    check_links(ports, N_LINKS)
+    inputs = [name for direction, name, _ in ports if direction == "input" and name != "clk"]
+    controls = [name for name, _ in control_outputs(ports)]
     build_dir = ROOT / "build" / "gate"
     runner = get_runner("icarus")
     runner.build(
@@ -37,17 +52,25 @@ def test_link_node_tunnel():
         timescale=("1ns", "1ps"),
         always=True,
     )
-    results = runner.test(
-        test_module="gate_top",
-        hdl_toplevel="syw_top",
-        test_dir=HERE,
-        build_dir=build_dir,
-        results_xml=str(build_dir / "gate_top.results.xml"),
-        # the model reads whole output buses, whose idle lanes are unknown in a
-        # netlist, so unknown bits read as random values and the control
-        # outputs are watched for unknowns by the test itself
-        extra_env={"SYW_N_LINKS": str(N_LINKS), "COCOTB_RESOLVE_X": "random"},
-    )
-    total, failed = get_results(results)
-    assert total > 0, "gate_top: no test ran"
-    assert failed == 0, f"gate_top: {failed} of {total} tests failed"
+    try:
+        results = runner.test(
+            test_module="gate_top",
+            hdl_toplevel="syw_top",
+            test_dir=HERE,
+            build_dir=build_dir,
+            results_xml=str(build_dir / "gate_top.results.xml"),
+            # the model reads whole output buses, whose idle lanes are unknown in a
+            # netlist, so unknown bits read as random values and the control
+            # outputs are watched for unknowns by the test itself
+            extra_env={
+                "SYW_N_LINKS": str(N_LINKS),
+                "COCOTB_RESOLVE_X": "random",
+                "SYW_GATE_INPUTS": " ".join(inputs),
+                "SYW_GATE_CONTROLS": " ".join(controls),
+            },
+        )
+    except SystemExit as stop:
+        # the runner exits on a failed test and, with the simulator's status, on a missing results file
+        raise AssertionError(f"gate_top: the runner stopped with status {stop.code}") from None
+    passed = passed_tests(results)
+    assert passed == ["test_link_node_tunnel"], f"gate_top: passed {passed}, expected test_link_node_tunnel only"
