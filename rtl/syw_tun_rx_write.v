@@ -542,9 +542,11 @@ module syw_tun_rx_write #(
     if (!rst_n) begin
       rec_mode_reg  <= REC_NONE;
       rec_units_reg <= 7'd0;
+      rec_unit_reg  <= 6'd0;
     end else begin
       rec_mode_reg  <= rec_mode_next;
       rec_units_reg <= rec_units_next;
+      rec_unit_reg  <= rec_unit_next;
     end
   end
 
@@ -552,7 +554,6 @@ module syw_tun_rx_write #(
     rec_src_reg <= rec_src_next;
     rec_last_reg <= rec_last_next;
     rec_eep_reg <= rec_eep_next;
-    rec_unit_reg <= rec_unit_next;
     rec_bytes_reg <= rec_bytes_next;
     rec_cells_reg <= rec_cells_next;
     rec_cell_reg <= rec_cell_next;
