@@ -20,14 +20,11 @@ def read_ports(netlist, top="syw_top"):
     with open(netlist) as lines:
         for number, line in enumerate(lines, 1):
             if not inside:
-                if re.match(rf"module\s+{top}\s*\(", line):
-                    inside = True
+                if header is None and re.match(rf"module\s+{top}\s*\(", line):
                     header = line
-                    while ");" not in header:
-                        more = next(lines, None)
-                        if more is None:
-                            raise PortError(f"{netlist}: header of {top} not closed")
-                        header += more
+                elif header is not None:
+                    header += line
+                inside = header is not None and ");" in header
                 continue
             if re.match(r"\s*endmodule\b", line):
                 break
@@ -42,7 +39,9 @@ def read_ports(netlist, top="syw_top"):
                 declared[name] = (direction, width)
     if header is None:
         raise PortError(f"{netlist}: module {top} not found")
-    if not inside or not declared:
+    if not inside:
+        raise PortError(f"{netlist}: header of {top} not closed")
+    if not declared:
         raise PortError(f"{netlist}: no port declarations in {top}")
 
     names = re.sub(r"\s+", "", header[header.index("(") + 1:header.index(");")]).split(",")
