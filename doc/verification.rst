@@ -591,6 +591,94 @@ shows them equivalent. M031, which lets the receive input FIFO take a beat
 when full, is killed by the tun_rx unit case ``mac_overrun``, in which the
 MAC breaks its beat contract.
 
+Gate-level checks
+-----------------
+
+``make gate`` simulates the netlist of ``make -C syn synth N_LINKS=4``
+(``build/syn/results/asap7/syw_top_n4/base/1_2_yosys.v``) in Icarus. The
+cells come from the platform's RVT models and ``empty.v``, and the RAM macros
+from ``dv/units/port_route/asap7_macro_models.v``, because the platform's own
+macro models do not match the macro pins. The cell models are used without
+their specify blocks, so the simulation has neither delays nor timing checks.
+The reduced size is used because synthesis at full size takes about 25
+minutes.
+
+The control outputs are the output ports of the netlist whose names end in
+``valid``, ``ready``, ``tlast``, ``tick``, ``pslverr`` or ``irq`` (21 ports
+and 30 bits at ``N_LINKS`` = 4). Both checks read them, and the inputs, from
+the port declarations of ``syw_top`` in the netlist through
+``dv/gate/netlist_ports.py``, so a port added to the block is driven and
+watched without an edit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Stimulus and pass condition
+   * - ``dv/gate/test_gate.py`` (cocotb, ``gate_top.py``)
+     - The top-level testbench sends nine packets: link to link, link to the
+       local node, link to the tunnel, local node to a link and to the tunnel,
+       and tunnel to a link. Every packet must match the reference model, the
+       spill and EEP counters must match, and no control output other than a
+       ``tlast`` may be unknown in any cycle, nor a ``tlast`` while its stream
+       is valid.
+   * - ``dv/gate/syw_gate_reset_tb.v`` (Icarus)
+     - Every flop and RAM word starts unknown, and no initial value is given.
+       With idle inputs, ``rst_n`` is held low for 8 cycles, and every control
+       output must then be known in each of the 200 cycles after its release.
+       The bench prints each output it watched and their number.
+
+Two details of the cocotb test are particular to a netlist. Icarus starts
+undriven inputs at z and the synchronous reset needs a clock edge, so the
+test drives every input low and clocks four reset cycles before the
+testbench starts. The reference model's drivers read whole output buses,
+whose idle lanes are unknown in a netlist, so unknown bits read as random
+values (``COCOTB_RESOLVE_X=random``). A lane that is read while it is valid
+therefore still fails on a data mismatch.
+
+The target fails when a tool, the netlist, a cell or macro model or a source
+is missing, when the netlist is older than an RTL source, an include file or
+the synthesis configuration, when the port list of ``syw_top`` cannot be
+parsed or does not have ``N_LINKS`` links, when the reset bench leaves a port
+of the netlist open or Icarus reports a port of the wrong width, when the
+reset bench does not print its pass line, and when the cocotb results do not
+hold a passing ``test_link_node_tunnel`` (a skipped test has not passed).
+``dv/gate/test_harness.py`` tests these rules on small examples and runs
+first. Both checks run even when one of them fails.
+
+Results
+~~~~~~~
+
+Both checks pass on the netlist of ``make -C syn synth N_LINKS=4`` from
+commit 75e1977 (121,816 cells), simulated with the cell models without
+timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Result (``make gate``)
+   * - ``dv/gate/test_gate.py``
+     - passes, 9 of 9 packets delivered as the model expects, counters match,
+       no control output unknown, 5.98 us simulated
+   * - ``dv/gate/syw_gate_reset_tb.v``
+     - passes, 21 control outputs (30 bits) known in each of the 200 cycles
+       after reset
+
+On the RTL before that commit, the reset check passed and the cocotb test
+failed, because the packet from the tunnel to link 4 left with unknown data
+characters. Two position registers of the tunnel receiver were not reset:
+the ring head of each reader (``syw_tun_rx_reader``), which left the fill
+position unknown even in an RTL run in Icarus, and the unit position of the
+writer (``syw_tun_rx_write``), which the netlist kept unknown after a record
+header, so the cell data written to the RAM was unknown. Any start value of
+either register works in a two-state simulation, which is why the Verilator
+runs with random initial state passed. Both registers are now reset. The
+unknown ``m_mac_axis_tlast`` after reset, found on an earlier netlist, is no
+longer seen.
+
 Known issues
 ------------
 
@@ -638,12 +726,14 @@ weakness found by probing or reasoning, with its reason.
        library have no match in the slow library, and the effect on the BC figures
        was not examined.
      - No timing across unit boundaries was run.
-   * - ``make gate`` found ``m_mac_axis_tlast`` unknown after a reset from
-       unknown state. The output is now low while no beat is offered, but
-       ``make gate`` was not run again after that change. The gate-level test runs
-       the ``N_LINKS`` = 4 netlist without cell timing.
-     - The full-size synthesis takes about 25 minutes, and the cell models are
-       used without their timing blocks.
+   * - ``make gate`` runs only the ``N_LINKS`` = 4 netlist, with cell models
+       that have no delays and no timing checks, one cocotb test of nine packets
+       and a reset with idle inputs. Most data registers of the tunnel receiver
+       are not reset, and traffic that this test does not send may still meet
+       gate-level unknowns from them.
+     - Synthesis at full size takes about 25 minutes, and its netlist was not
+       tried in Icarus. The RTL loads those registers before it uses them, so
+       only a gate-level run can show whether a start value leaks.
    * - The crossbar progress proofs for requests other than distribution
        (``progress-posted`` and ``progress-all``) fail at their bound of 48 cycles at
        four ports. With the turn rule, bounded runs found a direct lane granted only

@@ -110,7 +110,7 @@ violation and positive setup and hold slack at both corners:
 
 `syw_xbar`, `syw_csr`, `syw_tun_tx` and `syw_tun_rx` (the last two at
 `N_LINKS` = 4) are not laid out yet. `syn/README.md` gives the full
-table, the constraints and the gate-level results.
+table and the constraints, and the verification plan the gate-level results.
 
 ## Status
 

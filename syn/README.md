@@ -226,39 +226,7 @@ examined.
 
 ## Gate-level checks
 
-`make gate` simulates the netlist of `make -C syn synth N_LINKS=4`
-(`build/syn/results/asap7/syw_top_n4/base/1_2_yosys.v`) in Icarus. The
-cells come from the platform's RVT models and `empty.v`, and the RAM macros
-from `dv/units/port_route/asap7_macro_models.v`, because the platform's
-own macro models do not match the macro pins. The cell models are used
-without their specify blocks, so the simulation has no delays. The target
-fails when the netlist is missing or older than an RTL source, and it runs
-both checks even when the first one fails. The reduced size is used
-because synthesis at full size takes about 25 minutes.
-
-| Check | Stimulus and pass condition |
-| --- | --- |
-| `dv/gate/test_gate.py` (cocotb, `gate_top.py`) | The top-level testbench sends nine packets: link to link, link to the local node, link to the tunnel, local node to a link and to the tunnel, and tunnel to a link. Every packet must match the reference model, the spill and EEP counters must match, and no valid, ready, tick, `pready`, `pslverr` or `irq` may be unknown in any cycle, nor a `tlast` while its stream is valid. |
-| `dv/gate/syw_gate_reset_tb.v` (Icarus) | Every flop and RAM word starts unknown. With idle inputs, `rst_n` is held low for 8 cycles, and every valid, ready, `tlast`, tick, `pready`, `pslverr` and `irq` must then be known in each of the 200 cycles after its release. |
-
-Two details of the cocotb test are particular to a netlist. Icarus starts
-undriven inputs at z and the synchronous reset needs a clock edge, so the
-test drives every input low and clocks four reset cycles before the
-testbench starts. The reference model's drivers read whole output buses,
-whose idle lanes are unknown in a netlist, so unknown bits read as random
-values (`COCOTB_RESOLVE_X=random`). A lane that is read while it is valid
-therefore still fails on a data mismatch, and the control outputs are
-checked for unknowns by the test itself.
-
-### Gate-level results
-
-| Check | Result | Target |
-| --- | --- | --- |
-| `dv/gate/test_gate.py` | passes, 9 of 9 packets delivered as the model expects, 5.9 us simulated | `make gate` |
-| `dv/gate/syw_gate_reset_tb.v` | failed, `m_mac_axis_tlast` was unknown in each of the 200 cycles after reset, and every other control output was known | `make gate` |
-
-The unknown `tlast` came from the MAC stage of the tunnel transmitter
-(`syw_tun_tx_mac`), which drove `m_mac_axis_tlast` from bit 72 of the beat
-FIFO's data output, whose contents are not reset. `tlast` is now low while
-no beat is offered. `make gate` has not been run since that change, so both
-results above are from the RTL before it.
+`make gate` simulates the netlist of `make -C syn synth N_LINKS=4` in Icarus
+with the platform's cell models and the macro models of the testbench. The
+checks, their pass conditions and their results are given in the
+verification plan, section Gate-level checks.
