@@ -121,8 +121,8 @@ limits (see `syn/README.md`).
 | layout of `syw_lnode`, `N_LINKS` = 24 | as above | 8,035 cells, WC 189.1 / 41.1 ps, BC 571.5 / 20.0 ps, no violation or unrouted net | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
 | layout of `syw_port_in` (link 1), `N_LINKS` = 24, RTL before the registered start window | as above | 1,585 cells, WC 518.1 / 10.3 ps, BC 746.1 / 10.2 ps, no violation or unrouted net | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
 | layout of `syw_guard` (link 1), `N_LINKS` = 24, RTL before the registered start window | as above | 785 cells, WC 429.0 / 10.7 ps, BC 702.1 / 13.0 ps, no violation or unrouted net | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
-| reduced-size netlist, one top-level test | passes | 9 of 9 packets delivered as the model expects | `make gate` | `dv/gate/test_gate.py` |
-| reduced-size netlist, reset from unknown state | every control output known | failed on `m_mac_axis_tlast`, since changed in the RTL and not run again (known issue) | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
+| reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | 9 of 9 packets delivered as the model expects, no control output unknown | `make gate` | `dv/gate/test_gate.py` |
+| reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | passes, 21 control outputs (30 bits) known in each of the 200 cycles after reset | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
 `syw_xbar`, `syw_csr`, `syw_tun_tx` and `syw_tun_rx` have no layout result.
 The whole block is too large for one layout on this flow, so `make pnr` lays
