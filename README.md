@@ -110,8 +110,8 @@ limits (see `syn/README.md`).
 | line coverage per unit | at least 90% | lowest 99.0% (slot), 99.3% over all units | `make coverage` | verification plan, Coverage |
 | branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.6% over all units | `make coverage` | verification plan, Coverage |
 | cover points of the test plan | every one hit | 26 of 27 hit, `c_every_cell_reused` missed (known issue) | `make coverage` | verification plan, Cover points |
-| mutants | every one killed or proved equivalent, at most two waived | of 30, 24 killed, 2 proved equivalent, 2 waived, 2 survive out of CI (known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
-| full-size random test, seeds on the final test | every seed passes | 18 of 21 runs pass, seeds 121, 128 and 130 fail (known issue) | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
+| mutants | every one killed or proved equivalent, at most two waived | of 30, 24 killed, 3 proved equivalent (M017 and M029 at `N_LINKS` = 24, M030 at 4), 2 waived, M016 survives out of CI (known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
+| full-size random test, every feature on | every seed passes | 32 of 32 seeds pass (1, 2 and 101 to 130) | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
 | setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
 | setup margin per unit before placement | at least 353 ps (15% of the period) | every unit but the tunnel receiver, which keeps 59.2 ps, so `make synth` fails (known issue) | `make synth` | `syn/README.md`, Results |
 | cells per unit, full size | under about 45,000, to lay out a unit alone | 287,028 cells and 42 RAM macros in all, every unit under the limit but the tunnel receiver (81,971) and transmitter (56,408) (known issue) | `make synth` | `syn/README.md`, Results |
@@ -119,8 +119,8 @@ limits (see `syn/README.md`).
 | layout of `syw_tcode`, `N_LINKS` = 24 | as above | 2,960 cells, WC 410.2 / 13.2 ps, BC 708.1 / 9.3 ps, no violation or unrouted net | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
 | layout of `syw_slot`, `N_LINKS` = 24 | as above | 7,439 cells, WC 657.6 / 54.7 ps, BC 1,153.3 / 20.1 ps, no violation or unrouted net | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
 | layout of `syw_lnode`, `N_LINKS` = 24 | as above | 8,035 cells, WC 189.1 / 41.1 ps, BC 571.5 / 20.0 ps, no violation or unrouted net | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
-| layout of `syw_port_in` (link 1), `N_LINKS` = 24, RTL before the registered start window | as above | 1,585 cells, WC 518.1 / 10.3 ps, BC 746.1 / 10.2 ps, no violation or unrouted net | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
-| layout of `syw_guard` (link 1), `N_LINKS` = 24, RTL before the registered start window | as above | 785 cells, WC 429.0 / 10.7 ps, BC 702.1 / 13.0 ps, no violation or unrouted net | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
+| layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,585 cells, WC 518.1 / 10.3 ps, BC 746.1 / 10.2 ps, no violation or unrouted net | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
+| layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 824 cells, WC 475.0 / 12.3 ps, BC 724.7 / 14.3 ps, no violation or unrouted net | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | 9 of 9 packets delivered as the model expects, no control output unknown | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | passes, 21 control outputs (30 bits) known in each of the 200 cycles after reset | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
