@@ -224,19 +224,32 @@ module syw_tun_rx_parse #(
 
   // item queue
   localparam ITEMS = 8;
-  reg  [ITEM_W-1:0] item_reg                                [0:ITEMS-1];
-  reg  [       2:0] item_rd_reg;
-  reg  [       2:0] item_wr_reg;
-  reg  [       3:0] item_count_reg;
-  reg               item_push;
-  reg  [       2:0] item_kind;
-  reg  [      31:0] item_data;
-  wire              item_pop = m_item_valid && m_item_ready;
-  wire              item_room = item_count_reg < ITEMS;
+  reg [ITEM_W-1:0] item_reg[0:ITEMS-1];
+  reg [2:0] item_rd_reg;
+  reg [2:0] item_wr_reg;
+  reg [3:0] item_count_reg;
+  reg item_push;
+  reg [2:0] item_kind;
+  reg [31:0] item_data;
+  wire item_pop = m_item_valid && m_item_ready;
+  wire item_room = item_count_reg < ITEMS;
+
+  // head entry
+  // The entry at the read pointer is held in a register loaded with the next
+  // cycle's head, so the writer starts at a flop and not at the read mux.
+  reg [ITEM_W-1:0] item_head_reg;
+  wire [2:0] item_rd_after = item_rd_reg + 3'd1;
+  wire [ITEM_W-1:0] item_pushed = {item_kind, item_data};
+  wire [ITEM_W-1:0] item_head_keep =
+      (item_push && item_wr_reg == item_rd_reg) ? item_pushed : item_head_reg;
+  wire [ITEM_W-1:0] item_head_advance =
+      (item_push && item_wr_reg == item_rd_after) ? item_pushed : item_reg[item_rd_after];
+  wire [ITEM_W-1:0] item_head_first =
+      (item_push && item_wr_reg == 3'd0) ? item_pushed : item_reg[0];
 
   assign m_item_valid = item_count_reg != 4'd0;
-  assign m_item_kind  = item_reg[item_rd_reg][ITEM_W-1:32];
-  assign m_item_data  = item_reg[item_rd_reg][31:0];
+  assign m_item_kind  = item_head_reg[ITEM_W-1:32];
+  assign m_item_data  = item_head_reg[31:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -252,7 +265,14 @@ module syw_tun_rx_parse #(
 
   always @(posedge clk) begin
     if (item_push) begin
-      item_reg[item_wr_reg] <= {item_kind, item_data};
+      item_reg[item_wr_reg] <= item_pushed;
+    end
+    if (!rst_n) begin
+      item_head_reg <= item_head_first;
+    end else if (item_pop) begin
+      item_head_reg <= item_head_advance;
+    end else begin
+      item_head_reg <= item_head_keep;
     end
   end
 
