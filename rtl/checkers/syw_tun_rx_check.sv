@@ -21,6 +21,8 @@ module syw_tun_rx_check #(
     input wire [10:0] free_total,
     input wire running,
     input wire item_ready,
+    input wire [34:0] item_head,
+    input wire [34:0] item_stored,
     input wire ctx_we,
     input wire q_res_we,
     input wire q_add_we,
@@ -140,6 +142,13 @@ module syw_tun_rx_check #(
   a_writer_idle :
   assert property (writer_idle);
 
+  // parser's head register against the queue entry it stands for
+  property head_matches;
+    @(posedge clk) disable iff (!rst_n) item_head == item_stored;
+  endproperty
+  a_head_matches :
+  assert property (head_matches);
+
   // readers free only cells that are taken and committed
   property release_owned;
     @(posedge clk) disable iff (!rst_n)
@@ -246,7 +255,9 @@ module syw_tun_rx_check #(
 
   a_formal_frame_region :
   assert property (@(posedge clk) disable iff (!rst_n)
-    formal_read_pos - formal_frame_pos == 11'($countones(shadow_frame_reg)) + formal_outstanding);
+    formal_read_pos - formal_frame_pos == 11'($countones(
+      shadow_frame_reg
+  )) + formal_outstanding);
   a_formal_prefetch_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     (formal_prefetched < 3'd1 || shadow_free_reg[formal_slot0]) &&
@@ -290,6 +301,8 @@ bind syw_tun_rx syw_tun_rx_check #(
     .free_total(free_cells),
     .running(u_state.running),
     .item_ready(u_write.s_item_ready),
+    .item_head(u_parse.item_head_reg),
+    .item_stored(u_parse.item_reg[u_parse.item_rd_reg]),
     .ctx_we(u_write.ctx_we),
     .q_res_we(u_write.q_res_we),
     .q_add_we(u_write.q_add_we),
