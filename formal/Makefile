@@ -10,7 +10,7 @@ KNOWN_FAILING := progress-posted progress-all
 
 CI_PROOFS := $(filter-out $(KNOWN_FAILING),$(PROOFS))
 
-.PHONY: all known-failing $(PROOFS)
+.PHONY: all known-failing tun-rx-retime $(PROOFS)
 
 all: $(CI_PROOFS)
 
@@ -30,3 +30,15 @@ cells:
 
 progress-posted progress-distribution progress-all:
 	cd progress && $(SBY) progress.sby $(subst progress-,,$@) -d $(BUILD)/formal_$(subst -,_,$@)
+
+# The tunnel receiver's retimed modules against the RTL before the change.
+# The target needs the repository history, so it is not part of all.
+RETIME_GOLD := 10b042d75e4f823fa878a491c87615b4b3a351cb
+RETIME_DIR := $(abspath ../build/formal_tun_rx_retime)
+
+tun-rx-retime:
+	rm -rf $(RETIME_DIR)
+	mkdir -p $(RETIME_DIR)/gold
+	git -C .. archive $(RETIME_GOLD) rtl | tar -x -C $(RETIME_DIR)/gold
+	ln -s $(abspath ../rtl) $(RETIME_DIR)/rtl
+	cd $(RETIME_DIR) && yosys -q -l parse.log $(abspath tun_rx_retime/parse.ys)

@@ -142,12 +142,12 @@ module syw_tun_rx_check #(
   a_writer_idle :
   assert property (writer_idle);
 
-  // parser's head register against the queue entry it stands for
-  property head_matches;
+  // parser head register against the queue entry it stands for
+  property item_head_matches;
     @(posedge clk) disable iff (!rst_n) item_head == item_stored;
   endproperty
-  a_head_matches :
-  assert property (head_matches);
+  a_item_head_matches :
+  assert property (item_head_matches);
 
   // readers free only cells that are taken and committed
   property release_owned;
