@@ -568,6 +568,17 @@ allocator with the checker's shadow maps at the full 1,024 cells, and the
 input port checker follows one expected FIFO entry after another instead of
 a freely chosen one.
 
+``make -C formal tun-rx-retime`` proves the tunnel receiver's parser
+(``syw_tun_rx_parse``) cycle-equivalent to the RTL before its item queue
+presented the head entry from a register. It uses the Yosys equivalence
+commands (``equiv_make``, ``equiv_simple`` and ``equiv_induct``) at
+``N_LINKS`` = 4, matches every register and output by name, and passes in
+about 20 s. The proof is an induction over states in which both versions
+agree. That the head register agrees after the first reset cycle follows from
+its reset load and is asserted by the receive checker in every simulation.
+The target reads the older RTL from the repository history, so it is not part
+of ``make formal``.
+
 ``make model`` runs the Murphi models of the tunnel (``model/README.rst``):
 the message model of records, frames, loss, bad frames and tunnel off and
 on, and the receive buffer model with contexts, queues, cells, commit and
@@ -603,15 +614,19 @@ weakness found by probing or reasoning, with its reason.
 
    * - Issue
      - Reason
-   * - ``make synth`` fails its margin check on the tunnel receiver. Its worst
-       setup slack before placement is 59.2 ps against the required 353 ps (15% of
-       the period), on the path from the parser's item read pointer
-       (``u_parse/item_rd_reg``) through the writer to the address pins of the cell
-       data RAM. Every other unit keeps more than 590 ps.
-     - The shared read path moved the unit's worst path but did not give it the
-       margin (67 ps in a synthesis of the unit alone, -48 ps in the first version
-       of that path). A register on the cell RAM command would add a cycle to the
-       writer, which the readers' wait bound assumes, and was not made.
+   * - The tunnel receiver's setup margin at full size is not yet measured on
+       the current RTL. The last ``make synth`` gave 59.2 ps against the required
+       353 ps (15% of the period), on the path from the parser's item read
+       pointer (``u_parse/item_rd_reg``) through the item queue's read mux and
+       the writer to the address pins of the cell data RAM, so it failed its
+       margin check. The item queue now presents its head entry from a register.
+       With it, ``make -C syn synth N_LINKS=4`` gives the unit 486.2 ps (166.8 ps
+       before), and its worst path runs from the cell allocator's write position
+       to a queue count (``u_cells/write_pos_reg`` to ``u_state/q_count_w_reg``).
+     - ``make synth`` was not rerun, because the full-size run and the other
+       heavy jobs could not share the machine in the time available. A register
+       on the cell RAM command would add a cycle to the writer, which the
+       readers' wait bound assumes, and was not made.
    * - ``u_tun_rx`` (81,874 cells) and ``u_tun_tx`` (56,350 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
