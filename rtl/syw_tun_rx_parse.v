@@ -304,8 +304,19 @@ module syw_tun_rx_parse #(
   wire       resp_spill = (resp_status != `SYW_LK_OK) || (resp_mask == {N_PORTS{1'b0}}) || resp_mask[N_PORTS-1];
   wire [4:0] resp_queue = (resp_multi || resp_others != {N_PORTS{1'b0}}) ? N_PORTS[4:0] : resp_port;
 
+  // head entry, held like the item queue's
+  reg [ROUTE_W-1:0] route_head_reg;
+  wire [1:0] route_rd_after = route_rd_reg + 2'd1;
+  wire [ROUTE_W-1:0] route_pushed = {resp_spill, resp_queue, resp_delete, resp_multi, resp_mask};
+  wire [ROUTE_W-1:0] route_head_keep =
+      (resp_valid && route_wr_reg == route_rd_reg) ? route_pushed : route_head_reg;
+  wire [ROUTE_W-1:0] route_head_advance =
+      (resp_valid && route_wr_reg == route_rd_after) ? route_pushed : route_reg[route_rd_after];
+  wire [ROUTE_W-1:0] route_head_first =
+      (resp_valid && route_wr_reg == 2'd0) ? route_pushed : route_reg[0];
+
   assign m_route_valid = route_count_reg != 3'd0;
-  assign {m_route_spill, m_route_queue, m_route_delete, m_route_multi, m_route_mask} = route_reg[route_rd_reg];
+  assign {m_route_spill, m_route_queue, m_route_delete, m_route_multi, m_route_mask} = route_head_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -323,7 +334,14 @@ module syw_tun_rx_parse #(
 
   always @(posedge clk) begin
     if (resp_valid) begin
-      route_reg[route_wr_reg] <= {resp_spill, resp_queue, resp_delete, resp_multi, resp_mask};
+      route_reg[route_wr_reg] <= route_pushed;
+    end
+    if (!rst_n) begin
+      route_head_reg <= route_head_first;
+    end else if (route_pop) begin
+      route_head_reg <= route_head_advance;
+    end else begin
+      route_head_reg <= route_head_keep;
     end
   end
 

@@ -23,6 +23,8 @@ module syw_tun_rx_check #(
     input wire item_ready,
     input wire [34:0] item_head,
     input wire [34:0] item_stored,
+    input wire [N_LINKS+9:0] route_head,
+    input wire [N_LINKS+9:0] route_stored,
     input wire ctx_we,
     input wire q_res_we,
     input wire q_add_we,
@@ -142,12 +144,18 @@ module syw_tun_rx_check #(
   a_writer_idle :
   assert property (writer_idle);
 
-  // parser head register against the queue entry it stands for
+  // parser's head registers against the queue entries they stand for
   property item_head_matches;
     @(posedge clk) disable iff (!rst_n) item_head == item_stored;
   endproperty
   a_item_head_matches :
   assert property (item_head_matches);
+
+  property route_head_matches;
+    @(posedge clk) disable iff (!rst_n) route_head == route_stored;
+  endproperty
+  a_route_head_matches :
+  assert property (route_head_matches);
 
   // readers free only cells that are taken and committed
   property release_owned;
@@ -303,6 +311,8 @@ bind syw_tun_rx syw_tun_rx_check #(
     .item_ready(u_write.s_item_ready),
     .item_head(u_parse.item_head_reg),
     .item_stored(u_parse.item_reg[u_parse.item_rd_reg]),
+    .route_head(u_parse.route_head_reg),
+    .route_stored(u_parse.route_reg[u_parse.route_rd_reg]),
     .ctx_we(u_write.ctx_we),
     .q_res_we(u_write.q_res_we),
     .q_add_we(u_write.q_add_we),
