@@ -173,13 +173,24 @@ module syw_tun_rx_write #(
   wire route_multi = logical && s_route_multi;
   wire [N_Q-1:0] route_mask = logical ? s_route_mask : path_mask;
 
-  wire [LW-1:0] limit_route = cfg_queue_limit[LW*route_qidx+:LW];
   wire [LW-1:0] limit_src = cfg_queue_limit[LW*src_qidx+:LW];
   wire [3:0] need_first = {1'b0, rec_cells_reg} + {3'd0, !rec_last_reg};
   wire [3:0] need_next = {1'b0, hdr_cells} - 4'd1 + {3'd0, !hdr_last};
-  wire [LW-1:0] count_route = q_count_w[LW*route_qidx+:LW];
+
+  // The limit is checked for every queue and the result picked by the route,
+  // so the route decode does not wait on the count mux and the adder.
+  wire [N_Q-1:0] full_queue;
+  genvar g;
+  generate
+    for (g = 0; g < N_Q; g = g + 1) begin : g_full
+      assign full_queue[g] = {1'b0, q_count_w[LW*g+:LW]} + {{(LW - 3) {1'b0}}, need_first} >
+          {1'b0, cfg_queue_limit[LW*g+:LW]};
+    end
+  endgenerate
+
+  wire full_route = full_queue[route_qidx];
+
   wire [LW-1:0] count_src = q_count_w[LW*src_qidx+:LW];
-  wire full_route = {1'b0, count_route} + {{(LW - 3) {1'b0}}, need_first} > {1'b0, limit_route};
   wire full_src = {1'b0, count_src} + {{(LW - 3) {1'b0}}, need_next} > {1'b0, limit_src};
   wire short_route = free_total < {{(CW - 3) {1'b0}}, need_first};
   wire short_src = free_total < {{(CW - 3) {1'b0}}, need_next};
