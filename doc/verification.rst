@@ -569,15 +569,19 @@ input port checker follows one expected FIFO entry after another instead of
 a freely chosen one.
 
 ``make -C formal tun-rx-retime`` proves the tunnel receiver's parser
-(``syw_tun_rx_parse``) cycle-equivalent to the RTL before its item queue
-presented the head entry from a register. It uses the Yosys equivalence
-commands (``equiv_make``, ``equiv_simple`` and ``equiv_induct``) at
-``N_LINKS`` = 4, matches every register and output by name, and passes in
+(``syw_tun_rx_parse``) cycle-equivalent to the RTL before its item and route
+queues presented their head entries from registers. It uses the Yosys
+equivalence commands (``equiv_make``, ``equiv_simple`` and ``equiv_induct``)
+at ``N_LINKS`` = 4, matches every register and output by name, and passes in
 about 20 s. The proof is an induction over states in which both versions
-agree. That the head register agrees after the first reset cycle follows from
-its reset load and is asserted by the receive checker in every simulation.
-The target reads the older RTL from the repository history, so it is not part
-of ``make formal``.
+agree. That each head register agrees after the first reset cycle follows
+from its reset load and is asserted by the receive checker in every
+simulation. The target reads the older RTL from the repository history, so
+it is not part of ``make formal``. The writer's change (the limit checked for
+every queue) was proved equivalent to the older writer by the same commands
+with undefined values modelled, because both versions read out of range for a
+route queue number that no route takes. That proof needs about 2.5 minutes
+and is not kept as a target.
 
 ``make model`` runs the Murphi models of the tunnel (``model/README.rst``):
 the message model of records, frames, loss, bad frames and tunnel off and
@@ -614,19 +618,28 @@ weakness found by probing or reasoning, with its reason.
 
    * - Issue
      - Reason
-   * - The tunnel receiver's setup margin at full size is not yet measured on
-       the current RTL. The last ``make synth`` gave 59.2 ps against the required
-       353 ps (15% of the period), on the path from the parser's item read
-       pointer (``u_parse/item_rd_reg``) through the item queue's read mux and
-       the writer to the address pins of the cell data RAM, so it failed its
-       margin check. The item queue now presents its head entry from a register.
-       With it, ``make -C syn synth N_LINKS=4`` gives the unit 486.2 ps (166.8 ps
-       before), and its worst path runs from the cell allocator's write position
-       to a queue count (``u_cells/write_pos_reg`` to ``u_state/q_count_w_reg``).
-     - ``make synth`` was not rerun, because the full-size run and the other
-       heavy jobs could not share the machine in the time available. A register
-       on the cell RAM command would add a cycle to the writer, which the
-       readers' wait bound assumes, and was not made.
+   * - The tunnel receiver does not reach its setup margin of 353 ps (15% of
+       the period). The last ``make synth`` gave it 59.2 ps, on the path from
+       the parser's item read pointer (``u_parse/item_rd_reg``) through the
+       item queue's read mux and the writer to the address pins of the cell
+       data RAM. The item and route queues now present their head entries
+       from registers, and the writer checks the limit of every queue before
+       the route picks one. A synthesis of ``syw_tun_rx`` alone at
+       ``N_LINKS`` = 24, with the flow, configuration and constraints of
+       ``make synth``, gives 349.8 ps on paths that start at a register of
+       the unit (236.5 ps with the item queue's head register only). The
+       worst path now runs from the cell allocator's read position
+       (``u_cells/read_pos_reg``) through the free cell count, the writer's
+       cell check and its write enable to the cell data RAM address.
+       ``make -C syn synth N_LINKS=4`` gave 486.2 ps with the item queue's
+       head register only (166.8 ps before).
+     - ``make synth`` and the reduced run were not repeated on the current
+       RTL, because the heavy jobs of the machine run one at a time and the
+       queue did not reach them. Paths from the unit's ports are left out of
+       the single-unit figure, because they carry the 30% port budget there
+       instead of the paths of the neighbouring units. A register on the cell
+       RAM command would add a cycle to the writer, which the readers' wait
+       bound assumes, and was not made.
    * - ``u_tun_rx`` (81,874 cells) and ``u_tun_tx`` (56,350 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
