@@ -31,7 +31,7 @@ cells:
 progress-posted progress-distribution progress-all:
 	cd progress && $(SBY) progress.sby $(subst progress-,,$@) -d $(BUILD)/formal_$(subst -,_,$@)
 
-# The tunnel receiver's retimed modules against the RTL before the change.
+# The tunnel receiver's parser against the RTL before its queue head registers.
 # The target needs the repository history, so it is not part of all.
 RETIME_GOLD := 10b042d75e4f823fa878a491c87615b4b3a351cb
 RETIME_DIR := $(abspath ../build/formal_tun_rx_retime)
