@@ -13,7 +13,10 @@ split the crossbar arbitration, and row C1 from the review of the plan that
 moved the counters and the schedule banks into RAMs. Rows B1 to B3 come from
 the review of the shared read path of the tunnel receive queues. Row X1 was
 found by the crossbar progress proof, and row X2 comes from the review of
-its fix.
+its fix. Rows T1 to T7 come from the review of the change that presents the
+heads of the tunnel receiver parser's item and route queues from registers
+and checks the writer's queue limit for every queue. Rows T1 to T3 record
+cases that were worked and found no fault.
 
 .. list-table::
    :header-rows: 1
@@ -285,3 +288,90 @@ its fix.
        possible at four ports within the bound of the Crossbar section.
      - xbar unit ``test_dist_alternation_mixed``, proofs ``progress-posted``
        and ``progress-all``
+   * - T1
+     - None found. The item queue's head register was compared with the entry
+       at the read pointer in these cases: a push into an empty queue, a pop
+       and a push with one entry, a pop of the last entry without a push, a pop
+       and a push across the pointer wrap from 7 to 0, a pop of a full queue, a
+       reset with entries queued and a push into entry 0, and the cycles after
+       reset. A full queue never takes a push, because the parser asks for a
+       free entry even in a cycle in which the writer pops.
+     - none
+     - None needed.
+     - ``make -C formal tun-rx-retime``, receive checker
+       ``a_item_head_matches``, and a run on the parser alone that reached
+       every case in a cover trace at ``N_LINKS`` = 4 and proved the head
+       against the entry by k-induction from reset at 4 and 24, not kept as a
+       target
+   * - T2
+     - None found. The route queue's head register was checked in the same
+       cases at a depth of 4, with the wrap from 3 to 0. A full route queue
+       with a pop and a push is reached only by a response that no lookup asked
+       for, and the head still matches the entry there.
+     - none
+     - None needed.
+     - ``make -C formal tun-rx-retime``, receive checker
+       ``a_route_head_matches``, and the run of row T1
+   * - T3
+     - None found in the writer. Every per-queue check compares 12 bits for an
+       11-bit ``QUEUE_LIMIT`` at ``N_LINKS`` = 4 and 24, and agrees with the
+       muxed check for a route to the last queue (``N_LINKS`` + 2), for a count
+       exactly at the limit (a segment fits when the count plus its cells
+       equals the limit and is refused above it), for limit zero (every segment
+       refused) and for a first segment that needs five cells (256 bytes, not
+       the last segment). Queue numbers 0 and above ``N_LINKS`` + 2 select past
+       both versions' vectors and give different results, but only spilled
+       routes carry them (path address 0 or above ``N_LINKS`` + 2, a logical
+       route with an empty mask), so the result is never used.
+     - none
+     - None needed.
+     - A k-induction proof of the old check against the new one on the writer
+       alone at ``N_LINKS`` = 4 and 24, with the parser's queue numbers
+       assumed, not kept as a target. Without that assumption it fails at path
+       address 0 (queue index 31, spilled).
+   * - T4
+     - The kept proof uses ``equiv_induct``, which shows only that the two
+       parsers never diverge once their matched registers and outputs have
+       agreed for two cycles. Agreement after reset is outside it. The tun_rx
+       unit test runs at ``N_LINKS`` = 4 and resets only at its start, so its
+       receive checker never sees a reset with entries queued.
+     - low
+     - The reset load was worked by hand (entry 0, or the word pushed into it
+       in the reset cycle). A proof of the head registers against the queue
+       entries on the parser alone, from reset, needs no older RTL and runs in
+       seconds, so it can be kept in ``make formal``.
+     - The run of row T1 (cover traces of a reset with entries queued). The
+       kept proof fails, as it should, on copies without the push bypass on a
+       pop or on reset (35 unproven cells each).
+   * - T5
+     - The writer's equivalence proof is not kept, so the verification plan
+       states a result that cannot be run again. Both the old and new writer
+       rely on the parser never offering a queue number outside 1 to
+       ``N_LINKS`` + 2 for a route that is not spilled, and no checker asserts
+       that contract.
+     - low
+     - Open. An assertion in the receive checker that every offered route that
+       is not spilled names a queue from 1 to ``N_LINKS`` + 2 would guard the
+       contract in every simulation.
+     - The run of row T1 proves the parser's side of the contract at
+       ``N_LINKS`` = 4 and 24. Nothing kept checks it.
+   * - T6
+     - No assertion states that the parser's item and route queues are never
+       pushed while full. A response without a pending lookup pushes into the
+       route queue regardless of its count and overwrites the head entry when
+       the queue is full, in both versions.
+     - low
+     - Open. Assertions that an item is pushed only with a free entry and that
+       a lookup response arrives only with a lookup pending would cover both
+       queues.
+     - The run of row T1 proves that the item queue is never pushed while full.
+       The route queue depends on the lookup's timing and is not checked.
+   * - T7
+     - The head assertions compare queue entries that are never reset. In a
+       four-state simulator both sides read X after reset until the entry is
+       written, and the assertion fails although the design is correct.
+     - low
+     - None in the design. Verilator runs two-state and the formal tools have
+       no X, so the project's flows are not affected. A four-state simulator
+       would need the comparison qualified by the queue's valid.
+     - Not run, because no four-state simulator is part of the flow.
