@@ -878,6 +878,15 @@ weakness found by probing or reasoning, with its reason.
        instead of the paths of the neighbouring units. A register on the cell
        RAM command would add a cycle to the writer, which the readers' wait
        bound assumes, and was not made.
+   * - The review of the tunnel receiver's head registers left four points
+       open (design review rows T4 to T7): the kept parser proof starts from
+       agreeing states and not from reset, the writer's equivalence proof is
+       not kept, no assertion states that the parser offers only queue
+       numbers 1 to ``N_LINKS`` + 2 for an unspilled route or that its queues
+       are never pushed while full, and the head assertions would fail in a
+       four-state simulator before the entries are written.
+     - The review found no fault in any case it worked, and the proposed
+       assertions and proofs were not written.
    * - ``u_tun_rx`` (81,971 cells) and ``u_tun_tx`` (56,408 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
