@@ -978,7 +978,13 @@ weakness found by probing or reasoning, with its reason.
        ``test_top.py::test_random_traffic``, ``test_tunnel`` and
        ``test_reset``, and the 24-link top-level tests were not run with it.
        The proof of equivalence, which needs an invariant over the cell
-       allocator, the descriptor RAM and the readers, was not written.
+       allocator, the descriptor RAM and the readers, was not written. A
+       miter of the writer alone, in which the mask field may differ only on
+       descriptors not written by a first segment, passes by k-induction of
+       length 2, but only with the writer's queue and source inputs held in
+       range or undefined reads set to zero, and it was not kept because the
+       second half, that the routed reader takes a mask only from such a
+       descriptor, needs an ownership invariant over all 1,024 cells.
    * - The equivalence proofs of mutants M017 and M029 are run at
        ``N_LINKS`` = 24 only, and the miter of M030 at ``N_LINKS`` = 4 only.
        The miter of M030 leaves out every unit of the receiver but the writer
@@ -987,7 +993,10 @@ weakness found by probing or reasoning, with its reason.
        Mutants, but no proof is run at the other sizes. The M030 miter holds
        every link's context as a register, and a run at 24 links was not
        tried. Free inputs include every sequence that the left-out units can
-       produce, so they weaken no claim of the M030 proof.
+       produce, so they weaken no claim of the M030 proof. The writer reads
+       arrays with indices taken from its inputs, which can run past the array
+       ends with free inputs, and whether the M030 proof depends on how such
+       reads resolve was not examined.
    * - After a reset of the far end without a write of ``TUN_SESSION``, its first
        session number is 1 again. If the receiver was in session 1 and the first
        frame, the one with RESTART, is lost as well, a continuation can still join
