@@ -995,8 +995,8 @@ weakness found by probing or reasoning, with its reason.
        tried. Free inputs include every sequence that the left-out units can
        produce, so they weaken no claim of the M030 proof. The writer reads
        arrays with indices taken from its inputs, which can run past the array
-       ends with free inputs, and whether the M030 proof depends on how such
-       reads resolve was not examined.
+       ends with free inputs, and the miter sets such undefined reads to zero
+       on both sides, as one netlist would resolve them alike.
    * - After a reset of the far end without a write of ``TUN_SESSION``, its first
        session number is 1 again. If the receiver was in session 1 and the first
        frame, the one with RESTART, is lost as well, a continuation can still join

@@ -14,6 +14,9 @@ smtbmc bitwuzla
 [script]
 read_slang -I . syw_defs.vh syw_tun_rx_state.v gold_write.v gate_write.v M030_miter.sv --top m030_miter
 prep -top m030_miter
+# an array read past its end is undefined, and both sides must resolve it
+# alike, as one netlist would
+setundef -zero
 # the state unit's entry arrays as plain registers
 memory_map
 opt -fast
