@@ -856,28 +856,22 @@ weakness found by probing or reasoning, with its reason.
 
    * - Issue
      - Reason
-   * - The tunnel receiver does not reach its setup margin of 353 ps (15% of
-       the period). The last ``make synth`` gave it 59.2 ps, on the path from
-       the parser's item read pointer (``u_parse/item_rd_reg``) through the
-       item queue's read mux and the writer to the address pins of the cell
-       data RAM. The item and route queues now present their head entries
-       from registers, and the writer checks the limit of every queue before
-       the route picks one. A synthesis of ``syw_tun_rx`` alone at
-       ``N_LINKS`` = 24, with the flow, configuration and constraints of
-       ``make synth``, gives 349.8 ps on paths that start at a register of
-       the unit (236.5 ps with the item queue's head register only). The
-       worst path now runs from the cell allocator's read position
-       (``u_cells/read_pos_reg``) through the free cell count, the writer's
-       cell check and its write enable to the cell data RAM address.
-       ``make -C syn synth N_LINKS=4`` gave 486.2 ps with the item queue's
-       head register only (166.8 ps before).
-     - ``make synth`` and the reduced run were not repeated on the current
-       RTL, because the heavy jobs of the machine run one at a time and the
-       queue did not reach them. Paths from the unit's ports are left out of
-       the single-unit figure, because they carry the 30% port budget there
-       instead of the paths of the neighbouring units. A register on the cell
-       RAM command would add a cycle to the writer, which the readers' wait
-       bound assumes, and was not made.
+   * - ``make synth`` fails its margin check on the tunnel receiver, which
+       keeps 316.5 ps of setup slack before placement against the required
+       353 ps (15% of the period). Its worst path runs from the free list's
+       write position (``u_cells/write_pos_reg``) through the free cell
+       count, the writer's cell check and its write enable to the address
+       pins of the eight cell data RAM macros. Every other unit keeps more
+       than 600 ps.
+     - Three attempts moved the figure from -48 ps to 59.2 ps and then to
+       316.5 ps (the item and route queues present their head entries from
+       registers, and the writer checks the limit of every queue before the
+       route picks one, both proved cycle-equivalent). The next step would
+       keep the free cell count in a register, which was not designed. Much
+       of the remaining delay is unbuffered fanout to the eight macros, which
+       placement buffers. A register on the cell RAM command would add a
+       cycle to the writer, which the readers' wait bound assumes, and was
+       not made.
    * - The review of the tunnel receiver's head registers left four points
        open (design review rows T4 to T7): the kept parser proof starts from
        agreeing states and not from reset, the writer's equivalence proof is
@@ -887,7 +881,7 @@ weakness found by probing or reasoning, with its reason.
        four-state simulator before the entries are written.
      - The review found no fault in any case it worked, and the proposed
        assertions and proofs were not written.
-   * - ``u_tun_rx`` (81,971 cells) and ``u_tun_tx`` (56,408 cells) are above the
+   * - ``u_tun_rx`` (84,680 cells) and ``u_tun_tx`` (56,391 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
      - The 26 readers are about 1,760 cells each after the shared read path, and

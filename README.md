@@ -113,8 +113,8 @@ limits (see `syn/README.md`).
 | mutants | every one killed or proved equivalent, at most two waived | of 30, 24 killed, 3 proved equivalent (M017 and M029 at `N_LINKS` = 24, M030 at 4), 2 waived, M016 survives out of CI (known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
 | full-size random test, every feature on | every seed passes | 32 of 32 seeds pass (1, 2 and 101 to 130) | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
 | setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
-| setup margin per unit before placement | at least 353 ps (15% of the period) | every unit but the tunnel receiver, which keeps 59.2 ps, so `make synth` fails (known issue) | `make synth` | `syn/README.md`, Results |
-| cells per unit, full size | under about 45,000, to lay out a unit alone | 287,028 cells and 42 RAM macros in all, every unit under the limit but the tunnel receiver (81,971) and transmitter (56,408) (known issue) | `make synth` | `syn/README.md`, Results |
+| setup margin per unit before placement | at least 353 ps (15% of the period) | every unit but the tunnel receiver, which keeps 316.5 ps, so `make synth` fails (known issue) | `make synth` | `syn/README.md`, Results |
+| cells per unit, full size | under about 45,000, to lay out a unit alone | 289,828 cells and 42 RAM macros in all, every unit under the limit but the tunnel receiver (84,680) and transmitter (56,391) (known issue) | `make synth` | `syn/README.md`, Results |
 | layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,515 cells, WC setup / hold 367.7 / 50.0 ps, BC 678.6 / 11.6 ps, no violation or unrouted net | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
 | layout of `syw_tcode`, `N_LINKS` = 24 | as above | 2,960 cells, WC 410.2 / 13.2 ps, BC 708.1 / 9.3 ps, no violation or unrouted net | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
 | layout of `syw_slot`, `N_LINKS` = 24 | as above | 7,439 cells, WC 657.6 / 54.7 ps, BC 1,153.3 / 20.1 ps, no violation or unrouted net | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |

@@ -79,28 +79,34 @@ out at `N_LINKS` = 4 (see the known issues of the verification plan).
 
 ## Results
 
-Full size, `make synth`: 287,028 cells and 42 RAM macros, area 68,933 um2.
+Full size, `make synth`: 289,828 cells and 42 RAM macros, area 69,231 um2.
 Setup and hold are met (worst hold slack 2.6 ps). The setup margin check
 fails on the tunnel receiver only, so `make synth` exits with an error.
 
 | Unit | Cells | Endpoints | Near critical | Worst setup slack (ps) | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `u_tun_rx` | 81,971 | 13,274 | 220 | 59.2 | `u_parse/item_rd_reg` to the cell data RAM address |
-| `u_tun_tx` | 56,408 | 10,340 | 0 | 1,075.3 | a lane's release count to `u_plan/staged_sum_reg` |
+| `u_tun_rx` | 84,680 | 13,343 | 0 | 316.5 | `u_cells/write_pos_reg` to the cell data RAM address |
+| `u_tun_tx` | 56,391 | 10,340 | 0 | 1,073.3 | a lane's release count to `u_plan/staged_sum_reg` |
 | `u_xbar` | 39,858 | 4,257 | 0 | 735.2 | `link_running` to an output's owner register |
-| `u_csr` | 34,243 | 4,736 | 0 | 892.4 | `s_apb_psel` to a counter's pending events |
-| `u_port_in` (24) | 34,157 | 4,920 | 0 | 605.3 | `s_apb_pwrite` to `hol_expired_reg` |
+| `u_csr` | 34,278 | 4,736 | 0 | 892.4 | `s_apb_psel` to a counter's pending events |
+| `u_port_in` (24) | 34,172 | 4,920 | 0 | 729.1 | `s_apb_pwrite` to `hol_expired_reg` |
 | `u_guard` (24) | 17,352 | 1,728 | 0 | 1,031.6 | `link_error` to `tokens_reg` |
-| `u_lnode` | 7,592 | 909 | 0 | 1,092.3 | `u_tx/index_reg` to `u_tx/cand_reg` |
+| `u_lnode` | 7,650 | 909 | 0 | 1,092.3 | `u_tx/index_reg` to `u_tx/cand_reg` |
 | `u_slot` | 7,083 | 995 | 0 | 1,104.9 | `s_apb_psel` to a held schedule row |
 | `u_route` | 5,928 | 619 | 0 | 934.5 | `s_apb_pwrite` to a lookup index register |
 | `u_tcode` | 1,736 | 269 | 0 | 1,490.0 | `tc_rx_tick` to `pending_reg` |
-| `u_port_in_ln` | 698 | 80 | 0 | 1,393.9 | `u_tun_rx/u_parse/beat_first_reg` to `hol_expired_reg` |
+| `u_port_in_ln` | 698 | 80 | 0 | 1,371.2 | `u_tun_rx/u_parse/beat_phase_reg` to `hol_expired_reg` |
 | `syw_top` (outputs) | 2 | 750 | 0 | 618.0 | `u_lnode/u_tx/index_reg` to `s_ln0_axis_tready` |
 
 The crossbar's request path no longer starts at the slot engine. The schedule
 is published from registers, each guard registers its start window, and the
-output arbitration is split into an offer and a keep stage.
+output arbitration is split into an offer and a keep stage. The tunnel
+receiver's item and route queues present their head entries from registers,
+and its writer checks the limit of every queue before the route picks one,
+which moved its worst slack from 59.2 ps to 316.5 ps. It still misses the
+353 ps margin by 36.5 ps, on the path from the free list's write position
+through the free cell count and the writer's write enable to the address
+pins of the eight cell data RAM macros.
 
 ## Limits
 
@@ -218,8 +224,8 @@ layout on this machine can route in memory and time.
 
 | Unit | Cells at `N_LINKS` = 24 after synthesis (`make synth`) |
 | --- | --- |
-| `syw_tun_rx` | 81,971 |
-| `syw_tun_tx` | 56,408 |
+| `syw_tun_rx` | 84,680 |
+| `syw_tun_tx` | 56,391 |
 
 ### Layout limits
 
