@@ -889,13 +889,26 @@ weakness found by probing or reasoning, with its reason.
        reader control shared in time. Both units are to be laid out at
        ``N_LINKS`` = 4.
    * - ``make pnr`` has finished for ``syw_route``, ``syw_tcode``, ``syw_slot``,
-       ``syw_lnode``, ``syw_port_in`` and ``syw_guard`` only, and the last two
-       were laid out from the RTL before the registered start window.
-       ``syw_xbar``, ``syw_csr``, ``syw_tun_tx`` and ``syw_tun_rx`` have no
-       layout result.
-     - About 30,000 cells route in an hour on this machine when it is not
-       loaded, and the units changed by the timing and area work were not ready
-       before the end of the runs.
+       ``syw_lnode``, ``syw_port_in`` and ``syw_guard`` only. ``syw_xbar``,
+       ``syw_csr``, ``syw_tun_tx`` and ``syw_tun_rx`` have no layout result.
+       The first crossbar layout stopped in clock tree synthesis at the hold
+       buffer limit, and the second, with the limit raised, reached detailed
+       routing (17,040 hold buffers, 52 % utilization, worst WC setup slack
+       366.2 ps after global routing, no setup or hold violation at that
+       step). The first tunnel receiver layout at ``N_LINKS`` = 4 stopped in
+       power grid generation, and the second, with a wider macro halo,
+       reached global routing (4,839 hold buffers, worst WC setup slack 5.3
+       ps after clock tree synthesis) from the RTL before its head registers
+       and the reset of two position registers. The layouts of
+       ``syw_csr`` and of ``syw_tun_tx`` at ``N_LINKS`` = 4 were in detailed
+       routing, the first in its initial pass and the second in its second
+       pass.
+     - The four runs shared the machine with each other and with the
+       regression, and detailed routing did not finish in the time
+       available. The crossbar and receiver runs were stopped to free memory
+       for the others. The receiver's setup slack after clock tree synthesis
+       leaves nothing for routed wires, so its layout may need the RTL margin
+       that ``make synth`` reports missing.
    * - The layout of ``syw_tcode`` needs more hold buffers than the flow allows by
        default, so its limit is raised by ``syn/pnr/hold_buffers.tcl``, which
        replaces an internal procedure of OpenROAD-flow-scripts.
