@@ -124,7 +124,8 @@ limits (see `syn/README.md`).
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | 9 of 9 packets delivered as the model expects, no control output unknown | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | passes, 21 control outputs (30 bits) known in each of the 200 cycles after reset | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
-`syw_xbar`, `syw_csr`, `syw_tun_tx` and `syw_tun_rx` have no layout result.
+`syw_xbar`, `syw_csr`, `syw_tun_tx` and `syw_tun_rx` have no finished
+layout, and the verification plan lists how far each run came.
 The whole block is too large for one layout on this flow, so `make pnr` lays
 out each unit of `syw_top` on its own, at full size where the unit holds
 under about 45,000 cells and at `N_LINKS` = 4 otherwise. `syn/README.md`
@@ -133,11 +134,12 @@ gives the constraints, the floorplan and the full layout table.
 ## Known issues
 
 The release is marked 1.0 with every feature of the requirements built, but
-it does not pass every check of a release yet. Four units have no layout
-result, the tunnel receiver misses the synthesis margin, the crossbar
-progress proof holds for distribution requests only, and one random seed of
-`make test` (run as an expected failure) and three soak seeds fail. These
-and every other known issue, each with its reason, are listed in the
+it does not yet pass every check of a release. Four units (`syw_xbar`,
+`syw_csr`, `syw_tun_tx` and `syw_tun_rx`) have no finished layout, the
+tunnel receiver keeps 316.5 ps of the 353 ps synthesis margin, mutant M016
+of the tunnel receiver is neither killed nor proved equivalent, and the
+latency with a deleted logical address is exactly at its limit. These and
+every other known issue, each with its reason, are listed in the
 verification plan (`doc/verification.rst`), section Known issues.
 
 ## Documents
