@@ -78,6 +78,18 @@ async def rx_sequence(tb):
     return await tb.read(REGS.TUN_SEQ) >> 16
 
 
+async def receiver_setup(dut, seed):
+    """Bench with the tunnel on, address 39 + n routed to link n, and a far
+    end that sends frames."""
+    tb, _, rng = await setup(dut, seed=seed)
+    errors = []
+    if not await tunnel_on(tb):
+        errors.append("STATUS.TUNNEL_RUNNING not set")
+    for link in range(1, tb.n + 1):
+        await tb.set_route(39 + link, [link])
+    return tb, rng, Remote(tb), errors
+
+
 async def receiver_errors(tb, remote, sequence=True):
     """Receive counters, port 26, free cells and, unless told not to, the
     expected receive number, each against the receiver model."""
@@ -132,13 +144,7 @@ async def test_lost_frame(dut):
 
 @cocotb.test()
 async def test_bad_frame(dut):
-    tb, sb, rng = await setup(dut, seed=102)
-    errors = []
-    if not await tunnel_on(tb):
-        errors.append("STATUS.TUNNEL_RUNNING not set")
-    for link in range(1, tb.n + 1):
-        await tb.set_route(39 + link, [link])
-    remote = Remote(tb)
+    tb, rng, remote, errors = await receiver_setup(dut, 102)
 
     # a bad frame followed by a good frame with the same number
     long_packet = packet(rng, 41, 600)
@@ -181,13 +187,7 @@ async def test_short_and_foreign_frames(dut):
     14-byte frame of the tunnel's EtherType and a frame marked bad, each
     after a good frame and while a segmented packet is open. Counters and
     the error interrupt are checked against the model after every step."""
-    tb, sb, rng = await setup(dut, seed=112)
-    errors = []
-    if not await tunnel_on(tb):
-        errors.append("STATUS.TUNNEL_RUNNING not set")
-    for link in range(1, tb.n + 1):
-        await tb.set_route(39 + link, [link])
-    remote = Remote(tb)
+    tb, rng, remote, errors = await receiver_setup(dut, 112)
     config = tb.tunnel
     empty = build_frame(config, 0, [], dst=config.local, src=config.remote)
     foreign = empty[:12] + bytes([0x08, 0x00])
@@ -251,13 +251,7 @@ async def test_malformed_records(dut):
     after good records of its own frame and while a segmented packet is
     open. The good records follow in a frame of the same number, and a
     frame at the limits (source N_LINKS + 1, 256 bytes) must be good."""
-    tb, sb, rng = await setup(dut, seed=113)
-    errors = []
-    if not await tunnel_on(tb):
-        errors.append("STATUS.TUNNEL_RUNNING not set")
-    for link in range(1, tb.n + 1):
-        await tb.set_route(39 + link, [link])
-    remote = Remote(tb)
+    tb, rng, remote, errors = await receiver_setup(dut, 113)
     config = tb.tunnel
 
     long_packet = packet(rng, 42, 900)
@@ -489,13 +483,7 @@ async def test_receive_off_on(dut):
     """The tunnel is turned off while a received packet is open and on again
     before its last segment arrives. The frame with its middle is ignored,
     and the tail must not be joined to the head."""
-    tb, sb, rng = await setup(dut, seed=106)
-    errors = []
-    if not await tunnel_on(tb):
-        errors.append("STATUS.TUNNEL_RUNNING not set")
-    for link in range(1, tb.n + 1):
-        await tb.set_route(39 + link, [link])
-    remote = Remote(tb)
+    tb, rng, remote, errors = await receiver_setup(dut, 106)
     split = packet(rng, 41, 600)
     other = packet(rng, 42, 30)
     after = packet(rng, 41, 30)
@@ -530,13 +518,7 @@ async def test_remote_restart(dut):
     number that is a gap and once with the number the receiver expects, so
     that only RESTART tells it. Neither may join the open packet to the
     segment that follows the restart."""
-    tb, sb, rng = await setup(dut, seed=109)
-    errors = []
-    if not await tunnel_on(tb):
-        errors.append("STATUS.TUNNEL_RUNNING not set")
-    for link in range(1, tb.n + 1):
-        await tb.set_route(39 + link, [link])
-    remote = Remote(tb)
+    tb, rng, remote, errors = await receiver_setup(dut, 109)
 
     # restart that is also a gap
     split = packet(rng, 42, 400)
