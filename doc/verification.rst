@@ -388,15 +388,15 @@ exclusion that matches nothing, on a cover point of the plan that is in no
 checker and on a missed cover point that is not listed under known issues.
 Missed lines and branches are written to ``build/cov/missed.txt``.
 
-The figures below were measured with the commands of ``make coverage``,
-each pytest run on two workers, over the unit, model and top-level entries
-at both sizes. Every unit is above both limits. The run did not yet hold the
-tun_rx unit case ``every_cell_taken_twice``, so ``c_every_cell_reused`` is
-missed in the table. That case hits it 4,801 times in a coverage run of the
-tun_rx unit test alone (``SYW_COVERAGE=1`` on ``test_tun_rx.py``, then
-``dv/coverage/report.py`` over ``build/cov``). The remaining misses are
-mostly ``default`` arms of full state ``case`` statements and rare paths of
-the receive parser.
+The figures below were measured by ``make coverage`` in a regression run
+of the final RTL on a clean clone (101 entries on six workers while the
+full-size model was built, then the nine full-size entries), over the unit,
+model and top-level entries at both sizes. The 101 entries took 491 s and
+the nine full-size entries 176 s more, with layouts running beside them on
+the same eight cores. Every unit is above both limits,
+and all 27 cover points are hit. The remaining misses are mostly
+``default`` arms of full state ``case`` statements and rare paths of the
+receive parser.
 
 .. list-table:: Coverage measured on ``make coverage``
    :header-rows: 1
@@ -435,8 +435,8 @@ the receive parser.
      - 60 of 60 (100.0%)
      - 17 of 17 (100.0%)
    * - tun_rx
-     - 995 of 1,008 (98.7%)
-     - 331 of 340 (97.4%)
+     - 1,009 of 1,022 (98.7%)
+     - 349 of 358 (97.5%)
    * - tun_tx
      - 683 of 687 (99.4%)
      - 194 of 196 (99.0%)
@@ -444,8 +444,8 @@ the receive parser.
      - 137 of 137 (100.0%)
      - 34 of 34 (100.0%)
    * - all units
-     - 3,171 of 3,192 (99.3%)
-     - 1,097 of 1,113 (98.6%)
+     - 3,185 of 3,206 (99.3%)
+     - 1,115 of 1,131 (98.6%)
 
 Cover points
 ------------
@@ -959,16 +959,6 @@ weakness found by probing or reasoning, with its reason.
        start window only as a necessary condition.
      - The model keeps no output timing, and the grant cycle is not visible at
        the ports.
-   * - The time that the full-size entries add to ``make coverage`` at its
-       default of six workers was not measured. With a load average near 20
-       from other jobs on eight cores, the instrumented full-size build ran
-       for 17 minutes (450 s of CPU time) beside the other entries, which took
-       46 minutes on two workers. The nine full-size entries, started on two
-       more workers once the model was built, took 20 minutes. Their per-entry
-       times packed onto six workers come to about 8 minutes, which is what
-       they should add when the other entries outlast the build.
-     - The machine was shared with other jobs, so the run was limited to two
-       workers.
    * - At ``-Os`` with the default output split, the instrumented full-size
        build had not finished after 15 minutes with four make jobs, two of its
        files still compiling, where the model of ``make test`` took 17 minutes

@@ -109,7 +109,7 @@ limits (see `syn/README.md`).
 | crossbar progress, four ports | granted within a stated bound | unbounded k-induction proofs pass: unicast, group-adaptive and direct-lane requests granted within 22 cycles without distribution traffic and 77 with it, distribution requests within 35 | `make formal` | `formal/progress` |
 | line coverage per unit | at least 90% | lowest 99.0% (slot), 99.3% over all units | `make coverage` | verification plan, Coverage |
 | branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.6% over all units | `make coverage` | verification plan, Coverage |
-| cover points of the test plan | every one hit | 26 of 27 hit, `c_every_cell_reused` missed (known issue) | `make coverage` | verification plan, Cover points |
+| cover points of the test plan | every one hit | 27 of 27 hit | `make coverage` | verification plan, Cover points |
 | mutants | every one killed or proved equivalent, at most two waived | of 30, 24 killed, 3 proved equivalent (M017 and M029 at `N_LINKS` = 24, M030 at 4), 2 waived, M016 survives out of CI (known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
 | full-size random test, every feature on | every seed passes | 32 of 32 seeds pass (1, 2 and 101 to 130) | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
 | setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
