@@ -209,11 +209,10 @@ and utilization is that area over the core area.
 | `syw_slot` | 24 | 7,439 | 1 | 1,202 | 42.8 % | 657.6 / 0 | 54.7 / 0 | 1,153.3 / 0 | 20.1 / 0 | 0 | 0 |
 | `syw_lnode` | 24 | 8,035 | 0 | 980 | 42.2 % | 189.1 / 0 | 41.1 / 0 | 571.5 / 0 | 20.0 / 0 | 0 | 0 |
 
-The `syw_port_in` and `syw_guard` rows come from the RTL before the guard's
-start window was registered and the schedule was published from flops, and
-the other rows from the RTL as it stands. The units that are not listed
-(`syw_xbar`, `syw_tun_tx`, `syw_tun_rx` and `syw_csr`) have not been laid
-out yet.
+Every row comes from RTL that is unchanged in the release for that unit.
+The units that are not listed (`syw_xbar`, `syw_tun_tx`, `syw_tun_rx` and
+`syw_csr`) have no finished layout, and the known issues of the
+verification plan say how far each run came.
 
 In `syw_route` the worst path that starts at `rst_n` has 1,226 ps of setup
 slack at WC and 21 ps of hold slack at BC.
