@@ -209,7 +209,10 @@ and utilization is that area over the core area.
 | `syw_slot` | 24 | 7,439 | 1 | 1,202 | 42.8 % | 657.6 / 0 | 54.7 / 0 | 1,153.3 / 0 | 20.1 / 0 | 0 | 0 |
 | `syw_lnode` | 24 | 8,035 | 0 | 980 | 42.2 % | 189.1 / 0 | 41.1 / 0 | 571.5 / 0 | 20.0 / 0 | 0 | 0 |
 
-Every row comes from RTL that is unchanged in the release for that unit.
+The rows of `syw_route` and `syw_tcode` come from the RTL before the
+tiling functions of the RAM wrappers moved into a shared include, and those
+two units were not laid out again after that change of the wrappers'
+source. The other rows come from the released RTL of their unit.
 The units that are not listed (`syw_xbar`, `syw_tun_tx`, `syw_tun_rx` and
 `syw_csr`) have no finished layout, and the known issues of the
 verification plan say how far each run came.
