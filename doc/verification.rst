@@ -939,6 +939,16 @@ weakness found by probing or reasoning, with its reason.
        A wrong choice can fail the per-input bound. A packet that the model
        discards is never a candidate, so if it leaves it matches nothing,
        unless a looped packet of the same content is missing at that output.
+   * - On the netlist of the released RTL (``make -C syn synth N_LINKS=4``,
+       with the tunnel receiver's head registers), ``make gate`` passes its
+       reset check (21 control outputs, 30 bits), but the cocotb test had
+       not finished at 50.9 us of simulated time, where the netlist before
+       the head registers finished in 6.0 us, and it was stopped by an outer
+       15-minute limit. The passing results above are from that earlier
+       netlist.
+     - Not traced. The head registers load queue entries that are never
+       reset (design review T7), so an unknown value may stall the netlist
+       where the two-state RTL simulations cannot show it.
    * - ``make gate`` runs only the ``N_LINKS`` = 4 netlist, with cell models
        that have no delays and no timing checks, one cocotb test of nine packets
        and a reset with idle inputs. Most data registers of the tunnel receiver
