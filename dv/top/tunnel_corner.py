@@ -192,12 +192,15 @@ async def test_short_and_foreign_frames(dut):
     empty = build_frame(config, 0, [], dst=config.local, src=config.remote)
     foreign = empty[:12] + bytes([0x08, 0x00])
 
+    def rejected():
+        return remote.model.counts.get("bad", 0) + remote.model.counts.get("ignored", 0)
+
     async def step_errors(name, before):
         await ClockCycles(tb.dut.clk, 200)
         found, _ = await rx_counter_errors(tb, remote.model.counts)
         found = [f"{name}: {error}" for error in found]
         counts = remote.model.counts
-        flagged = counts.get("bad", 0) + counts.get("ignored", 0) > before
+        flagged = rejected() > before
         status = await tb.read(REGS.IRQ_STATUS)
         if flagged != bool(status & REGS.IRQ_TUN_RX_ERROR):
             found.append(f"{name}: IRQ_STATUS {status:#06x}, frame error bit expected "
@@ -205,9 +208,6 @@ async def test_short_and_foreign_frames(dut):
         await tb.write(REGS.IRQ_STATUS, 0xFFFFFFFF)
         tb.log.info(f"after the {name}: model counts {counts}")
         return found
-
-    def rejected():
-        return remote.model.counts.get("bad", 0) + remote.model.counts.get("ignored", 0)
 
     # open packet on source 3 spans every step
     long_packet = packet(rng, 42, 800)
