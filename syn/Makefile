@@ -21,7 +21,8 @@ synth:
 	@command -v sta > /dev/null || { echo "sta not found"; exit 1; }
 	mkdir -p $(WORK_HOME)
 	@# the flow does not track its configuration, so a change starts over
-	if [ $(SYN_DIR)/config.mk -nt $(RESULTS)/1_2_yosys.v ]; then $(ORFS) clean_synth; fi
+	if [ $(SYN_DIR)/config.mk -nt $(RESULTS)/1_2_yosys.v -o \
+	     $(SYN_DIR)/platform.mk -nt $(RESULTS)/1_2_yosys.v ]; then $(ORFS) clean_synth; fi
 	$(ORFS) synth
 	LIB_FILES="$$($(ORFS) print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  NETLIST=$(RESULTS)/1_2_yosys.v SDC_FILE=$(SYN_DIR)/constraint.sdc \

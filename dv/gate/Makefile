@@ -9,7 +9,7 @@ CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 MACROS := $(ROOT)/dv/units/port_route/asap7_macro_models.v
 SOURCES = $(addprefix $(ROOT)/,$(shell grep -v '^[+#]' $(ROOT)/rtl/syw.f)) \
-  $(wildcard $(ROOT)/rtl/include/*.vh) $(ROOT)/syn/config.mk
+  $(wildcard $(ROOT)/rtl/include/*.vh) $(ROOT)/syn/config.mk $(ROOT)/syn/platform.mk
 PYTHON ?= python3
 
 export TMPDIR := /tmp

@@ -25,6 +25,7 @@ pnr:
 	mkdir -p $(WORK_HOME) $(RESULTS)
 	@# the flow tracks neither its configuration nor the floorplan settings
 	if [ $(PNR_DIR)/config.mk -nt $(RESULTS)/1_synth.odb -o \
+	     $(ROOT)/syn/platform.mk -nt $(RESULTS)/1_synth.odb -o \
 	     $(PNR_DIR)/constraint.sdc -nt $(RESULTS)/1_synth.odb ]; then \
 	  $(ORFS) clean_all; fi
 	$(ORFS) print-CORE_UTILIZATION print-PLACE_DENSITY print-CORE_ASPECT_RATIO \
