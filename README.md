@@ -121,11 +121,11 @@ limits (see `syn/README.md`).
 | layout of `syw_lnode`, `N_LINKS` = 24 | as above | 8,035 cells, WC 189.1 / 41.1 ps, BC 571.5 / 20.0 ps, no violation or unrouted net | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
 | layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,585 cells, WC 518.1 / 10.3 ps, BC 746.1 / 10.2 ps, no violation or unrouted net | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
 | layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 824 cells, WC 475.0 / 12.3 ps, BC 724.7 / 14.3 ps, no violation or unrouted net | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
+| layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 23,621 cells and 10 macros, WC 291.5 / 66.5 ps, BC 647.7 / 12.1 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | 9 of 9 packets delivered as the model expects on the netlist before the tunnel receiver's head registers; on the released RTL's netlist the test had not finished at 50.9 us and was stopped (known issue) | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | passes, 21 control outputs (30 bits) known in each of the 200 cycles after reset | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
-`syw_xbar`, `syw_csr`, `syw_tun_tx` and `syw_tun_rx` have no finished
-layout, and the verification plan lists how far each run came.
+`syw_xbar`, `syw_csr` and `syw_tun_rx` have no finished layout, and the verification plan lists how far each run came.
 The whole block is too large for one layout on this flow, so `make pnr` lays
 out each unit of `syw_top` on its own, at full size where the unit holds
 under about 45,000 cells and at `N_LINKS` = 4 otherwise. `syn/README.md`
@@ -134,8 +134,8 @@ gives the constraints, the floorplan and the full layout table.
 ## Known issues
 
 The release is marked 1.0 with every feature of the requirements built, but
-it does not yet pass every check of a release. Four units (`syw_xbar`,
-`syw_csr`, `syw_tun_tx` and `syw_tun_rx`) have no finished layout, the
+it does not yet pass every check of a release. Three units (`syw_xbar`,
+`syw_csr` and `syw_tun_rx`) have no finished layout, the
 tunnel receiver keeps 316.5 ps of the 353 ps synthesis margin, mutant M016
 of the tunnel receiver is neither killed nor proved equivalent, and the
 latency with a deleted logical address is exactly at its limit, and the

@@ -129,9 +129,9 @@ which case it is laid out at `N_LINKS` = 4 and listed below with its reason.
 `make pnr UNIT=syw_route` runs the OpenROAD flow on the asap7 platform
 from synthesis to the final report, with `syn/pnr/config.mk` and
 `syn/pnr/constraint.sdc`, and writes only below `build/pnr`. `N_LINKS` and
-`NUM_CORES` (default 4) can be given on the command line. The RAM macros, the
-slang front end and the corners are those of synthesis, except that each
-unit is flattened. A change to the configuration or the constraints starts
+`NUM_CORES` (default 4) can be given on the command line. The RAM macros and
+the corners come from `syn/platform.mk`, which synthesis reads too, and the
+slang front end is that of synthesis, except that each unit is flattened. A change to the configuration or the constraints starts
 the unit over, and a change to its floorplan settings starts it over from
 the floorplan.
 
@@ -208,13 +208,14 @@ and utilization is that area over the core area.
 | `syw_guard` (link 1) | 24 | 824 | 0 | 99 | 44.2 % | 475.0 / 0 | 12.3 / 0 | 724.7 / 0 | 14.3 / 0 | 0 | 0 |
 | `syw_slot` | 24 | 7,439 | 1 | 1,202 | 42.8 % | 657.6 / 0 | 54.7 / 0 | 1,153.3 / 0 | 20.1 / 0 | 0 | 0 |
 | `syw_lnode` | 24 | 8,035 | 0 | 980 | 42.2 % | 189.1 / 0 | 41.1 / 0 | 571.5 / 0 | 20.0 / 0 | 0 | 0 |
+| `syw_tun_tx` | 4 | 23,621 | 10 | 5,974 | 42.5 % | 291.5 / 0 | 66.5 / 0 | 647.7 / 0 | 12.1 / 0 | 0 | 0 |
 
 The rows of `syw_route` and `syw_tcode` come from the RTL before the
 tiling functions of the RAM wrappers moved into a shared include, and those
 two units were not laid out again after that change of the wrappers'
 source. The other rows come from the released RTL of their unit.
-The units that are not listed (`syw_xbar`, `syw_tun_tx`, `syw_tun_rx` and
-`syw_csr`) have no finished layout, and the known issues of the
+The units that are not listed (`syw_xbar`, `syw_tun_rx` and `syw_csr`) have
+no finished layout, and the known issues of the
 verification plan say how far each run came.
 
 In `syw_route` the worst path that starts at `rst_n` has 1,226 ps of setup
