@@ -21,8 +21,17 @@ module syw_tun_rx_check #(
     input wire [10:0] free_total,
     input wire running,
     input wire item_ready,
+    input wire item_valid,
+    input wire item_push,
+    input wire [3:0] item_count,
     input wire [34:0] item_head,
     input wire [34:0] item_stored,
+    input wire route_valid,
+    input wire route_spill,
+    input wire [4:0] route_queue,
+    input wire [2:0] route_count,
+    input wire [1:0] route_pending,
+    input wire resp_valid,
     input wire [N_LINKS+9:0] route_head,
     input wire [N_LINKS+9:0] route_stored,
     input wire ctx_we,
@@ -145,17 +154,48 @@ module syw_tun_rx_check #(
   assert property (writer_idle);
 
   // parser's head registers against the queue entries they stand for
+  // The entries are never reset, so the head is compared only while the queue
+  // holds an entry. Otherwise a four-state simulator reads X on both sides.
   property item_head_matches;
-    @(posedge clk) disable iff (!rst_n) item_head == item_stored;
+    @(posedge clk) disable iff (!rst_n) item_valid |-> item_head == item_stored;
   endproperty
   a_item_head_matches :
   assert property (item_head_matches);
 
   property route_head_matches;
-    @(posedge clk) disable iff (!rst_n) route_head == route_stored;
+    @(posedge clk) disable iff (!rst_n) route_valid |-> route_head == route_stored;
   endproperty
   a_route_head_matches :
   assert property (route_head_matches);
+
+  // parser queues are never pushed while full
+  property item_push_room;
+    @(posedge clk) disable iff (!rst_n) item_push |-> item_count < 4'd8;
+  endproperty
+  a_item_push_room :
+  assert property (item_push_room);
+
+  property route_push_room;
+    @(posedge clk) disable iff (!rst_n) resp_valid |-> route_count < 3'd4;
+  endproperty
+  a_route_push_room :
+  assert property (route_push_room);
+
+  // A response pushes into the route queue whatever its count, so one that
+  // no lookup asked for could overwrite the head entry.
+  property resp_pending;
+    @(posedge clk) disable iff (!rst_n) resp_valid |-> route_pending != 2'd0;
+  endproperty
+  a_resp_pending :
+  assert property (resp_pending);
+
+  // routes that are not spilled name queue 1 to N_LINKS + 2
+  property route_queue_range;
+    @(posedge clk) disable iff (!rst_n)
+      route_valid && !route_spill |-> route_queue >= 5'd1 && route_queue <= 5'(N_LINKS + 2);
+  endproperty
+  a_route_queue_range :
+  assert property (route_queue_range);
 
   // readers free only cells that are taken and committed
   property release_owned;
@@ -336,8 +376,17 @@ bind syw_tun_rx syw_tun_rx_check #(
     .free_total(free_cells),
     .running(u_state.running),
     .item_ready(u_write.s_item_ready),
+    .item_valid(item_valid),
+    .item_push(u_parse.item_push),
+    .item_count(u_parse.item_count_reg),
     .item_head(u_parse.item_head_reg),
     .item_stored(u_parse.item_reg[u_parse.item_rd_reg]),
+    .route_valid(route_valid),
+    .route_spill(route_spill),
+    .route_queue(route_queue),
+    .route_count(u_parse.route_count_reg),
+    .route_pending(u_parse.route_pending_reg),
+    .resp_valid(resp_valid),
     .route_head(u_parse.route_head_reg),
     .route_stored(u_parse.route_reg[u_parse.route_rd_reg]),
     .ctx_we(u_write.ctx_we),
