@@ -2,7 +2,8 @@ BUILD := ../../build
 SBY := sby -f
 
 PROOFS := xbar guard port-in cells \
-	progress-posted progress-distribution progress-all
+	progress-posted progress-distribution progress-all \
+	tun-rx-parse-n4 tun-rx-parse-n24
 
 # proofs that fail on the current RTL, each a known issue in the
 # verification plan; they stay out of CI until the RTL is fixed
@@ -30,6 +31,9 @@ cells:
 
 progress-posted progress-distribution progress-all:
 	cd progress && $(SBY) progress.sby $(subst progress-,,$@) -d $(BUILD)/formal_$(subst -,_,$@)
+
+tun-rx-parse-n4 tun-rx-parse-n24:
+	cd tun_rx_parse && $(SBY) tun_rx_parse.sby $(subst tun-rx-parse-,,$@) -d $(BUILD)/formal_$(subst -,_,$@)
 
 # The tunnel receiver's parser against the RTL before its queue head registers.
 # The target needs the repository history, so it is not part of all.
