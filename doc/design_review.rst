@@ -298,7 +298,8 @@ cases that were worked and found no fault.
        free entry even in a cycle in which the writer pops.
      - none
      - None needed.
-     - ``make -C formal tun-rx-retime``, receive checker
+     - ``make -C formal tun-rx-parse-n4`` and ``tun-rx-parse-n24``,
+       ``make -C formal tun-rx-retime``, receive checker
        ``a_item_head_matches``, and a run on the parser alone that reached
        every case in a cover trace at ``N_LINKS`` = 4 and proved the head
        against the entry by k-induction from reset at 4 and 24, not kept as a
@@ -310,7 +311,8 @@ cases that were worked and found no fault.
        for, and the head still matches the entry there.
      - none
      - None needed.
-     - ``make -C formal tun-rx-retime``, receive checker
+     - ``make -C formal tun-rx-parse-n4`` and ``tun-rx-parse-n24``,
+       ``make -C formal tun-rx-retime``, receive checker
        ``a_route_head_matches``, and the run of row T1
    * - T3
      - None found in the writer. Every per-queue check compares 12 bits for an
@@ -336,13 +338,13 @@ cases that were worked and found no fault.
        unit test runs at ``N_LINKS`` = 4 and resets only at its start, so its
        receive checker never sees a reset with entries queued.
      - low
-     - The reset load was worked by hand (entry 0, or the word pushed into it
-       in the reset cycle). A proof of the head registers against the queue
-       entries on the parser alone, from reset, needs no older RTL and runs in
-       seconds, so it can be kept in ``make formal``.
-     - The run of row T1 (cover traces of a reset with entries queued). The
-       kept proof fails, as it should, on copies without the push bypass on a
-       pop or on reset (35 unproven cells each).
+     - A proof on the parser alone from reset, kept in ``make formal``. Each
+       head register equals the entry at its queue's read pointer in every
+       cycle after reset, and a reset may come in any cycle. It passes by
+       k-induction of length 2 in about 2 s at each size.
+     - ``make -C formal tun-rx-parse-n4`` and ``tun-rx-parse-n24``. Copies
+       of the parser without the push bypass in the reset cycle, on a push
+       into the empty item queue or on a pop of the route queue fail it.
    * - T5
      - The writer's equivalence proof is not kept, so the verification plan
        states a result that cannot be run again. Both the old and new writer
@@ -350,28 +352,39 @@ cases that were worked and found no fault.
        ``N_LINKS`` + 2 for a route that is not spilled, and no checker asserts
        that contract.
      - low
-     - Open. An assertion in the receive checker that every offered route that
-       is not spilled names a queue from 1 to ``N_LINKS`` + 2 would guard the
-       contract in every simulation.
-     - The run of row T1 proves the parser's side of the contract at
-       ``N_LINKS`` = 4 and 24. Nothing kept checks it.
+     - The receive checker asserts that every offered route that is not
+       spilled names a queue from 1 to ``N_LINKS`` + 2
+       (``a_route_queue_range``), and the parser proofs prove it. The
+       writer's equivalence proof is still not kept as a target.
+     - ``make -C formal tun-rx-parse-n4`` and ``tun-rx-parse-n24``, the
+       tun_rx unit test and the ``N_LINKS`` = 4 tests of ``test_tunnel.py``.
+       A copy of the parser whose single-port routes name the port below
+       fails the proof.
    * - T6
      - No assertion states that the parser's item and route queues are never
        pushed while full. A response without a pending lookup pushes into the
        route queue regardless of its count and overwrites the head entry when
        the queue is full, in both versions.
      - low
-     - Open. Assertions that an item is pushed only with a free entry and that
-       a lookup response arrives only with a lookup pending would cover both
-       queues.
-     - The run of row T1 proves that the item queue is never pushed while full.
-       The route queue depends on the lookup's timing and is not checked.
+     - The receive checker asserts that an item is pushed only with a free
+       entry (``a_item_push_room``), that a response finds the route queue
+       not full (``a_route_push_room``) and that it arrives only with a lookup
+       pending (``a_resp_pending``). The parser still takes a response
+       whatever the count, so the route queue relies on the route unit
+       answering each accepted lookup two cycles later and never otherwise.
+       The parser proofs show all three under that timing.
+     - ``make -C formal tun-rx-parse-n4`` and ``tun-rx-parse-n24``, the
+       tun_rx unit test, the ``N_LINKS`` = 4 tests of ``test_tunnel.py`` and
+       the two reset tests of ``test_top.py``, in which none of the
+       assertions fired. Copies of the parser that ignore the pending
+       lookups in the room check or never count a response fail the proof.
    * - T7
      - The head assertions compare queue entries that are never reset. In a
        four-state simulator both sides read X after reset until the entry is
        written, and the assertion fails although the design is correct.
      - low
-     - None in the design. Verilator runs two-state and the formal tools have
-       no X, so the project's flows are not affected. A four-state simulator
-       would need the comparison qualified by the queue's valid.
+     - None in the design. The receive checker compares each head only while
+       its queue holds an entry. The reset-cycle load of the heads, which
+       matters only while the queue is empty, is now checked by the parser
+       proofs alone.
      - Not run, because no four-state simulator is part of the flow.

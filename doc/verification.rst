@@ -41,10 +41,11 @@ Environment
        requester before the next reservation takes it,
        the guard invariant in every cycle at each link guard and at port 25,
        slot publication and lookahead rules, tunnel frame
-       rules and cell ownership
+       rules, the receive parser's queues and cell ownership
    * - ``formal``
      - SymbiYosys proofs: crossbar ownership and progress, the guard
-       invariant, the input port's character stream, receive cell ownership
+       invariant, the input port's character stream, receive cell ownership,
+       the tunnel receive parser's queue heads and queue room
    * - ``model``
      - Murphi models of the tunnel protocol and the receive buffer
 
@@ -610,6 +611,18 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
        35 cycles
      - as above, with every kind of traffic
      - k-induction, length 6, unbounded, passes
+   * - ``tun-rx-parse-n4``, ``tun-rx-parse-n24``
+     - each head register of the tunnel receiver parser's item and route
+       queues equals the entry at the queue's read pointer in every cycle
+       after reset, the item queue is pushed only with a free entry, a
+       lookup response finds the route queue not full and a lookup pending,
+       and a route that is not spilled names queue 1 to ``N_LINKS`` + 2
+     - ``syw_tun_rx_parse`` alone at ``N_LINKS`` = 4 and 24. MAC beats,
+       configuration, lookup readiness, response contents and writer
+       readiness are free. A response follows each accepted lookup two
+       cycles later, as the route unit gives it. The first cycle is a reset,
+       and a reset may come in any later cycle.
+     - k-induction, length 2, unbounded, passes
 
 A bounded proof covers only behaviour that starts close enough to reset. The
 input port proof covers the first 14 cycles after reset. Runs of the input
@@ -653,16 +666,26 @@ allocator with the checker's shadow maps at the full 1,024 cells, and the
 input port checker follows one expected FIFO entry after another instead of
 a freely chosen one.
 
+The parser proofs hold the head register equal to the entry in every cycle,
+with the queue empty as well, so the load in the reset cycle is part of the
+proof. The receive checker compares the head only while the queue holds an
+entry (``a_item_head_matches``, ``a_route_head_matches``), because the
+entries are never reset and a four-state simulator would read unknown values
+on both sides. The checker also carries ``a_item_push_room``,
+``a_route_push_room``, ``a_resp_pending`` and ``a_route_queue_range``. The
+pointer, count and route entry invariants that make the proof inductive stay
+in the harness, because one of them counts the harness's own lookups in
+flight.
+
 ``make -C formal tun-rx-retime`` proves the tunnel receiver's parser
 (``syw_tun_rx_parse``) cycle-equivalent to the RTL before its item and route
 queues presented their head entries from registers. It uses the Yosys
 equivalence commands (``equiv_make``, ``equiv_simple`` and ``equiv_induct``)
 at ``N_LINKS`` = 4, matches every register and output by name, and passes in
 about 20 s. The proof is an induction over states in which both versions
-agree. That each head register agrees after the first reset cycle follows
-from its reset load and is asserted by the receive checker in every
-simulation. The target reads the older RTL from the repository history, so
-it is not part of ``make formal``. The writer's change (the limit checked for
+agree, and agreement after reset is left to the parser proofs above. The
+target reads the older RTL from the repository history, so it is not part
+of ``make formal``. The writer's change (the limit checked for
 every queue) was proved equivalent to the older writer by the same commands
 with undefined values modelled, because both versions read out of range for a
 route queue number that no route takes. That proof needs about 2.5 minutes
@@ -872,15 +895,19 @@ weakness found by probing or reasoning, with its reason.
        placement buffers. A register on the cell RAM command would add a
        cycle to the writer, which the readers' wait bound assumes, and was
        not made.
-   * - The review of the tunnel receiver's head registers left four points
-       open (design review rows T4 to T7): the kept parser proof starts from
-       agreeing states and not from reset, the writer's equivalence proof is
-       not kept, no assertion states that the parser offers only queue
-       numbers 1 to ``N_LINKS`` + 2 for an unspilled route or that its queues
-       are never pushed while full, and the head assertions would fail in a
-       four-state simulator before the entries are written.
-     - The review found no fault in any case it worked, and the proposed
-       assertions and proofs were not written.
+   * - Three points of the review of the tunnel receiver's head registers
+       remain open (design review rows T5 to T7). The writer's equivalence
+       proof is not kept as a target. The parser pushes every lookup response
+       into its route queue whatever the queue's count, so the queue is safe
+       only while the route unit answers each accepted lookup two cycles
+       later and never otherwise. The head assertions, now qualified by the
+       queue's valid, have not run in a four-state simulator.
+     - The writer proof was not written as a target, and like
+       ``tun-rx-retime`` it would need the older RTL from the repository
+       history. The response timing is asserted in every simulation
+       (``a_resp_pending``, ``a_route_push_room``) and assumed by the parser
+       proofs, but the route unit and the parser are not proved together.
+       No four-state simulator is part of the flow.
    * - ``u_tun_rx`` (84,680 cells) and ``u_tun_tx`` (56,391 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
