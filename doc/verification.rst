@@ -908,6 +908,16 @@ weakness found by probing or reasoning, with its reason.
        (``a_resp_pending``, ``a_route_push_room``) and assumed by the parser
        proofs, but the route unit and the parser are not proved together.
        No four-state simulator is part of the flow.
+   * - The tun_rx unit test does not fill the parser's item or route queue.
+       Copies of the parser whose item room check admits a push into a full
+       queue, or whose route room check ignores pending lookups, pass it, so
+       ``a_item_push_room`` and ``a_route_push_room`` are not shown to fire in
+       simulation.
+     - Not traced, and no stimulus that holds the writer off for long enough
+       was written. The parser proofs fail on both copies. In the same unit
+       test a copy that never takes answered lookups off its pending count
+       fires ``a_resp_pending``, and a copy whose single-port routes name
+       queue 0 fires ``a_route_queue_range``.
    * - ``u_tun_rx`` (84,680 cells) and ``u_tun_tx`` (56,391 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
