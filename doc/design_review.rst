@@ -376,8 +376,8 @@ cases that were worked and found no fault.
      - ``make -C formal tun-rx-parse-n4`` and ``tun-rx-parse-n24``, the
        tun_rx unit test, the ``N_LINKS`` = 4 tests of ``test_tunnel.py`` and
        the two reset tests of ``test_top.py``, in which none of the
-       assertions fired. The unit test never fills either queue, which is a
-       known issue. Copies of the parser that ignore the pending
+       assertions fired. The unit test never brings a push to a full queue,
+       which is a known issue. Copies of the parser that ignore the pending
        lookups in the room check or never count a response fail the proof.
    * - T7
      - The head assertions compare queue entries that are never reset. In a
