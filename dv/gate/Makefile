@@ -8,8 +8,8 @@ BUILD := $(ROOT)/build/gate
 CELLS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 MACROS := $(ROOT)/dv/units/port_route/asap7_macro_models.v
-SOURCES = $(addprefix $(ROOT)/,$(shell grep -v '^[+#]' $(ROOT)/rtl/syw.f)) \
-  $(wildcard $(ROOT)/rtl/include/*.vh) $(ROOT)/syn/config.mk
+RTL = $(addprefix $(ROOT)/,$(shell grep -v '^[+#]' $(ROOT)/rtl/syw.f))
+SOURCES = $(RTL) $(wildcard $(ROOT)/rtl/include/*.vh) $(ROOT)/syn/config.mk
 PYTHON ?= python3
 
 export TMPDIR := /tmp
@@ -41,8 +41,19 @@ netlist:
 reset: netlist
 	mkdir -p $(BUILD)
 	rm -f $(BUILD)/reset.vvp $(BUILD)/reset.log $(BUILD)/syw_gate_watch.vh
+	rm -f $(BUILD)/reset_rtl.vvp $(BUILD)/reset_rtl.log $(BUILD)/reset_rtl.vcd $(BUILD)/syw_gate_flops.vh
 	$(PYTHON) netlist_ports.py $(NETLIST) --links $(N_LINKS) --bench syw_gate_reset_tb.v \
 	  --watch $(BUILD)/syw_gate_watch.vh
+
+	@# the same bench on the RTL gives the register bits that reset makes known
+	iverilog -g2005 -o $(BUILD)/reset_rtl.vvp -s syw_gate_reset_tb -P syw_gate_reset_tb.N_LINKS=$(N_LINKS) \
+	  -D 'SYW_GATE_RTL="$(BUILD)/reset_rtl.vcd"' -I $(ROOT)/rtl/include -I $(BUILD) \
+	  syw_gate_reset_tb.v $(RTL) 2> $(BUILD)/reset_rtl_compile.log || \
+	  { cat $(BUILD)/reset_rtl_compile.log; exit 1; }
+	vvp -n $(BUILD)/reset_rtl.vvp | tee $(BUILD)/reset_rtl.log
+	grep -q '^PASS' $(BUILD)/reset_rtl.log
+	$(PYTHON) reset_flops.py $(NETLIST) --vcd $(BUILD)/reset_rtl.vcd --checks $(BUILD)/syw_gate_flops.vh
+
 	iverilog -g2005 -o $(BUILD)/reset.vvp -s syw_gate_reset_tb -P syw_gate_reset_tb.N_LINKS=$(N_LINKS) \
 	  -I $(ROOT)/rtl/include -I $(BUILD) \
 	  syw_gate_reset_tb.v $(NETLIST) $(CELLS) $(MACROS) 2> $(BUILD)/reset_compile.log || \

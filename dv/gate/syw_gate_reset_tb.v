@@ -160,6 +160,32 @@ module syw_gate_reset_tb;
   // control outputs of the netlist, listed from its port declarations
   `include "syw_gate_watch.vh"
 
+  // The RTL run dumps its registers for reset_flops.py, which lists the flops
+  // of the netlist to check at each value of flop_point.
+  reg [1:0] flop_point = 2'd0;
+  integer flop_errors = 0;
+
+`ifdef SYW_GATE_RTL
+  defparam u_top.N_LINKS = N_LINKS;
+
+  initial begin
+    $dumpfile(`SYW_GATE_RTL);
+    $dumpvars(0, u_top);
+    $dumpvars(0, flop_point);
+  end
+
+  localparam FLOP_CHECKS = 0;
+  localparam [8*7-1:0] MODEL = "RTL";
+
+  task check_flops;
+    begin
+    end
+  endtask
+`else
+  `include "syw_gate_flops.vh"
+  localparam [8*7-1:0] MODEL = "netlist";
+`endif
+
   initial begin
     repeat (RESET_CYCLES) @(posedge clk);
     #0.2 rst_n = 1'b1;
@@ -167,17 +193,24 @@ module syw_gate_reset_tb;
       @(posedge clk);
       #1.0;
       watch;
+      if (cycle == 1 || cycle == WATCH_CYCLES) begin
+        flop_point = flop_point + 2'd1;
+        check_flops;
+      end
     end
     if (watched_ports == 0 || watched_ports != WATCH_PORTS)
       $display("FAIL: %0d control outputs watched, %0d listed", watched_ports, WATCH_PORTS);
-    else if (errors == 0)
+    else if (errors != 0) $display("FAIL: %0d unknown control output bits", errors);
+    else if (flop_errors != 0) $display("FAIL: %0d unknown flop bits", flop_errors);
+    else
       $display(
-          "PASS: %0d control outputs (%0d bits) known in each of %0d cycles after reset",
+          "PASS: %0s, %0d control outputs (%0d bits) known in each of %0d cycles after reset, %0d flop checks",
+          MODEL,
           watched_ports,
           watched_bits,
-          WATCH_CYCLES
+          WATCH_CYCLES,
+          FLOP_CHECKS
       );
-    else $display("FAIL: %0d unknown control output bits", errors);
     $finish;
   end
 

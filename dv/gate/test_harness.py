@@ -7,6 +7,7 @@ from pathlib import Path
 import pytest
 
 from netlist_ports import PortError, check_bench, check_links, control_outputs, read_ports, write_watch
+from reset_flops import FlopError, read_flops, read_known, write_checks
 from test_gate import passed_tests
 
 HERE = Path(__file__).resolve().parent
@@ -105,6 +106,126 @@ def test_open_bench_port_fails(tmp_path):
                             ".m_link_data(data), .s_apb_pready(pready)", "bench.v")
     with pytest.raises(PortError, match="irq"):
         check_bench(ports, bench)
+
+
+# flops checked after reset
+
+FLOP_NETLIST = """\
+module \\syw_unit$syw_top.u_unit (clk, d);
+  input clk;
+  input d;
+  DFFHQNx1_ASAP7_75t_R \\count_reg[1]$_SDFF_PN0_  (
+    .CLK(clk),
+    .D(d),
+    .QN(n1)
+  );
+  DFFHQx4_ASAP7_75t_R \\g_slot[2].busy_reg$_SDFFE_PN0P_  (
+    .CLK(clk),
+    .D(d),
+    .Q(busy)
+  );
+endmodule
+
+module syw_top(clk, d);
+  input clk;
+  input d;
+  \\syw_unit$syw_top.u_unit  u_unit (
+    .clk(clk),
+    .d(d)
+  );
+  DFFHQx4_ASAP7_75t_R _0042_ (
+    .CLK(clk),
+    .D(d),
+    .Q(q)
+  );
+endmodule
+"""
+
+FLOP_VCD = """\
+$timescale 1ps $end
+$scope module syw_gate_reset_tb $end
+$var reg 2 ! flop_point [1:0] $end
+$scope module u_top $end
+$scope module u_unit $end
+$var reg 3 " count_reg [2:0] $end
+$scope module g_slot[2] $end
+$var reg 1 # busy_reg $end
+$upscope $end
+$upscope $end
+$upscope $end
+$upscope $end
+$enddefinitions $end
+#0
+$dumpvars
+b0 !
+bx "
+x#
+$end
+#100
+b10 "
+#200
+b1 !
+#300
+b0x0 "
+1#
+#400
+b10 !
+"""
+
+
+def test_flops_named_by_register_bit(tmp_path):
+    flops = read_flops(write(tmp_path, FLOP_NETLIST))
+    assert flops == [
+        ("u_top.u_unit.\\count_reg[1]$_SDFF_PN0_ .QN", "u_top.u_unit.count_reg[1]"),
+        ("u_top.u_unit.\\g_slot[2].busy_reg$_SDFFE_PN0P_ .Q", "u_top.u_unit.g_slot[2].busy_reg"),
+        ("u_top._0042_.Q", "u_top._0042_"),
+    ]
+
+
+def test_known_bits_at_each_point(tmp_path):
+    known = read_known(write(tmp_path, FLOP_VCD, "rtl.vcd"))
+    assert sorted(known) == [1, 2]
+    assert known[1]["u_top.u_unit.count_reg[1]"] and known[1]["u_top.u_unit.count_reg[2]"]
+    assert not known[1]["u_top.u_unit.g_slot[2].busy_reg"]
+    assert not known[2]["u_top.u_unit.count_reg[1]"] and known[2]["u_top.u_unit.count_reg[2]"]
+    assert known[2]["u_top.u_unit.g_slot[2].busy_reg"]
+
+
+def test_checks_follow_the_rtl(tmp_path):
+    flops = read_flops(write(tmp_path, FLOP_NETLIST))
+    known = read_known(write(tmp_path, FLOP_VCD, "rtl.vcd"))
+    checks = tmp_path / "flops.vh"
+    counts, unmatched = write_checks(flops, known, checks)
+    assert counts == {1: 1, 2: 1}
+    assert unmatched == ["u_top._0042_"]
+    text = checks.read_text()
+    assert "localparam FLOP_CHECKS = 1 + 1;" in text
+    point_1, point_2 = text.split("if (flop_point == 2)")
+    assert "count_reg[1]$_SDFF_PN0_ .QN !== 1'b0" in point_1 and "busy_reg" not in point_1
+    assert "busy_reg$_SDFFE_PN0P_ .Q !== 1'b0" in point_2 and "count_reg" not in point_2
+
+
+@pytest.mark.parametrize("change", [
+    ("$var reg 2 ! flop_point [1:0] $end", "$var reg 2 ! other_point [1:0] $end"),
+    ("b1 !", "b0 !"),
+    ("b10 !", "b1 !"),
+    ("count_reg [2:0]", "count_reg [N:0]"),
+])
+def test_unusable_rtl_dump_fails(tmp_path, change):
+    with pytest.raises(FlopError):
+        read_known(write(tmp_path, FLOP_VCD.replace(*change), "rtl.vcd"))
+
+
+def test_no_flop_to_check_fails(tmp_path):
+    flops = read_flops(write(tmp_path, FLOP_NETLIST))
+    known = read_known(write(tmp_path, FLOP_VCD.replace('b10 "', 'bx "').replace("1#", "x#"), "rtl.vcd"))
+    with pytest.raises(FlopError):
+        write_checks(flops, known, tmp_path / "flops.vh")
+
+
+def test_netlist_without_flops_fails(tmp_path):
+    with pytest.raises(FlopError):
+        read_flops(write(tmp_path, NETLIST))
 
 
 # cocotb results
