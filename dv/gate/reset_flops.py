@@ -63,7 +63,7 @@ def read_flops(netlist, top="syw_top", bench_top="u_top"):
             bare = name.lstrip("\\")
             if cell in modules:
                 walk(cell, bench_path + [reference(name)], rtl_path + [bare])
-            elif "DFF" in cell:
+            elif "DFF" in cell or cell.startswith("SDF"):
                 outputs = [pin for pin in ("Q", "QN") if pin in pins]
                 if len(outputs) != 1:
                     raise FlopError(f"{netlist}: flop {bare} of cell {cell} has no single Q or QN pin")
