@@ -16,7 +16,8 @@ found by the crossbar progress proof, and row X2 comes from the review of
 its fix. Rows T1 to T7 come from the review of the change that presents the
 heads of the tunnel receiver parser's item and route queues from registers
 and checks the writer's queue limit for every queue. Rows T1 to T3 record
-cases that were worked and found no fault.
+cases that were worked and found no fault. Row G1 was found by tracing the
+gate-level test on the netlist of the released RTL.
 
 .. list-table::
    :header-rows: 1
@@ -375,3 +376,25 @@ cases that were worked and found no fault.
        no X, so the project's flows are not affected. A four-state simulator
        would need the comparison qualified by the queue's valid.
      - Not run, because no four-state simulator is part of the flow.
+   * - G1
+     - In the ``N_LINKS`` = 4 netlist of the released RTL, bit 0 of the local
+       node receiver's pack count (``u_lnode/u_rx/pack_count_reg``) stays
+       unknown through reset in Icarus. Synthesis merged the synchronous
+       reset into the count's next-state logic, and with ``rst_n`` low the
+       flop's input reduces to its output and its inverse ANDed together.
+       The first packet to the local node then makes the receiver's ready,
+       valid and keep outputs unknown, the unknowns reach every output
+       through the crossbar, and the cocotb gate test stalls. The tunnel
+       receiver's head registers were suspected and are not the cause. The
+       receiver's RTL is unchanged since commit 75e1977, whose netlist resets
+       the bit.
+     - low
+     - None in the design. The RTL resets the register, and the netlist
+       gives 0 for either value of the bit, so only a four-state simulation
+       fails. The reset check of ``make gate`` now compares every flop that
+       the RTL knows after reset with the netlist and names the flop.
+     - ``make gate`` reset check, which fails on this netlist with this flop
+       alone (cycles 1 and 200) and passes on the netlist of commit 75e1977.
+       A run of the cocotb gate test with the flop's output forced to 0
+       during reset, not kept as a target, passes on this netlist (9 of 9
+       packets, 5.98 us simulated).

@@ -792,7 +792,19 @@ watched without an edit.
      - Every flop and RAM word starts unknown, and no initial value is given.
        With idle inputs, ``rst_n`` is held low for 8 cycles, and every control
        output must then be known in each of the 200 cycles after its release.
-       The bench prints each output it watched and their number.
+       Every flop of the netlist whose register bit is known in the RTL run
+       of the same bench must also be known in cycles 1 and 200. The bench
+       prints each output it watched, their number, the number of flop checks
+       and each unknown flop by its RTL name.
+
+The reset bench runs twice. The run on the RTL (``SYW_GATE_RTL`` defined)
+dumps every register, and ``dv/gate/reset_flops.py`` lists the flops of the
+netlist whose register bit that run knows at each of the two checks. A flop
+is matched by its instance path and the name that synthesis gives it
+(``pack_count_reg[0]$_SDFF_PN0_`` is bit 0 of ``pack_count_reg``). Memories
+are not in the dump, and synthesis names some flops after a port or a net,
+so not every flop is matched. The script prints how many flops it matched to
+no register bit and their largest groups.
 
 Two details of the cocotb test are particular to a netlist. Icarus starts
 undriven inputs at z and the synchronous reset needs a clock edge, so the
@@ -807,17 +819,58 @@ is missing, when the netlist is older than an RTL source, an include file or
 the synthesis configuration, when the port list of ``syw_top`` cannot be
 parsed or does not have ``N_LINKS`` links, when the reset bench leaves a port
 of the netlist open or Icarus reports a port of the wrong width, when the
-reset bench does not print its pass line, and when the cocotb results do not
-hold a passing ``test_link_node_tunnel`` (a skipped test has not passed).
+reset bench does not print its pass line on the RTL or on the netlist, when
+the RTL dump lacks the check marker or no flop matches a known register bit,
+and when the cocotb results do not hold a passing ``test_link_node_tunnel``
+(a skipped test has not passed).
 ``dv/gate/test_harness.py`` tests these rules on small examples and runs
 first. Both checks run even when one of them fails.
 
 Results
 ~~~~~~~
 
-Both checks pass on the netlist of ``make -C syn synth N_LINKS=4`` from
-commit 75e1977 (121,816 cells), simulated with the cell models without
-timing.
+On the netlist of the released RTL (commit c3bfea5, 122,418 cells), both
+checks fail. ``make -C syn synth N_LINKS=4`` run twice on this RTL gave the
+same netlist byte for byte, so the result does not depend on the run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Result (``make gate``)
+   * - ``dv/gate/test_gate.py``
+     - fails at 44.59 us simulated. 4 of 9 packets are delivered as the model
+       expects, the link outputs carry 3,922 packets that the test did not
+       send, the SPILL counters of ports 1, 3 and 5 miss the packets that
+       never left, and ``m_ln0_axis_tvalid`` and ``m_ln1_axis_tvalid`` are
+       unknown from cycle 103 of the test. Unknown bits are read as random
+       values, so the length of a failing run varies (an earlier run had not
+       finished at 50.9 us when a 15-minute limit stopped it).
+   * - ``dv/gate/syw_gate_reset_tb.v``
+     - fails on one flop. The 21 control outputs (30 bits) are known in each
+       of the 200 cycles after reset, and of the 17,486 flops, 7,408 match a
+       register bit of the RTL dump and 3,749 (cycle 1) and 3,809 (cycle 200)
+       are checked. Bit 0 of ``u_lnode/u_rx/pack_count_reg`` is unknown in
+       both cycles.
+
+The netlist leaves that bit unknown through reset. The ASAP7 library has no
+flop with a synchronous reset, so synthesis merges each reset into the
+flop's next-state logic, and here it built the logic so that with ``rst_n``
+low the input of the flop is its output ANDed with its inverse. That is 0 for
+either value, so the chip resets, but a four-state simulator keeps X. The
+first packet to the local node then makes the receiver's ``s_out_ready``
+and its stream outputs unknown, 317.5 ns into the test, and the unknowns
+reach every output through the crossbar. The local node RTL is unchanged
+since commit 75e1977, whose netlist resets the bit, so the change in the
+tunnel receiver altered only how ABC mapped the local node receiver. With
+that one flop forced to 0 during reset, in a run of the same cocotb test not
+kept as a target, the test passes on this netlist (9 of 9 packets, 5.98 us
+simulated, the same as the RTL in Icarus). The tunnel receiver's head
+registers, first suspected, let no unknown reach an output in this test.
+
+Both checks passed on the netlist of commit 75e1977 (121,816 cells) with
+the reset check before its flop comparison.
 
 .. list-table::
    :header-rows: 1
@@ -830,7 +883,8 @@ timing.
        no control output unknown, 5.98 us simulated
    * - ``dv/gate/syw_gate_reset_tb.v``
      - passes, 21 control outputs (30 bits) known in each of the 200 cycles
-       after reset
+       after reset. The present check, with the dump of the released RTL,
+       also passes on this netlist (7,558 flop checks).
 
 On the RTL before that commit, the reset check passed and the cocotb test
 failed, because the packet from the tunnel to link 4 left with unknown data
@@ -939,16 +993,25 @@ weakness found by probing or reasoning, with its reason.
        A wrong choice can fail the per-input bound. A packet that the model
        discards is never a candidate, so if it leaves it matches nothing,
        unless a looped packet of the same content is missing at that output.
-   * - On the netlist of the released RTL (``make -C syn synth N_LINKS=4``,
-       with the tunnel receiver's head registers), ``make gate`` passes its
-       reset check (21 control outputs, 30 bits), but the cocotb test had
-       not finished at 50.9 us of simulated time, where the netlist before
-       the head registers finished in 6.0 us, and it was stopped by an outer
-       15-minute limit. The passing results above are from that earlier
-       netlist.
-     - Not traced. The head registers load queue entries that are never
-       reset (design review T7), so an unknown value may stall the netlist
-       where the two-state RTL simulations cannot show it.
+   * - ``make gate`` fails on the netlist of the released RTL. Bit 0 of the
+       local node receiver's pack count (``u_lnode/u_rx/pack_count_reg``)
+       stays unknown through reset in Icarus, the reset check reports it, and
+       the cocotb test fails with 4 of 9 packets delivered (design review
+       G1).
+     - The netlist resets the bit in silicon, because its input with
+       ``rst_n`` low is the bit ANDed with its inverse. Synthesis merges every
+       synchronous reset into the next-state logic, and whether a four-state
+       simulator can resolve the result depends on how ABC maps the module, so
+       no RTL edit can guarantee it. Mapping the resets after ABC, or a proof
+       that every reset flop's input is 0 with ``rst_n`` low, would remove the
+       failure. Neither was done.
+   * - The reset check of ``make gate`` compares only the flops whose name
+       matches a register bit in the RTL dump (7,408 of 17,486 at ``N_LINKS``
+       = 4). Memories, among them the local node's protocol map that reset
+       fills (768 flops), and flops that synthesis names after a port or a net
+       are not compared.
+     - Icarus leaves arrays out of its dump, and the names are matched as
+       synthesis writes them.
    * - ``make gate`` runs only the ``N_LINKS`` = 4 netlist, with cell models
        that have no delays and no timing checks, one cocotb test of nine packets
        and a reset with idle inputs. Most data registers of the tunnel receiver

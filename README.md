@@ -121,8 +121,8 @@ limits (see `syn/README.md`).
 | layout of `syw_lnode`, `N_LINKS` = 24 | as above | 8,035 cells, WC 189.1 / 41.1 ps, BC 571.5 / 20.0 ps, no violation or unrouted net | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
 | layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,585 cells, WC 518.1 / 10.3 ps, BC 746.1 / 10.2 ps, no violation or unrouted net | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
 | layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 824 cells, WC 475.0 / 12.3 ps, BC 724.7 / 14.3 ps, no violation or unrouted net | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
-| reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | 9 of 9 packets delivered as the model expects on the netlist before the tunnel receiver's head registers; on the released RTL's netlist the test had not finished at 50.9 us and was stopped (known issue) | `make gate` | `dv/gate/test_gate.py` |
-| reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | passes, 21 control outputs (30 bits) known in each of the 200 cycles after reset | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
+| reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | fails on the released RTL's netlist, 4 of 9 packets delivered, because one flop of the local node receiver stays unknown through reset in Icarus (known issue); 9 of 9 on the netlist of commit 75e1977 | `make gate` | `dv/gate/test_gate.py` |
+| reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset; fails on the released RTL's netlist because bit 0 of `u_lnode/u_rx/pack_count_reg` stays unknown (known issue) | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
 `syw_xbar`, `syw_csr`, `syw_tun_tx` and `syw_tun_rx` have no finished
 layout, and the verification plan lists how far each run came.
@@ -139,7 +139,8 @@ it does not yet pass every check of a release. Four units (`syw_xbar`,
 tunnel receiver keeps 316.5 ps of the 353 ps synthesis margin, mutant M016
 of the tunnel receiver is neither killed nor proved equivalent, and the
 latency with a deleted logical address is exactly at its limit, and the
-gate-level test did not finish on the netlist of the released RTL. These and
+gate-level checks fail on the netlist of the released RTL, where one reset
+flop of the local node receiver stays unknown in a four-state simulation. These and
 every other known issue, each with its reason, are listed in the
 verification plan (`doc/verification.rst`), section Known issues.
 
