@@ -1011,7 +1011,10 @@ weakness found by probing or reasoning, with its reason.
        fills (768 flops), and flops that synthesis names after a port or a net
        are not compared.
      - Icarus leaves arrays out of its dump, and the names are matched as
-       synthesis writes them.
+       synthesis writes them. A register that the RTL makes known only by
+       taking the else branch of an unknown condition would be reported
+       although the netlist is right. No such flop was reported on the
+       netlists of commit 75e1977 and of the released RTL.
    * - ``make gate`` runs only the ``N_LINKS`` = 4 netlist, with cell models
        that have no delays and no timing checks, one cocotb test of nine packets
        and a reset with idle inputs. Most data registers of the tunnel receiver
