@@ -916,7 +916,9 @@ weakness found by probing or reasoning, with its reason.
        write position (``u_cells/write_pos_reg``) through the free cell
        count, the writer's cell check and its write enable to the address
        pins of the eight cell data RAM macros. Every other unit keeps more
-       than 600 ps.
+       than 600 ps. At ``N_LINKS`` = 4 the receiver keeps 329.5 ps on the
+       same path, so ``make -C syn synth N_LINKS=4`` also fails its margin
+       check after writing the netlist.
      - Three attempts moved the figure from -48 ps to 59.2 ps and then to
        316.5 ps (the item and route queues present their head entries from
        registers, and the writer checks the limit of every queue before the
