@@ -384,9 +384,9 @@ gate-level test on the netlist of the released RTL.
        flop's input reduces to its output and its inverse ANDed together.
        The first packet to the local node then makes the receiver's ready,
        valid and keep outputs unknown, the unknowns reach every output
-       through the crossbar, and the cocotb gate test stalls. The tunnel
+       through the crossbar, and the cocotb gate test fails. The tunnel
        receiver's head registers were suspected and are not the cause. The
-       receiver's RTL is unchanged since commit 75e1977, whose netlist resets
+       local node RTL is unchanged since commit 75e1977, whose netlist resets
        the bit.
      - low
      - None in the design. The RTL resets the register, and the netlist

@@ -140,8 +140,8 @@ tunnel receiver keeps 316.5 ps of the 353 ps synthesis margin, mutant M016
 of the tunnel receiver is neither killed nor proved equivalent, and the
 latency with a deleted logical address is exactly at its limit, and the
 gate-level checks fail on the netlist of the released RTL, where one reset
-flop of the local node receiver stays unknown in a four-state simulation. These and
-every other known issue, each with its reason, are listed in the
+flop of the local node receiver stays unknown in a four-state simulation.
+These and every other known issue, each with its reason, are listed in the
 verification plan (`doc/verification.rst`), section Known issues.
 
 ## Documents
