@@ -161,9 +161,40 @@ module syw_gate_reset_tb;
   `include "syw_gate_watch.vh"
 
   // The RTL run dumps its registers for reset_flops.py, which lists the flops
-  // of the netlist to check at each value of flop_point.
+  // of the netlist to compare at each value of flop_point.
+  localparam FLOP_NAME = 200;
   reg [1:0] flop_point = 2'd0;
-  integer flop_errors = 0;
+  integer flop_differences = 0;
+  integer flop_unknown = 0;
+`ifdef SYW_GATE_START
+  localparam RANDOM_START = 1;
+`else
+  localparam RANDOM_START = 0;
+`endif
+
+  // reset_flops.py judges the flops from the lines printed here, in all runs
+  task flop_check;
+    input [8*FLOP_NAME-1:0] name;
+    input actual;
+    input expected;
+    begin
+      if (!RANDOM_START && actual !== 1'b0 && actual !== 1'b1) begin
+        $display("cycle %0d: flop %0s unknown after reset from unknown state", cycle, name);
+        flop_unknown = flop_unknown + 1;
+      end else if (actual !== expected) begin
+        $display("cycle %0d: flop %0s is %b, RTL %b", cycle, name, actual, expected);
+        flop_differences = flop_differences + 1;
+      end
+    end
+  endtask
+
+  // Synthesis re-encoded the register, so its value is compared between
+  // the runs by reset_flops.py rather than with the RTL.
+  task flop_report;
+    input [8*FLOP_NAME-1:0] name;
+    input actual;
+    $display("cycle %0d: flop %0s (re-encoded) is %b", cycle, name, actual);
+  endtask
 
 `ifdef SYW_GATE_RTL
   defparam u_top.N_LINKS = N_LINKS;
@@ -175,6 +206,7 @@ module syw_gate_reset_tb;
   end
 
   localparam FLOP_CHECKS = 0;
+  localparam FLOP_REPORTS = 0;
   localparam [8*7-1:0] MODEL = "RTL";
 
   task check_flops;
@@ -201,15 +233,18 @@ module syw_gate_reset_tb;
     if (watched_ports == 0 || watched_ports != WATCH_PORTS)
       $display("FAIL: %0d control outputs watched, %0d listed", watched_ports, WATCH_PORTS);
     else if (errors != 0) $display("FAIL: %0d unknown control output bits", errors);
-    else if (flop_errors != 0) $display("FAIL: %0d unknown flop bits", flop_errors);
     else
       $display(
-          "PASS: %0s, %0d control outputs (%0d bits) known in each of %0d cycles after reset, %0d flop checks",
+          "PASS: %0s from %0s state, %0d control outputs (%0d bits) known in each of %0d cycles after reset, flop checks %0d, unknown %0d, different %0d, reported %0d",
           MODEL,
+          RANDOM_START ? "random" : "unknown",
           watched_ports,
           watched_bits,
           WATCH_CYCLES,
-          FLOP_CHECKS
+          FLOP_CHECKS,
+          flop_unknown,
+          flop_differences,
+          FLOP_REPORTS
       );
     $finish;
   end
