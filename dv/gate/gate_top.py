@@ -37,9 +37,11 @@ async def test_link_node_tunnel(dut):
     dut._log.info(f"watching {len(CONTROLS)} control outputs: {', '.join(CONTROLS)}")
 
     # Icarus starts undriven inputs at z and the link model samples rst_n in
-    # its first step, so every input is driven low before the testbench starts
+    # its first step, so every input is driven low before the testbench starts.
+    # syw_gate_start.v latches its random start on the first rising edge.
     for name in INPUTS:
         getattr(dut, name).value = 0
+    dut.clk.value = 0
     await Timer(1, unit="ps")
 
     # the reset is synchronous, so the outputs stay unknown until a clock edge
