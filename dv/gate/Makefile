@@ -44,7 +44,7 @@ netlist:
 reset: netlist
 	mkdir -p $(BUILD)
 	rm -rf $(BUILD)/reset*.vvp $(BUILD)/reset*.log $(BUILD)/reset_rtl.vcd $(BUILD)/start_*
-	rm -f $(BUILD)/syw_gate_watch.vh $(BUILD)/syw_gate_flops.vh
+	rm -f $(BUILD)/syw_gate_watch.vh $(BUILD)/syw_gate_flops.vh $(BUILD)/syw_gate_start.vh
 	$(PYTHON) netlist_ports.py $(NETLIST) --links $(N_LINKS) --bench syw_gate_reset_tb.v \
 	  --watch $(BUILD)/syw_gate_watch.vh
 

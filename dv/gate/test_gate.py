@@ -46,16 +46,17 @@ def test_link_node_tunnel():
     inputs = [name for direction, name, _ in ports if direction == "input" and name != "clk"]
     controls = [name for name, _ in control_outputs(ports)]
     build_dir = ROOT / "build" / "gate"
-    start_dir = build_dir / "top_start"
+    # Icarus looks for an include in its working directory first, so the
+    # forces are written there
     flops = read_flops(NETLIST)
-    write_start(flops, SEED, start_dir / "syw_gate_start.vh")
+    write_start(flops, SEED, build_dir / "syw_gate_start.vh")
     print(f"random start of {len(flops)} flops, seed {SEED}")
 
     runner = get_runner("icarus")
     runner.build(
         sources=[str(path) for path in [NETLIST, *cell_models(), DV / "units" / "port_route" / "asap7_macro_models.v",
                                         HERE / "syw_gate_start.v"]],
-        includes=[str(start_dir)],
+        includes=[str(build_dir)],
         defines={"SYW_GATE_TOP": "syw_top"},
         build_args=["-s", "syw_gate_start"],
         hdl_toplevel="syw_top",
