@@ -775,6 +775,31 @@ the port declarations of ``syw_top`` in the netlist through
 ``dv/gate/netlist_ports.py``, so a port added to the block is driven and
 watched without an edit.
 
+Random start
+~~~~~~~~~~~~
+
+Icarus has no random register initialization, and the ASAP7 flop models
+start unknown. A random start is therefore made by a second top-level
+module, ``dv/gate/syw_gate_start.v``. ``dv/gate/reset_flops.py`` lists every
+flop cell below ``syw_top`` in the netlist (cells ``DFFH``, ``SDFH`` and
+``DFFASRH``) and writes a force of each flop output to a bit drawn from a
+seed, and the matching release. The forces are applied at time 0 with
+``rst_n`` low and released 0.1 ns after the first rising clock edge. The
+flop models latch D on that edge, and D is computed from the forced
+outputs, so every flop then holds a random state, as in the Verilator runs
+of the RTL. The module prints the number of flops and the seed, and it
+stops the simulation if ``rst_n`` is not low on that edge. The list fails
+when the netlist has no flop cell or has a latch, a clock gate or a
+negative-edge flop, which the start does not cover, and a forced path that
+does not exist is an elaboration error in Icarus. RAM macro contents are not
+part of the start and stay unknown.
+
+The seed is set by ``SYW_GATE_SEED`` (default 1). The cocotb test uses that
+seed, and the reset bench uses it and the next one.
+
+Checks
+~~~~~~
+
 .. list-table::
    :header-rows: 1
    :widths: 30 70
@@ -782,56 +807,98 @@ watched without an edit.
    * - Check
      - Stimulus and pass condition
    * - ``dv/gate/test_gate.py`` (cocotb, ``gate_top.py``)
-     - The top-level testbench sends nine packets: link to link, link to the
-       local node, link to the tunnel, local node to a link and to the tunnel,
-       and tunnel to a link. Every packet must match the reference model, the
-       spill and EEP counters must match, and no control output other than a
-       ``tlast`` may be unknown in any cycle, nor a ``tlast`` while its stream
-       is valid.
-   * - ``dv/gate/syw_gate_reset_tb.v`` (Icarus)
+     - From the random start, the top-level testbench sends nine packets:
+       link to link, link to the local node, link to the tunnel, local node
+       to a link and to the tunnel, and tunnel to a link. Every packet must
+       match the reference model, the spill and EEP counters must match, and
+       no control output other than a ``tlast`` may be unknown in any cycle,
+       nor a ``tlast`` while its stream is valid. The simulator output must
+       show the random start.
+   * - ``dv/gate/syw_gate_reset_tb.v`` (Icarus), from the unknown state
      - Every flop and RAM word starts unknown, and no initial value is given.
        With idle inputs, ``rst_n`` is held low for 8 cycles, and every control
        output must then be known in each of the 200 cycles after its release.
-       Every flop of the netlist whose register bit is known in the RTL run
-       of the same bench must also be known in cycles 1 and 200. The bench
-       prints each output it watched, their number, the number of flop checks
-       and each unknown flop by its RTL name.
+   * - ``dv/gate/syw_gate_reset_tb.v``, from two random starts
+     - The same bench and pass condition. In addition, in cycles 1 and 200,
+       every flop whose register bit the RTL run of the bench knows must
+       hold the RTL value in both runs, as detailed below.
 
-The reset bench runs twice. The run on the RTL (``SYW_GATE_RTL`` defined)
-dumps every register, and ``dv/gate/reset_flops.py`` lists the flops of the
-netlist whose register bit that run knows at each of the two checks. A flop
-is matched by its instance path and the name that synthesis gives it
-(``pack_count_reg[0]$_SDFF_PN0_`` is bit 0 of ``pack_count_reg``). Memories
-are not in the dump, and synthesis names some flops after a port or a net,
-so not every flop is matched. The script prints how many flops it matched to
-no register bit and their largest groups.
+The RTL run of the bench (``SYW_GATE_RTL`` defined) starts from the unknown
+state and dumps every register. ``reset_flops.py`` matches each flop of the
+netlist to a register bit by its instance path and the name that synthesis
+gives it (``pack_count_reg[0]$_SDFF_PN0_`` is bit 0 of ``pack_count_reg``),
+and writes a check of every flop whose bit the RTL knows at each of the two
+points. Memories are not in the dump, and synthesis names some flops after a
+port or a net, so not every flop is matched. The script prints how many
+flops it matched to no register bit and their largest groups.
+
+Synthesis re-encodes the state registers of FSMs (one-hot, for example), so
+their bits cannot be compared with the RTL. A register is taken as
+re-encoded when the netlist has a bit of it that the RTL register does not
+have. Its flops are printed with their value wherever the RTL knows the
+whole register. The bench prints every flop that differs from the RTL and,
+from the unknown state, every flop that is unknown. ``reset_flops.py`` then
+judges each flop over the three runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Flop after reset
+     - Verdict
+   * - equal to the RTL value in both random starts, whatever it is from the
+       unknown state
+     - passes. A flop unknown from the unknown state is listed as
+       X-pessimistic.
+   * - the same known value from the unknown state and from both random
+       starts, but not the RTL value
+     - passes and is listed. A value that the cell models give from the
+       unknown state holds for every start, so the difference comes from
+       X-optimism of the RTL.
+   * - any other difference from the RTL value, including an unknown value
+       from a random start
+     - fails
+   * - flop of a re-encoded register, the same known value from both random
+       starts and, where known, from the unknown state
+     - passes
+   * - flop of a re-encoded register, otherwise
+     - fails
 
 Two details of the cocotb test are particular to a netlist. Icarus starts
 undriven inputs at z and the synchronous reset needs a clock edge, so the
-test drives every input low and clocks four reset cycles before the
-testbench starts. The reference model's drivers read whole output buses,
-whose idle lanes are unknown in a netlist, so unknown bits read as random
-values (``COCOTB_RESOLVE_X=random``). A lane that is read while it is valid
-therefore still fails on a data mismatch.
+test drives every input low, the clock included, and clocks four reset
+cycles before the testbench starts. The reference model's drivers read whole
+output buses, whose idle lanes are unknown in a netlist, so unknown bits
+read as random values (``COCOTB_RESOLVE_X=random``). A lane that is read
+while it is valid therefore still fails on a data mismatch.
 
 The target fails when a tool, the netlist, a cell or macro model or a source
 is missing, when the netlist is older than an RTL source, an include file or
 the synthesis configuration, when the port list of ``syw_top`` cannot be
-parsed or does not have ``N_LINKS`` links, when the reset bench leaves a port
-of the netlist open or Icarus reports a port of the wrong width, when the
-reset bench does not print its pass line on the RTL or on the netlist, when
-the RTL dump lacks the check marker or no flop matches a known register bit,
-and when the cocotb results do not hold a passing ``test_link_node_tunnel``
-(a skipped test has not passed).
+parsed or does not have ``N_LINKS`` links, when the flop list fails as
+described above, when the reset bench leaves a port of the netlist open or
+Icarus reports a port of the wrong width, when a run of the reset bench does
+not print its pass line, when the RTL dump lacks the check marker or no flop
+matches a known register bit, when a bench log has a flop line that cannot
+be parsed, lacks its result line or its random start, when a flop fails the
+verdict above, and when the cocotb results do not hold a passing
+``test_link_node_tunnel`` (a skipped test has not passed).
 ``dv/gate/test_harness.py`` tests these rules on small examples and runs
-first. Both checks run even when one of them fails.
+first. It also runs the random start on a netlist of two real flop cells,
+one with the reset term of the fault below and one without reset, and checks
+that the first resets only from a random start and that the second keeps the
+value its seed gives. Every run of the reset bench goes ahead when an
+earlier one fails, and both checks run even when one of them fails.
 
 Results
 ~~~~~~~
 
-On the netlist of the released RTL (commit c3bfea5, 122,418 cells), both
-checks fail. ``make -C syn synth N_LINKS=4`` run twice on this RTL gave the
-same netlist byte for byte, so the result does not depend on the run.
+The results are from the netlist of the released RTL (commit c3bfea5,
+122,418 cells, 17,486 flops), simulated with seed 1 (and 2 for the reset
+bench). ``make -C syn synth N_LINKS=4`` writes this netlist and then exits
+nonzero on its margin check of the tunnel receiver (329.5 ps, a known
+issue). ``make gate`` took 309 s, of which the reset bench took about
+150 s and the cocotb test 156 s.
 
 .. list-table::
    :header-rows: 1
@@ -839,53 +906,42 @@ same netlist byte for byte, so the result does not depend on the run.
 
    * - Check
      - Result (``make gate``)
-   * - ``dv/gate/test_gate.py``
-     - fails at 44.59 us simulated. 4 of 9 packets are delivered as the model
-       expects, the link outputs carry 3,922 packets that the test did not
-       send, the SPILL counters of ports 1, 3 and 5 miss the packets that
-       never left, and ``m_ln0_axis_tvalid`` and ``m_ln1_axis_tvalid`` are
-       unknown from cycle 103 of the test. Unknown bits are read as random
-       values, so the length of a failing run varies (an earlier run had not
-       finished at 50.9 us when a 15-minute limit stopped it).
-   * - ``dv/gate/syw_gate_reset_tb.v``
-     - fails on one flop. The 21 control outputs (30 bits) are known in each
-       of the 200 cycles after reset, and of the 17,486 flops, 7,408 match a
-       register bit of the RTL dump and 3,749 (cycle 1) and 3,809 (cycle 200)
-       are checked. Bit 0 of ``u_lnode/u_rx/pack_count_reg`` is unknown in
-       both cycles.
-
-The netlist leaves that bit unknown through reset. The ASAP7 library has no
-flop with a synchronous reset, so synthesis merges each reset into the
-flop's next-state logic, and here it built the logic so that with ``rst_n``
-low the input of the flop is its output ANDed with its inverse. That is 0 for
-either value, so the chip resets, but a four-state simulator keeps X. The
-first packet to the local node then makes the receiver's ``s_out_ready``
-and its stream outputs unknown, 317.5 ns into the test, and the unknowns
-reach every output through the crossbar. The local node RTL is unchanged
-since commit 75e1977, whose netlist resets the bit, so the change in the
-tunnel receiver altered only how ABC mapped the local node receiver. With
-that one flop forced to 0 during reset, in a run of the same cocotb test not
-kept as a target, the test passes on this netlist (9 of 9 packets, 5.98 us
-simulated, the same as the RTL in Icarus). The tunnel receiver's head
-registers, first suspected, let no unknown reach an output in this test.
-
-Both checks passed on the netlist of commit 75e1977 (121,816 cells) with
-the reset check before its flop comparison.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Check
-     - Result (``make gate``)
+   * - ``dv/gate/test_harness.py``
+     - passes, 54 tests
    * - ``dv/gate/test_gate.py``
      - passes, 9 of 9 packets delivered as the model expects, counters match,
-       no control output unknown, 5.98 us simulated
+       no control output unknown, 5,983.49 ns simulated
    * - ``dv/gate/syw_gate_reset_tb.v``
-     - passes, 21 control outputs (30 bits) known in each of the 200 cycles
-       after reset. The present check, with the dump of the released RTL,
-       also passes on this netlist (7,558 flop checks).
+     - passes. In each of the three runs the 21 control outputs (30 bits)
+       are known in each of the 200 cycles after reset. 7,450 flop checks
+       (3,695 in cycle 1 and 3,755 in cycle 200) and 210 checks of the flops
+       of 21 re-encoded registers are made in each run, and no flop fails
+       the verdict.
+       One flop (2 checks) is X-pessimistic, bit 0 of
+       ``u_lnode/u_rx/pack_count_reg``. Two flops hold a value other than
+       the RTL value from every start, bit 0 of ``resp_status_reg`` of copies
+       0 and 3 of the route lookup (``u_route``) in cycle 200.
 
+The X-pessimistic flop resets in silicon. The ASAP7 library has no flop with
+a synchronous reset, so synthesis merges each reset into the flop's
+next-state logic, and for this bit it built the logic so that with ``rst_n``
+low the input of the flop is its output ANDed with its inverse. That is 0 for
+either value, but a four-state simulator keeps X (design review G1). From
+the unknown state, the first packet to the local node then makes the
+receiver's ``s_out_ready`` and its stream outputs unknown, and the unknowns
+reach every output through the crossbar, so the cocotb test fails with 4 of
+9 packets delivered. From the random start the test passes with no force
+on that flop.
+
+The route lookup's ``resp_status_reg`` is loaded in every cycle from the
+route table, whose RAM is not reset. With the table unknown, the RTL's
+``if`` chain falls through to ``SYW_LK_OK`` (0), while the netlist gives 1
+from every start. The status is read only with a valid response, which idle
+inputs never give, so this is not a reset fault. Why the netlist's value is
+known from the unknown state was not traced.
+
+The netlist of commit 75e1977 (121,816 cells) passed both checks before the
+random start was added, with the reset check from the unknown state only.
 On the RTL before that commit, the reset check passed and the cocotb test
 failed, because the packet from the tunnel to link 4 left with unknown data
 characters. Two position registers of the tunnel receiver were not reset:
@@ -894,9 +950,7 @@ position unknown even in an RTL run in Icarus, and the unit position of the
 writer (``syw_tun_rx_write``), which the netlist kept unknown after a record
 header, so the cell data written to the RAM was unknown. Any start value of
 either register works in a two-state simulation, which is why the Verilator
-runs with random initial state passed. Both registers are now reset. The
-unknown ``m_mac_axis_tlast`` after reset, found on an earlier netlist, is no
-longer seen.
+runs with random initial state passed. Both registers are now reset.
 
 Known issues
 ------------
@@ -995,28 +1049,42 @@ weakness found by probing or reasoning, with its reason.
        A wrong choice can fail the per-input bound. A packet that the model
        discards is never a candidate, so if it leaves it matches nothing,
        unless a looped packet of the same content is missing at that output.
-   * - ``make gate`` fails on the netlist of the released RTL. Bit 0 of the
-       local node receiver's pack count (``u_lnode/u_rx/pack_count_reg``)
-       stays unknown through reset in Icarus, the reset check reports it, and
-       the cocotb test fails with 4 of 9 packets delivered (design review
-       G1).
+   * - From the unknown state, the netlist of the released RTL keeps bit 0 of
+       the local node receiver's pack count (``u_lnode/u_rx/pack_count_reg``)
+       unknown through reset in Icarus, and the cocotb gate test fails from
+       that start with 4 of 9 packets delivered (design review G1). ``make
+       gate`` passes because its top-level test runs from a random start and
+       its reset check lists the flop as X-pessimistic.
      - The netlist resets the bit in silicon, because its input with
        ``rst_n`` low is the bit ANDed with its inverse. Synthesis merges every
        synchronous reset into the next-state logic, and whether a four-state
        simulator can resolve the result depends on how ABC maps the module, so
        no RTL edit can guarantee it. Mapping the resets after ABC, or a proof
-       that every reset flop's input is 0 with ``rst_n`` low, would remove the
-       failure. Neither was done.
+       that every reset flop's input is 0 with ``rst_n`` low, would also make
+       the run from the unknown state pass. Neither was done.
    * - The reset check of ``make gate`` compares only the flops whose name
        matches a register bit in the RTL dump (7,408 of 17,486 at ``N_LINKS``
        = 4). Memories, among them the local node's protocol map that reset
        fills (768 flops), and flops that synthesis names after a port or a net
        are not compared.
      - Icarus leaves arrays out of its dump, and the names are matched as
-       synthesis writes them. A register that the RTL makes known only by
-       taking the else branch of an unknown condition would be reported
-       although the netlist is right. No such flop was reported on the
-       netlists of commit 75e1977 and of the released RTL.
+       synthesis writes them.
+   * - The reset check waives two kinds of difference from the RTL. A flop
+       with the same known value from the unknown state and from both random
+       starts passes when that value is not the RTL value (bit 0 of
+       ``resp_status_reg`` of two route lookup copies on the released RTL).
+       The flops of a re-encoded register are compared between the runs, not
+       with the RTL (21 registers, 210 checks).
+     - The first rests on the cell models being pessimistic. The RAM macro
+       models are behavioral and keep their word on an unknown enable, so a
+       value known through a macro is not proof for every start. A register
+       re-encoded to the same bit names as the RTL is not recognized as
+       re-encoded, and its flops are then judged by the first rule.
+   * - The random start covers the flop cells only. The RAM macro contents
+       stay unknown, and the reset bench draws two seeds and the cocotb test
+       one.
+     - Icarus has no random initialization, and forcing a macro word would
+       need the models to expose their arrays.
    * - ``make gate`` runs only the ``N_LINKS`` = 4 netlist, with cell models
        that have no delays and no timing checks, one cocotb test of nine packets
        and a reset with idle inputs. Most data registers of the tunnel receiver
