@@ -379,22 +379,25 @@ gate-level test on the netlist of the released RTL.
    * - G1
      - In the ``N_LINKS`` = 4 netlist of the released RTL, bit 0 of the local
        node receiver's pack count (``u_lnode/u_rx/pack_count_reg``) stays
-       unknown through reset in Icarus. Synthesis merged the synchronous
-       reset into the count's next-state logic, and with ``rst_n`` low the
-       flop's input reduces to its output and its inverse ANDed together.
-       The first packet to the local node then makes the receiver's ready,
-       valid and keep outputs unknown, the unknowns reach every output
-       through the crossbar, and the cocotb gate test fails. The tunnel
-       receiver's head registers were suspected and are not the cause. The
-       local node RTL is unchanged since commit 75e1977, whose netlist resets
-       the bit.
+       unknown through reset in Icarus when the simulation starts from the
+       unknown state. Synthesis merged the synchronous reset into the count's
+       next-state logic, and with ``rst_n`` low the flop's input reduces to
+       its output ANDed with its inverse. This is X-pessimism of the
+       synthesized reset term. The first packet to the local node then makes
+       the receiver's ready, valid and keep outputs unknown, the unknowns
+       reach every output through the crossbar, and the cocotb gate test
+       fails from that start. The tunnel receiver's head registers were
+       suspected and are not the cause. The local node RTL is unchanged since
+       commit 75e1977, whose netlist resets the bit.
      - low
      - None in the design. The RTL resets the register, and the netlist
        gives 0 for either value of the bit, so only a four-state simulation
-       fails. The reset check of ``make gate`` now compares every flop that
-       the RTL knows after reset with the netlist and names the flop.
-     - ``make gate`` reset check, which fails on this netlist with this flop
-       alone (cycles 1 and 200) and passes on the netlist of commit 75e1977.
-       A run of the cocotb gate test with the flop's output forced to 0
-       during reset, not kept as a target, passes on this netlist (9 of 9
-       packets, 5.98 us simulated).
+       from the unknown state fails. The gate checks now start every flop of
+       the netlist from a seeded random value, as the RTL tests do, and the
+       reset check lists a flop that is unknown from the unknown state but
+       equal to the RTL from two random starts as X-pessimistic.
+     - ``make gate`` on this netlist. The cocotb test passes from the random
+       start of seed 1 (9 of 9 packets, 5.98 us simulated). The reset check
+       passes from the unknown state and from seeds 1 and 2, and lists this
+       flop alone as X-pessimistic. A run of the cocotb test from the unknown
+       state fails with 4 of 9 packets delivered.
