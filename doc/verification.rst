@@ -910,7 +910,8 @@ issue). ``make gate`` took 309 s, of which the reset bench took about
      - passes, 54 tests
    * - ``dv/gate/test_gate.py``
      - passes, 9 of 9 packets delivered as the model expects, counters match,
-       no control output unknown, 5,983.49 ns simulated
+       no control output unknown, 5,983.49 ns simulated. ``make -C dv/gate
+       top SYW_GATE_SEED=2`` gives the same result.
    * - ``dv/gate/syw_gate_reset_tb.v``
      - passes. In each of the three runs the 21 control outputs (30 bits)
        are known in each of the 200 cycles after reset. 7,450 flop checks
@@ -1080,6 +1081,18 @@ weakness found by probing or reasoning, with its reason.
        value known through a macro is not proof for every start. A register
        re-encoded to the same bit names as the RTL is not recognized as
        re-encoded, and its flops are then judged by the first rule.
+   * - A flop that does not reset passes the reset check when both random
+       starts give it the RTL value, which happens for one such flop in four.
+       It is then only listed as X-pessimistic. In a probe on a copy of the
+       netlist, not kept as a test, the next-state inputs of two reset flops
+       of port 1 (``cut_seen_reg`` and ``g_fifo.held_valid_reg``) were tied to
+       their outputs. The check failed on the first, which seed 1 starts at
+       1, and listed the second, which both seeds start at its reset value 0.
+       The run from the unknown state failed on 2,516 unknown control output
+       bits.
+     - More seeds lower the chance, at about 50 s of build and run for each.
+       A flop that never resets is also caught by the run from the unknown
+       state whenever its unknown value reaches a control output.
    * - The random start covers the flop cells only. The RAM macro contents
        stay unknown, and the reset bench draws two seeds and the cocotb test
        one.
