@@ -1082,15 +1082,16 @@ weakness found by probing or reasoning, with its reason.
        re-encoded to the same bit names as the RTL is not recognized as
        re-encoded, and its flops are then judged by the first rule.
    * - A flop that does not reset passes the reset check when both random
-       starts give it the RTL value, which happens for one such flop in four.
-       It is then only listed as X-pessimistic. In a probe on a copy of the
+       starts give it the RTL value, with a chance of one in four for each
+       such flop. It is then only listed as X-pessimistic. In a probe on a copy of the
        netlist, not kept as a test, the next-state inputs of two reset flops
        of port 1 (``cut_seen_reg`` and ``g_fifo.held_valid_reg``) were tied to
        their outputs. The check failed on the first, which seed 1 starts at
        1, and listed the second, which both seeds start at its reset value 0.
        The run from the unknown state failed on 2,516 unknown control output
        bits.
-     - More seeds lower the chance, at about 50 s of build and run for each.
+     - More seeds lower the chance, at the cost of one more netlist build
+       and run for each.
        A flop that never resets is also caught by the run from the unknown
        state whenever its unknown value reaches a control output.
    * - The random start covers the flop cells only. The RAM macro contents
