@@ -897,8 +897,8 @@ The results are from the netlist of the released RTL (commit c3bfea5,
 122,418 cells, 17,486 flops), simulated with seed 1 (and 2 for the reset
 bench). ``make -C syn synth N_LINKS=4`` writes this netlist and then exits
 nonzero on its margin check of the tunnel receiver (329.5 ps, a known
-issue). ``make gate`` took 309 s, of which the reset bench took about
-150 s and the cocotb test 156 s.
+issue). Two runs of ``make gate`` on a shared machine took 309 s and
+257 s, of which the cocotb test took 156 s and 139 s.
 
 .. list-table::
    :header-rows: 1
