@@ -16,7 +16,8 @@ found by the crossbar progress proof, and row X2 comes from the review of
 its fix. Rows T1 to T7 come from the review of the change that presents the
 heads of the tunnel receiver parser's item and route queues from registers
 and checks the writer's queue limit for every queue. Rows T1 to T3 record
-cases that were worked and found no fault.
+cases that were worked and found no fault. Row G1 was found by tracing the
+gate-level test on the netlist of the released RTL.
 
 .. list-table::
    :header-rows: 1
@@ -389,3 +390,28 @@ cases that were worked and found no fault.
        matters only while the queue is empty, is now checked by the parser
        proofs alone.
      - Not run, because no four-state simulator is part of the flow.
+   * - G1
+     - In the ``N_LINKS`` = 4 netlist of the released RTL, bit 0 of the local
+       node receiver's pack count (``u_lnode/u_rx/pack_count_reg``) stays
+       unknown through reset in Icarus when the simulation starts from the
+       unknown state. Synthesis merged the synchronous reset into the count's
+       next-state logic, and with ``rst_n`` low the flop's input reduces to
+       its output ANDed with its inverse. This is X-pessimism of the
+       synthesized reset term. The first packet to the local node then makes
+       the receiver's ready, valid and keep outputs unknown, the unknowns
+       reach every output through the crossbar, and the cocotb gate test
+       fails from that start. The tunnel receiver's head registers were
+       suspected and are not the cause. The local node RTL is unchanged since
+       commit 75e1977, whose netlist resets the bit.
+     - low
+     - None in the design. The RTL resets the register, and the netlist
+       gives 0 for either value of the bit, so only a four-state simulation
+       from the unknown state fails. The gate checks now start every flop of
+       the netlist from a seeded random value, as the RTL tests do, and the
+       reset check lists a flop that is unknown from the unknown state but
+       equal to the RTL from two random starts as X-pessimistic.
+     - ``make gate`` on this netlist. The cocotb test passes from the random
+       start of seed 1 (9 of 9 packets, 5.98 us simulated). The reset check
+       passes from the unknown state and from seeds 1 and 2, and lists this
+       flop alone as X-pessimistic. A run of the cocotb test from the unknown
+       state fails with 4 of 9 packets delivered.
