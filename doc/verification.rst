@@ -1037,26 +1037,33 @@ weakness found by probing or reasoning, with its reason.
        reader control shared in time. Both units are to be laid out at
        ``N_LINKS`` = 4.
    * - ``make pnr`` has finished for ``syw_route``, ``syw_tcode``, ``syw_slot``,
-       ``syw_lnode``, ``syw_port_in`` and ``syw_guard`` only. ``syw_xbar``,
-       ``syw_csr``, ``syw_tun_tx`` and ``syw_tun_rx`` have no layout result.
-       The first crossbar layout stopped in clock tree synthesis at the hold
-       buffer limit, and the second, with the limit raised, reached detailed
-       routing (17,040 hold buffers, 52 % utilization, worst WC setup slack
-       366.2 ps after global routing, no setup or hold violation at that
-       step). The first tunnel receiver layout at ``N_LINKS`` = 4 stopped in
-       power grid generation, and the second, with a wider macro halo,
-       reached global routing (4,839 hold buffers, worst WC setup slack 5.3
-       ps after clock tree synthesis) from the RTL before its head registers
-       and the reset of two position registers. The layouts of
-       ``syw_csr`` and of ``syw_tun_tx`` at ``N_LINKS`` = 4 were in detailed
-       routing, the first in its initial pass and the second in its second
-       pass.
-     - The four runs shared the machine with each other and with the
-       regression, and detailed routing did not finish in the time
-       available. The crossbar and receiver runs were stopped to free memory
-       for the others. The receiver's setup slack after clock tree synthesis
-       leaves nothing for routed wires, so its layout may need the RTL margin
-       that ``make synth`` reports missing.
+       ``syw_lnode``, ``syw_port_in``, ``syw_guard`` and, at ``N_LINKS`` = 4,
+       ``syw_tun_tx``. ``syw_xbar`` and ``syw_csr`` have no layout result
+       after two runs each. The first crossbar run stopped in clock tree
+       synthesis at the hold buffer limit, and the second, with the limit
+       raised, reached detailed routing (17,040 hold buffers, 52 %
+       utilization, worst WC setup slack 366.2 ps after global routing, no
+       setup or hold violation at that step) and was stopped. The first run
+       of ``syw_csr`` was stopped in detailed routing, and the second, resumed
+       from the same global route, was ended by the machine running out of
+       memory in the third pass of detailed routing, with 1,430 violations
+       left (6,197 hold buffers, 47 % utilization, worst WC setup slack 49.5
+       ps after global routing, 13.3 GB at its peak).
+     - Detailed routing of these units needs 12 to 13 GB and about two
+       hours, and every run shared the machine with another layout and the
+       regression. Both misses are left at the figures above.
+   * - ``syw_tun_rx`` at ``N_LINKS`` = 4 has no layout result after three
+       runs. The first stopped in power grid generation, and the second, with
+       a wider macro halo, reached global routing from the RTL before the
+       parser's head registers and was stopped. The third, from the released
+       RTL, kept 6.0 ps of WC setup slack after clock tree synthesis (4,523
+       hold buffers) and 5.4 ps after global routing, and it was in the first
+       pass of detailed routing when the release was made.
+     - The worst path runs from a parser head register (``item_head_reg``)
+       through the writer's control to a descriptor RAM macro, and the clock
+       reaches the launching flop about 600 ps after the port. The tunnel
+       receiver also misses the synthesis margin (above), so its layout keeps
+       almost no setup slack.
    * - The layout of ``syw_tcode`` needs more hold buffers than the flow allows by
        default, so its limit is raised by ``syn/pnr/hold_buffers.tcl``, which
        replaces an internal procedure of OpenROAD-flow-scripts.
