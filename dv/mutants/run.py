@@ -17,6 +17,7 @@ COPIED = ("rtl", "dv", "sw")
 IGNORED = shutil.ignore_patterns("__pycache__", ".pytest_cache", "sim_build", "*.xml", "*.pyc")
 KEPT_STATUS = ("equivalent", "waived", "dropped")
 PROOF = re.compile(r"equivalent: (?P<script>\S+) at N_LINKS = (?P<size>\d+)")
+PART_PROOF = re.compile(r"proof: (?P<script>\S+) at N_LINKS = (?P<size>\d+)")
 PROVEN = "Equivalence successfully proven!"
 WAIVER_LIMIT = 2
 
@@ -130,8 +131,11 @@ def proof_size(script):
 
 
 def run_proof(work, row, timeout):
-    """Check the equivalence proof named in the status on the planted copy."""
-    match = PROOF.fullmatch(row["status"])
+    """Check the proof named in the status on the planted copy."""
+    if row.get("part"):
+        match = PART_PROOF.search(row["status"])
+    else:
+        match = PROOF.fullmatch(row["status"])
     if not match:
         return "not proved", "status names no proof script and size", 0.0
     script = ROOT / match["script"]
@@ -176,7 +180,7 @@ def run_proof(work, row, timeout):
 
 def run_row(row, args):
     work = args.out / row["id"]
-    proof = not row.get("baseline") and row["status"].startswith("equivalent")
+    proof = row.get("part") or not row.get("baseline") and row["status"].startswith("equivalent")
     prepare(work, args.build_jobs, proof)
     if proof:
         if plant(work, row):
@@ -213,6 +217,9 @@ def failures(rows, results):
         if row.get("baseline"):
             if result != "passed":
                 reasons.append(f"unmutated copy, {row['test']} {outcome}")
+        elif row.get("part"):
+            if row["ci"] == "yes" and result != "proved":
+                reasons.append(f"{row['id']} is in CI and {outcome}")
         elif row["status"].startswith("equivalent"):
             if row["ci"] == "yes" and result != "proved":
                 reasons.append(f"{row['id']} is in CI as equivalent and {outcome}")
@@ -255,6 +262,14 @@ def main():
             {"id": f"baseline{index}", "unit": "", "class": "", "operator": "", "test": test, "ci": "", "status": "",
              "baseline": True}
             for index, test in enumerate(tests, 1)
+        ]
+    else:
+        # a row that is not equivalent as a whole can name a proof of a part
+        # of it, which runs as a row of its own next to the row's test
+        selected += [
+            dict(row, id=f"{row['id']}-proof", part=True)
+            for row in selected
+            if not row["status"].startswith("equivalent") and PART_PROOF.search(row["status"])
         ]
 
     args.out.mkdir(parents=True, exist_ok=True)
