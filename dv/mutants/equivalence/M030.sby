@@ -1,6 +1,6 @@
 # syw_tun_rx writer and state with four links, the reserved cell written for a
 # context that is not open set to all ones. Every other unit of the receiver
-# is replaced by free inputs, and prove.py renames the mutated writer to
+# is replaced by free inputs, and run.py renames the mutated writer to
 # syw_tun_rx_write_gate. Unbounded proof by k-induction, depth is the
 # induction length.
 [options]
