@@ -706,23 +706,25 @@ drawn across the units by ``dv/mutants/draw.py`` and planted in copies by
 first draw gave 30 rows. Row M005 is dropped, because its line is gone since
 the receive cell allocator became a free list, and a second draw of one
 control line added M031, so 30 rows are in the set. Of these, 24 are killed
-by their unit's test, three are proved equivalent (M017 on the crossbar and
-M029 on the tunnel receiver at ``N_LINKS`` = 24, M030 on the tunnel receiver
-at ``N_LINKS`` = 4), two (M009, M010) are waived with the reasons in the
-table, and M016 of the tunnel receiver survives and stays out of CI until a
-test kills it or a proof shows it equivalent. M031, which lets the receive
-input FIFO take a beat when full, is killed by the tun_rx unit case
-``mac_overrun``, in which the MAC breaks its beat contract.
+by their unit's test, five are proved equivalent (M009 on the routing
+table, M010 on the global registers, M017 on the crossbar and M029 on the
+tunnel receiver at ``N_LINKS`` = 24, M030 on the tunnel receiver at
+``N_LINKS`` = 4), and M016 of the tunnel receiver is waived with half of its
+argument proved. Every row is in CI. M031, which lets the receive input FIFO
+take a beat when full, is killed by the tun_rx unit case ``mac_overrun``, in
+which the MAC breaks its beat contract.
 
 ``make mutants`` runs the proof of an equivalent row in place of its test
-and fails when the proof does not pass. The proofs of M017 and M029 are
-Yosys ``equiv_make`` and ``equiv_simple`` scripts in ``dv/mutants/equivalence``
-that compare the unmutated unit with the planted copy at ``N_LINKS`` = 24. The
-changed signal is left unmatched, so every matched register, output and
-submodule input of the two designs must be shown equal through it. Both
-faults only change a value that is masked where it is read, so no invariant
-is needed, and each proof takes about two minutes on one core (``make
-mutants``).
+and fails when the proof does not pass. The proofs of M009, M010, M017 and
+M029 are Yosys ``equiv_make`` and ``equiv_simple`` scripts in
+``dv/mutants/equivalence`` that compare the unmutated unit with the planted
+copy at ``N_LINKS`` = 24. A changed signal with a name is left unmatched, so
+every matched register, output and submodule input of the two designs must
+be shown equal through it. The change of M010 is a compare without a name
+of its own, so nothing is left unmatched there. M009 changes a reset value,
+which is stored, so ``equiv_simple`` traces the unmatched ``lookup_reg``
+one cycle back (``-seq 1``), where both designs either load ``take`` or are
+in reset. No further invariant is needed for any of the four.
 
 .. list-table::
    :header-rows: 1
@@ -730,6 +732,17 @@ mutants``).
    * - Row
      - Fault
      - Why it cannot matter
+   * - M009
+     - the reset value of ``lookup_reg`` in every table copy of
+       ``syw_route`` set to 1
+     - ``lookup_reg`` is read only to gate ``pick_reg`` into
+       ``resp_valid_next``, and reset clears ``pick_reg``, so no response
+       follows reset with either value.
+   * - M010
+     - the compare that pulls K down to a newly written even C_TS in
+       ``syw_csr_global`` changed from ``>`` to ``>=``
+     - The branches differ only when K equals the new even C_TS, and then the
+       faulty branch writes K with the value it already holds.
    * - M017
      - bit ``N_LINKS+1`` of ``lane_owned`` in ``syw_xbar``, the tunnel queue
        input, set to 1
@@ -742,6 +755,13 @@ mutants``).
        asserted, and every path that asserts ``data_we`` also sets the
        address.
 
+The proofs of M009 and M010 fail on a non-equivalent variant of their
+fault, which was run on a copy and is not kept. For M009 ``lookup_reg`` was
+also loaded with 1 in every cycle out of reset, and for M010 the compare was
+moved one below the new even C_TS (``k_reg + 1'b1 >= cts_even``). Each variant leaves
+unproven ``$equiv`` cells on the signal that the fault reaches
+(``resp_valid_next`` and ``k_next``).
+
 M030 stores all ones instead of zero as the reserved cell of a context
 that the writer leaves idle or dropping. The stored values differ, so eqy
 cannot match the designs. The miter ``M030.sby`` runs the unmutated and the
@@ -753,31 +773,89 @@ open, because the descriptor port reads it only then. The induction is
 strengthened by the invariant that every register of the two sides is
 equal except the reserved cell, working or committed, of a context that is
 not open, and that the state unit's entry index stays within the entries
-it walks. The proof passes by k-induction of length 2 with bitwuzla in 36 s of
-wall time (``make mutants``, load average about 25 on eight cores). The same
+it walks. The proof passes by k-induction of length 2 with bitwuzla. The same
 miter with the committed reserved cells compared unmasked fails its
 induction step, so the difference is visible to it.
 
 M016 writes an all-ones route mask into the descriptors of the cells of a
-later segment. Only the reader of the routed queue keeps a route, and it
-takes the mask only from the descriptor that it reads in its head state.
-That cell was the queue's reserved cell when the packet's first segment
-arrived, and the first segment writes its descriptor before the frame
-commits. The writer, the state unit, the readers and the descriptor port
-were read for a path on which a later segment's cell is read as a head
+later segment. It is waived, and its argument has a writer half, which is
+proved, and a reader half, which is not.
+
+The writer half is the miter ``M016_writer.sby`` at ``N_LINKS`` = 4 with
+the full 1,024 cells, built like the one of M030. It asserts that every
+output of the two writers and state units is equal, except the route mask
+of a descriptor write that is not a first segment's write into its head
+cell. That write is marked as the receive checker marks it for
+``a_route_from_head``. The induction is strengthened by the invariant that
+every register of the two sides is equal except ``rec_mask_reg`` while
+``rec_head_reg`` is low, and reads past an array end are set to zero on both
+sides as in M030. It passes by k-induction of length 2 with bitwuzla. The
+same miter with the masks required equal on every descriptor write fails by
+BMC at step 11, so the difference is visible to it. ``make mutants`` runs
+the writer half as the row ``M016-proof``.
+
+The reader half is that only the reader of the routed queue keeps a route,
+and it takes the mask only from the descriptor that it reads in its head
+state. That cell was the queue's reserved cell when the packet's first
+segment arrived, and the first segment writes its descriptor before the
+frame commits. The writer, the state unit, the readers and the descriptor
+port were read for a path on which a later segment's cell is read as a head
 (a rollback, a gap, a new session, the tunnel turned off, a context
 reopened), and none was found. A rollback restores the reserved cells and
 returns the frame's cells to the free list, and a gap, a new session and
 the tunnel turned off close open packets with a descriptor of zero mask in
-the context's reserved cell. The receive checker asserts the property that
-equivalence rests on (``a_route_from_head``). It marks each descriptor
-write as written by a first segment for its head cell or not, and fails
-when the routed reader takes its route from a cell whose last descriptor
-was not. The assertion runs in every simulation that contains the
+the context's reserved cell. The receive checker asserts this half
+(``a_route_from_head``). It fails when the routed reader takes its route
+from a cell whose last descriptor was not a first segment's write into its
+head cell. The assertion runs in every simulation that contains the
 receiver, but it covers only the states that the tests reach. A proof needs
 the invariant that no cell last written by a later segment is reachable as
 a packet head, which spans the cell allocator, the descriptor RAM and the
-readers, and it was not written.
+readers. A cell ownership invariant for it was tried and did not close, so
+the reader half is not proved. It also relies on the parser never
+committing a frame in the middle of a record, which no assertion or proof
+covers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Method
+     - Size
+     - Wall time
+   * - M009
+     - Yosys ``equiv_simple -seq 1``
+     - ``N_LINKS`` = 24
+     - 7 s
+   * - M010
+     - Yosys ``equiv_simple``
+     - ``N_LINKS`` = 24
+     - 1 s
+   * - M017
+     - Yosys ``equiv_simple``
+     - ``N_LINKS`` = 24
+     - 103 s
+   * - M029
+     - Yosys ``equiv_simple``
+     - ``N_LINKS`` = 24
+     - 104 s
+   * - M030
+     - sby miter, k-induction of length 2, bitwuzla
+     - ``N_LINKS`` = 4
+     - 24 s
+   * - M016, writer half
+     - sby miter, k-induction of length 2, bitwuzla
+     - ``N_LINKS`` = 4, 1,024 cells
+     - 24 s
+
+The last ``make mutants`` run was interrupted after 19 of its 31 rows (M001
+to M020, M005 being dropped), and none of these had failed. The other rows
+were then run with ``python3 dv/mutants/run.py --ci`` and their ids, the
+command of ``make mutants``, and that run passed. Together they give the
+counts above. A complete ``make mutants`` run of the final table was not
+made.
+The wall times come from these two runs, with four rows at a time on eight
+cores that other jobs shared (load average 3 to 11).
 
 Gate-level checks
 -----------------
@@ -1162,35 +1240,41 @@ weakness found by probing or reasoning, with its reason.
        (1,140 s of CPU time) on the same machine.
      - The build was stopped at its 15-minute limit to free the machine, so
        its full time is not known.
-   * - Mutant M016 of the tunnel receiver survives its test and is out of
-       CI.
-     - It changes the route mask in the descriptors of a later segment's
-       cells, which a reader takes only from a packet's first cell. Reading
-       the RTL found no path to an output (see Mutants), so no test was
-       written. The checker assertion ``a_route_from_head`` passed in the
-       tun_rx unit test, the 4-link entries of ``test_tunnel.py`` and
-       ``test_top.py::test_random_traffic``, ``test_tunnel`` and
-       ``test_reset``, and the 24-link top-level tests were not run with it.
-       The proof of equivalence, which needs an invariant over the cell
-       allocator, the descriptor RAM and the readers, was not written. A
-       miter of the writer alone, in which the mask field may differ only on
-       descriptors not written by a first segment, passes by k-induction of
-       length 2, but only with the writer's queue and source inputs held in
-       range or undefined reads set to zero, and it was not kept because the
-       second half, that the routed reader takes a mask only from such a
-       descriptor, needs an ownership invariant over all 1,024 cells.
-   * - The equivalence proofs of mutants M017 and M029 are run at
-       ``N_LINKS`` = 24 only, and the miter of M030 at ``N_LINKS`` = 4 only.
-       The miter of M030 leaves out every unit of the receiver but the writer
-       and the state unit, whose inputs are free.
-     - M017 and M029 are masked at every size for the reasons given under
-       Mutants, but no proof is run at the other sizes. The M030 miter holds
-       every link's context as a register, and a run at 24 links was not
-       tried. Free inputs include every sequence that the left-out units can
-       produce, so they weaken no claim of the M030 proof. The writer reads
-       arrays with indices taken from its inputs, which can run past the array
-       ends with free inputs, and the miter sets such undefined reads to zero
-       on both sides, as one netlist would resolve them alike.
+   * - Mutant M016 of the tunnel receiver is waived. Its writer half is
+       proved, and its reader half, that the routed reader takes a mask only
+       from a first segment's descriptor in its head cell, is not.
+     - The reader half needs an invariant over the cell allocator, the
+       descriptor RAM and the readers, and a cell ownership invariant for it
+       did not close (see Mutants). The checker assertion
+       ``a_route_from_head`` passed in the tun_rx unit test, the 4-link
+       entries of ``test_tunnel.py`` and ``test_top.py::test_random_traffic``,
+       ``test_tunnel`` and ``test_reset``, and the 24-link top-level tests
+       were not run with it. No test kills the mutant, because reading the
+       RTL found no path to an output.
+   * - The argument for M016's reader half relies on the parser never
+       committing a frame in the middle of a record.
+     - No assertion or proof covers this ordering. The parser proofs cover
+       its queue heads and queue room only.
+   * - The tunnel receiver works only with 10-bit cell numbers
+       (``SYW_TUN_CELL_W`` = 10). The reader decodes the next-cell and
+       next-packet pointers of a descriptor at fixed bit offsets
+       (``desc_rdata[19:10]`` and ``desc_rdata[29:20]``), which are right
+       only for that width.
+     - The width is defined once, as 10, for every build of the receiver,
+       so no build decodes wrongly today. A change of the cell count would
+       need the offsets taken from the width.
+   * - The equivalence proofs of mutants M009, M010, M017 and M029 are run
+       at ``N_LINKS`` = 24 only, and the miters of M030 and of M016's writer
+       half at ``N_LINKS`` = 4 only. Both miters leave out every unit of the
+       receiver but the writer and the state unit, whose inputs are free.
+     - M009, M010, M017 and M029 are masked at every size for the reasons
+       given under Mutants, but no proof is run at the other sizes. The
+       miters hold every link's context as a register, and a run at 24 links
+       was not tried. Free inputs include every sequence that the left-out
+       units can produce, so they weaken no claim of the miters. The writer
+       reads arrays with indices taken from its inputs, which can run past
+       the array ends with free inputs, and the miters set such undefined
+       reads to zero on both sides, as one netlist would resolve them alike.
    * - After a reset of the far end without a write of ``TUN_SESSION``, its first
        session number is 1 again. If the receiver was in session 1 and the first
        frame, the one with RESTART, is lost as well, a continuation can still join

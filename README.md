@@ -111,7 +111,7 @@ limits (see `syn/README.md`).
 | line coverage per unit | at least 90% | lowest 99.0% (slot), 99.3% over all units | `make coverage` | verification plan, Coverage |
 | branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.6% over all units | `make coverage` | verification plan, Coverage |
 | cover points of the test plan | every one hit | 27 of 27 hit | `make coverage` | verification plan, Cover points |
-| mutants | every one killed or proved equivalent, at most two waived | of 30, 24 killed, 3 proved equivalent (M017 and M029 at `N_LINKS` = 24, M030 at 4), 2 waived, M016 survives out of CI (known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
+| mutants | every one killed or proved equivalent, at most two waived | of 30, 24 killed, 5 proved equivalent (M009, M010, M017 and M029 at `N_LINKS` = 24, M030 at 4), 1 waived (M016, its writer half proved at 4 and its reader half not proved, known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
 | full-size random test, every feature on | every seed passes | 32 of 32 seeds pass (1, 2 and 101 to 130) | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
 | setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
 | setup margin per unit before placement | at least 353 ps (15% of the period) | every unit but the tunnel receiver, which keeps 316.5 ps, so `make synth` fails (known issue) | `make synth` | `syn/README.md`, Results |
@@ -138,11 +138,11 @@ The release is marked 1.0 with every feature of the requirements built, but
 it does not yet pass every check of a release. Three units (`syw_xbar`,
 `syw_csr` and `syw_tun_rx`) have no finished layout, the
 tunnel receiver keeps 316.5 ps of the 353 ps synthesis margin, mutant M016
-of the tunnel receiver is neither killed nor proved equivalent, and the
-latency with a deleted logical address is exactly at its limit. The
-gate-level checks pass from random starts, but from the unknown state one
-reset flop of the local node receiver stays unknown in a four-state
-simulation, although it resets in silicon.
+of the tunnel receiver is waived with only the writer half of its
+equivalence proved, and the latency with a deleted logical address is
+exactly at its limit. The gate-level checks pass from random starts, but
+from the unknown state one reset flop of the local node receiver stays
+unknown in a four-state simulation, although it resets in silicon.
 These and every other known issue, each with its reason, are listed in the
 verification plan (`doc/verification.rst`), section Known issues.
 
