@@ -73,7 +73,7 @@ make lint test elab formal mutants coverage
 | `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in parallel |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs at small sizes (crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership, the tunnel receive parser's queue heads and queue room), about 3 minutes on a loaded machine. `make -C formal known-failing` runs the proofs that fail on the current RTL, none at present. |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy of the RTL and run against its test, or against its Yosys equivalence proof at `N_LINKS` = 24 when the row is marked equivalent |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy of the RTL and run against its test, or against its proof of equivalence (a Yosys equivalence script or an sby miter) when the row is marked equivalent. A proof that a row names as part of its reason runs too and must pass |
 | `make coverage` | the tests of `make test` again with line, branch and cover-property counters, merged by `verilator_coverage`. The full-size model is built in the background while the other tests run, and a build that fails or exceeds 40 minutes fails the target. It also fails below 90% of the lines or branches of a unit or on a missed cover point that is not a known issue. Exclusions are in `dv/coverage/exclusions.txt`, each with its reason. |
 | `make random-soak SEEDS=20` | the full-size random test of `dv/top/test_full.py`, every feature on at once, on seeds 101 onward, two at a time (`SOAK_JOBS`), not in CI |
 | `make model` | Murphi models of the tunnel protocol, installs `rumur`, not in CI |
