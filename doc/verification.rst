@@ -1128,15 +1128,16 @@ weakness found by probing or reasoning, with its reason.
        left (6,197 hold buffers, 47 % utilization, worst WC setup slack 49.5
        ps after global routing, 13.3 GB at its peak).
      - Detailed routing of these units needs 12 to 13 GB and about two
-       hours, and every run shared the machine with another layout and the
+       hours, and every run shared the machine with another layout or the
        regression. Both misses are left at the figures above.
    * - ``syw_tun_rx`` at ``N_LINKS`` = 4 has no layout result after three
        runs. The first stopped in power grid generation, and the second, with
        a wider macro halo, reached global routing from the RTL before the
        parser's head registers and was stopped. The third, from the released
        RTL, kept 6.0 ps of WC setup slack after clock tree synthesis (4,523
-       hold buffers) and 5.4 ps after global routing, and it was in the first
-       pass of detailed routing when the release was made.
+       hold buffers) and 5.4 ps after global routing. Its detailed routing
+       grew to 17.1 GB in the first pass (30 % done, 2,199 violations) and
+       was stopped to free the memory for the regression.
      - The worst path runs from a parser head register (``item_head_reg``)
        through the writer's control to a descriptor RAM macro, and the clock
        reaches the launching flop about 600 ps after the port. The tunnel
