@@ -1096,7 +1096,7 @@ weakness found by probing or reasoning, with its reason.
        history. The response timing is asserted in every simulation
        (``a_resp_pending``, ``a_route_push_room``) and assumed by the parser
        proofs, but the route unit and the parser are not proved together.
-       No four-state simulator is part of the flow.
+       No four-state simulation of the RTL with its checkers is part of the flow.
    * - The tun_rx unit test never has the parser push into a full item or
        route queue. Copies of the parser whose item room check admits a push into a full
        queue, or whose route room check ignores pending lookups, pass it, so
