@@ -389,7 +389,9 @@ gate-level test on the netlist of the released RTL.
        its queue holds an entry. The reset-cycle load of the heads, which
        matters only while the queue is empty, is now checked by the parser
        proofs alone.
-     - Not run, because no four-state simulation of the RTL with its checkers is part of the flow (the gate-level checks simulate the netlist only).
+     - Not run, because no four-state simulation of the RTL with its
+       checkers is part of the flow (the gate-level checks simulate the
+       netlist only).
    * - G1
      - In the ``N_LINKS`` = 4 netlist of the released RTL, bit 0 of the local
        node receiver's pack count (``u_lnode/u_rx/pack_count_reg``) stays
