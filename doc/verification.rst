@@ -394,7 +394,8 @@ of the final RTL on a clean clone (101 entries on six workers while the
 full-size model was built, then the nine full-size entries), over the unit,
 model and top-level entries at both sizes. The 101 entries took 491 s and
 the nine full-size entries 176 s more, with layouts running beside them on
-the same eight cores. Every unit is above both limits,
+the same eight cores. The regression run of the released tree gave the
+same figures, in 691 s and 244 s with one layout beside it. Every unit is above both limits,
 and all 27 cover points are hit. The remaining misses are mostly
 ``default`` arms of full state ``case`` statements and rare paths of the
 receive parser.
@@ -1254,10 +1255,9 @@ weakness found by probing or reasoning, with its reason.
      - The reader half needs an invariant over the cell allocator, the
        descriptor RAM and the readers, and a cell ownership invariant for it
        did not close (see Mutants). The checker assertion
-       ``a_route_from_head`` passed in the tun_rx unit test, the 4-link
-       entries of ``test_tunnel.py`` and ``test_top.py::test_random_traffic``,
-       ``test_tunnel`` and ``test_reset``, and the 24-link top-level tests
-       were not run with it. No test kills the mutant, because reading the
+       ``a_route_from_head`` holds in every entry of ``make test`` that
+       contains the receiver, the 24-link top-level tests included, but it
+       covers only the states that those tests reach. No test kills the mutant, because reading the
        RTL found no path to an output.
    * - The argument for M016's reader half relies on the parser never
        committing a frame in the middle of a record.

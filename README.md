@@ -108,7 +108,7 @@ limits (see `syn/README.md`).
 | receive cell ownership, 4 cells, two queues | proved | unbounded k-induction proof passes | `make formal` | `formal/cells` |
 | tunnel receive parser queue heads and queue room, from reset, 4 and 24 links | proved | unbounded k-induction proofs pass | `make formal` | `formal/tun_rx_parse` |
 | crossbar progress, four ports | granted within a stated bound | unbounded k-induction proofs pass: unicast, group-adaptive and direct-lane requests granted within 22 cycles without distribution traffic and 77 with it, distribution requests within 35 | `make formal` | `formal/progress` |
-| line coverage per unit | at least 90% | lowest 99.0% (slot), 99.3% over all units | `make coverage` | verification plan, Coverage |
+| line coverage per unit | at least 90% | lowest 98.7% (tunnel receiver), 99.3% over all units | `make coverage` | verification plan, Coverage |
 | branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.6% over all units | `make coverage` | verification plan, Coverage |
 | cover points of the test plan | every one hit | 27 of 27 hit | `make coverage` | verification plan, Cover points |
 | mutants | every one killed or proved equivalent, at most two waived | of 30, 24 killed, 5 proved equivalent (M009, M010, M017 and M029 at `N_LINKS` = 24, M030 at 4), 1 waived (M016, its writer half proved at 4 and its reader half not proved, known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
