@@ -767,7 +767,9 @@ M030 stores all ones instead of zero as the reserved cell of a context
 that the writer leaves idle or dropping. The stored values differ, so eqy
 cannot match the designs. The miter ``M030.sby`` runs the unmutated and the
 mutated writer, each with its own state unit, from the same inputs, and
-every other unit of the receiver is replaced by free inputs. It asserts
+every other unit of the receiver is replaced by free inputs. The two sides,
+and their agreement on every output and register that neither M016 nor M030
+changes, come from ``tun_rx_write_pair.sv``, which both miters share. It asserts
 that every signal toward the rest of the receiver is equal, where a
 context's committed reserved cell is compared only while the context is
 open, because the descriptor port reads it only then. The induction is

@@ -127,7 +127,16 @@ def proof_size(script):
     if script.suffix == ".ys":
         return set(re.findall(r"chparam -set N_LINKS (\d+)", script.read_text()))
     miters = script.parent.glob(f"{script.stem}_miter.sv")
-    return {size for miter in miters for size in re.findall(r"parameter N_LINKS = (\d+)", miter.read_text())}
+    return {size for miter in miters for size in re.findall(r"\b(?:parameter|localparam)\s+N_LINKS\s*=\s*(\d+)", miter.read_text())}
+
+
+def harness_files(script):
+    """Files of the [files] section of an sby script that sit beside it."""
+    section = re.search(r"^\[files\]\n(?P<body>.*?)(?=^\[|\Z)", script.read_text(), flags=re.M | re.S)
+    if not section:
+        return []
+    names = [line.split()[-1] for line in section["body"].splitlines() if line.strip()]
+    return [name for name in names if (script.parent / name).is_file()]
 
 
 def run_proof(work, row, timeout):
@@ -159,8 +168,9 @@ def run_proof(work, row, timeout):
         # the miter instantiates the mutated modules under their name with _gate
         if rename_modules(work / row["file"], "_gate") == 0:
             return "not proved", f"no module in {row['file']}", 0.0
-        for source in sorted(script.parent.glob(f"{script.stem}*")):
-            shutil.copy(source, work / source.name)
+        shutil.copy(script, work / script.name)
+        for name in harness_files(script):
+            shutil.copy(script.parent / name, work / name)
         command = ["sby", "-f", script.name, "-d", "proof"]
         output, log, passed = "sby.log", work / "sby.log", "DONE (PASS, rc=0)"
 

@@ -1,127 +1,5 @@
 `include "syw_defs.vh"
 
-// writer and state of the tunnel receiver, with the unmutated or the mutated
-// writer
-module m016_writer_side #(
-    parameter N_LINKS = 4,
-    parameter GATE = 0
-) (
-    input logic clk,
-    input logic rst_n,
-
-    input  logic        s_item_valid,
-    input  logic [ 2:0] s_item_kind,
-    input  logic [31:0] s_item_data,
-    output logic        s_item_ready,
-
-    input  logic               s_route_valid,
-    input  logic               s_route_spill,
-    input  logic [        4:0] s_route_queue,
-    input  logic               s_route_delete,
-    input  logic               s_route_multi,
-    input  logic [N_LINKS+1:0] s_route_mask,
-    output logic               s_route_ready,
-
-    input logic [`SYW_QLIMIT_W*(N_LINKS+2)-1:0] cfg_queue_limit,
-    input logic [                  N_LINKS+1:0] cfg_allowed,
-
-    input  logic [`SYW_TUN_CELL_W-1:0] take_cell0,
-    input  logic [`SYW_TUN_CELL_W-1:0] take_cell1,
-    input  logic [                2:0] take_avail,
-    input  logic [  `SYW_TUN_CELL_W:0] free_total,
-    input  logic                       release_valid,
-    input  logic [                4:0] release_queue,
-    output logic [                1:0] take_count,
-    output logic                       cells_rollback,
-    output logic                       cells_commit,
-
-    output logic                                    data_we,
-    output logic [               `SYW_TUN_CELL_W:0] data_waddr,
-    output logic [                           255:0] data_wdata,
-    output logic                                    desc_we,
-    output logic [             `SYW_TUN_CELL_W-1:0] desc_waddr,
-    output logic [N_LINKS+18+2*`SYW_TUN_CELL_W-1:0] desc_wdata,
-
-    output logic                                   init_done,
-    output logic [                      N_LINKS:0] ctx_open,
-    output logic [`SYW_TUN_CELL_W*(N_LINKS+1)-1:0] ctx_res,
-    output logic [`SYW_TUN_CELL_W*(N_LINKS+2)-1:0] queue_res,
-    output logic                                   tc_valid,
-    output logic [            `SYW_TC_VALUE_W-1:0] tc_value,
-    output logic [            `SYW_TC_FLAGS_W-1:0] tc_flags,
-    output logic [                           15:0] rx_sequence,
-    output logic [                           15:0] rx_session,
-    output logic [                            7:0] events
-);
-
-  localparam N_SRC = N_LINKS + 1;
-  localparam N_Q = N_LINKS + 2;
-  localparam CW = `SYW_TUN_CELL_W;
-
-  logic                         frame_valid;
-  logic [                 15:0] frame_sequence;
-  logic [                 15:0] frame_session;
-  logic                         frame_restart;
-  logic                         frame_off;
-  logic                         frame_commit;
-  logic                         frame_rollback;
-  logic                         tc_write;
-  logic [                  7:0] tc_code;
-  logic [                  5:0] pend_inc;
-  logic                         ctx_we;
-  logic [                  4:0] ctx_widx;
-  logic [                  1:0] ctx_wstate;
-  logic [               CW-1:0] ctx_wres;
-  logic [                  4:0] ctx_wqueue;
-  logic                         q_res_we;
-  logic [                  4:0] q_widx;
-  logic [               CW-1:0] q_wres;
-  logic                         q_add_we;
-  logic [                  4:0] q_add_idx;
-  logic [                  2:0] q_add;
-  logic                         init_take;
-  logic                         running;
-  logic                         sweep_close;
-  logic [               CW-1:0] sweep_cell;
-  logic [                  4:0] sweep_source;
-  logic [          2*N_SRC-1:0] ctx_state_w;
-  logic [         CW*N_SRC-1:0] ctx_res_w;
-  logic [          5*N_SRC-1:0] ctx_queue_w;
-  logic [           CW*N_Q-1:0] q_res_w;
-  logic [`SYW_QLIMIT_W*N_Q-1:0] q_count_w;
-
-  if (GATE) begin : g_write
-    syw_tun_rx_write_gate #(
-        .N_LINKS(N_LINKS),
-        .DESC_W (16 + 2 * CW + N_Q)
-    ) u_write (
-        .*
-    );
-  end else begin : g_write
-    syw_tun_rx_write #(
-        .N_LINKS(N_LINKS),
-        .DESC_W (16 + 2 * CW + N_Q)
-    ) u_write (
-        .*
-    );
-  end
-
-  syw_tun_rx_state #(
-      .N_LINKS(N_LINKS)
-  ) u_state (
-      .ev_frame(events[0]),
-      .ev_bad(events[1]),
-      .ev_gap(events[2]),
-      .ev_orphan(events[3]),
-      .ev_queue_drop(events[4]),
-      .ev_no_cell(events[5]),
-      .ev_eep_end(events[6]),
-      .ev_spill(events[7]),
-      .*
-  );
-
-endmodule
-
 // both writers from the same inputs, every output equal except the route mask
 // of a descriptor written outside a first segment's head cell
 module m016_writer_miter #(
@@ -155,7 +33,6 @@ module m016_writer_miter #(
   localparam N_Q = N_LINKS + 2;
   localparam CW = `SYW_TUN_CELL_W;
   localparam WRITE_W = 16 + 2 * CW + N_Q;
-  localparam [1:0] CTX_OPEN = 2'd1;
   localparam [2:0] ITEM_DATA = 3'd2;
   localparam [1:0] REC_ROUTE = 2'd1;
   localparam [1:0] REC_STORE = 2'd2;
@@ -185,58 +62,14 @@ module m016_writer_miter #(
   logic [1:0][15:0] rx_sequence;
   logic [1:0][15:0] rx_session;
   logic [1:0][7:0] events;
+  logic outputs_alike;
+  logic registers_alike;
 
-  for (genvar s = 0; s < 2; s++) begin : g_side
-    m016_writer_side #(
-        .N_LINKS(N_LINKS),
-        .GATE(s)
-    ) u_side (
-        .clk(clk),
-        .rst_n(rst_n),
-        .s_item_valid(s_item_valid),
-        .s_item_kind(s_item_kind),
-        .s_item_data(s_item_data),
-        .s_item_ready(s_item_ready[s]),
-        .s_route_valid(s_route_valid),
-        .s_route_spill(s_route_spill),
-        .s_route_queue(s_route_queue),
-        .s_route_delete(s_route_delete),
-        .s_route_multi(s_route_multi),
-        .s_route_mask(s_route_mask),
-        .s_route_ready(s_route_ready[s]),
-        .cfg_queue_limit(cfg_queue_limit),
-        .cfg_allowed(cfg_allowed),
-        .take_cell0(take_cell0),
-        .take_cell1(take_cell1),
-        .take_avail(take_avail),
-        .free_total(free_total),
-        .release_valid(release_valid),
-        .release_queue(release_queue),
-        .take_count(take_count[s]),
-        .cells_rollback(cells_rollback[s]),
-        .cells_commit(cells_commit[s]),
-        .data_we(data_we[s]),
-        .data_waddr(data_waddr[s]),
-        .data_wdata(data_wdata[s]),
-        .desc_we(desc_we[s]),
-        .desc_waddr(desc_waddr[s]),
-        .desc_wdata(desc_wdata[s]),
-        .init_done(init_done[s]),
-        .ctx_open(ctx_open[s]),
-        .ctx_res(ctx_res[s]),
-        .queue_res(queue_res[s]),
-        .tc_valid(tc_valid[s]),
-        .tc_value(tc_value[s]),
-        .tc_flags(tc_flags[s]),
-        .rx_sequence(rx_sequence[s]),
-        .rx_session(rx_session[s]),
-        .events(events[s])
-    );
-  end
+  tun_rx_write_pair #(.N_LINKS(N_LINKS)) u_pair (.*);
 
   // verilog_format: off
-`define GOLD(name) g_side[0].u_side.name
-`define GATE(name) g_side[1].u_side.name
+`define GOLD(name) u_pair.g_side[0].u_side.name
+`define GATE(name) u_pair.g_side[1].u_side.name
 `define SAME(name) (`GOLD(name) == `GATE(name))
 
   // a first segment's write into its head cell, marked as a_route_from_head
@@ -247,92 +80,26 @@ module m016_writer_miter #(
 
   wire mask_equal = desc_wdata[0][WRITE_W-1-:N_Q] == desc_wdata[1][WRITE_W-1-:N_Q];
 
-  wire outputs_equal =
-      s_item_ready[0] == s_item_ready[1] &&
-      s_route_ready[0] == s_route_ready[1] &&
-      take_count[0] == take_count[1] &&
-      cells_rollback[0] == cells_rollback[1] &&
-      cells_commit[0] == cells_commit[1] &&
-      data_we[0] == data_we[1] &&
-      data_waddr[0] == data_waddr[1] &&
-      data_wdata[0] == data_wdata[1] &&
-      desc_we[0] == desc_we[1] &&
-      desc_waddr[0] == desc_waddr[1] &&
+  wire outputs_equal = outputs_alike &&
       desc_wdata[0][WRITE_W-N_Q-1:0] == desc_wdata[1][WRITE_W-N_Q-1:0] &&
       (!desc_we[0] || !head_write || mask_equal) &&
-      init_done[0] == init_done[1] &&
-      ctx_open[0] == ctx_open[1] &&
-      ctx_res[0] == ctx_res[1] &&
-      queue_res[0] == queue_res[1] &&
-      tc_valid[0] == tc_valid[1] &&
-      tc_value[0] == tc_value[1] &&
-      tc_flags[0] == tc_flags[1] &&
-      rx_sequence[0] == rx_sequence[1] &&
-      rx_session[0] == rx_session[1] &&
-      events[0] == events[1];
+      ctx_res[0] == ctx_res[1];
 
   a_outputs_equal :
   assert property (@(posedge clk) !rst_n || outputs_equal);
 
   // induction strengthening, every register equal except the mask of a
   // record that has left its head cell or is a later segment
-  wire write_equal =
-      `SAME(g_write.u_write.rec_mode_reg) &&
-      `SAME(g_write.u_write.rec_src_reg) &&
-      `SAME(g_write.u_write.rec_last_reg) &&
-      `SAME(g_write.u_write.rec_eep_reg) &&
-      `SAME(g_write.u_write.rec_units_reg) &&
-      `SAME(g_write.u_write.rec_unit_reg) &&
-      `SAME(g_write.u_write.rec_bytes_reg) &&
-      `SAME(g_write.u_write.rec_cells_reg) &&
-      `SAME(g_write.u_write.rec_cell_reg) &&
-      `SAME(g_write.u_write.rec_res_reg) &&
-      `SAME(g_write.u_write.rec_next_pkt_reg) &&
-      `SAME(g_write.u_write.rec_head_reg) &&
-      `SAME(g_write.u_write.rec_skip_reg) &&
-      `SAME(g_write.u_write.rec_queue_reg) &&
-      `SAME(g_write.u_write.rec_multi_reg) &&
-      (!`GOLD(g_write.u_write.rec_head_reg) || `SAME(g_write.u_write.rec_mask_reg)) &&
-      `SAME(g_write.u_write.word_reg);
-
-  wire control_equal =
-      `SAME(u_state.state_reg) &&
-      `SAME(u_state.index_reg) &&
-      `SAME(u_state.sweep_off_reg) &&
-      `SAME(u_state.init_done_reg) &&
-      `SAME(u_state.seq_valid_w_reg) &&
-      `SAME(u_state.seq_valid_c_reg) &&
-      `SAME(u_state.expected_w_reg) &&
-      `SAME(u_state.expected_c_reg) &&
-      `SAME(u_state.session_w_reg) &&
-      `SAME(u_state.session_c_reg) &&
-      `SAME(u_state.tc_w_reg) &&
-      `SAME(u_state.tc_code_w_reg) &&
-      `SAME(u_state.tc_out_reg) &&
-      `SAME(u_state.tc_out_code_reg);
-
-  logic entries_equal;
+  logic res_equal;
   always_comb begin
-    entries_equal = 1'b1;
-    for (int e = 0; e < 6; e++) begin
-      entries_equal &= `SAME(u_state.pend_reg[e]) && `SAME(u_state.owed_reg[e]);
-    end
+    res_equal = 1'b1;
     for (int i = 0; i < N_SRC; i++) begin
-      entries_equal &= `SAME(u_state.ctx_state_w_reg[i]) && `SAME(u_state.ctx_state_c_reg[i]) &&
-          `SAME(u_state.ctx_queue_w_reg[i]) && `SAME(u_state.ctx_queue_c_reg[i]) &&
-          `SAME(u_state.ctx_res_w_reg[i]) && `SAME(u_state.ctx_res_c_reg[i]);
-    end
-    for (int q = 0; q < N_Q; q++) begin
-      entries_equal &= `SAME(u_state.q_res_w_reg[q]) && `SAME(u_state.q_res_c_reg[q]) &&
-          `SAME(u_state.q_count_w_reg[q]) && `SAME(u_state.q_count_c_reg[q]);
+      res_equal &= `SAME(u_state.ctx_res_w_reg[i]) && `SAME(u_state.ctx_res_c_reg[i]);
     end
   end
 
-  wire [1:0] walk = `GOLD(u_state.state_reg);
-  wire [4:0] index = `GOLD(u_state.index_reg);
-  wire index_bound = walk == 2'd0 ? index < N_Q : walk == 2'd2 ? index < N_SRC : walk == 2'd1 && index == 5'd0;
-
-  wire registers_equal = write_equal && control_equal && entries_equal && index_bound;
+  wire registers_equal = registers_alike && res_equal &&
+      (!`GOLD(g_write.u_write.rec_head_reg) || `SAME(g_write.u_write.rec_mask_reg));
   // verilog_format: on
 
   // both sides start from the same state, so the writer's registers without

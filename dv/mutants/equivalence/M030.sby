@@ -12,7 +12,7 @@ depth 2
 smtbmc bitwuzla
 
 [script]
-read_slang -I . syw_defs.vh syw_tun_rx_state.v gold_write.v gate_write.v M030_miter.sv --top m030_miter
+read_slang -I . syw_defs.vh syw_tun_rx_state.v gold_write.v gate_write.v tun_rx_write_pair.sv M030_miter.sv --top m030_miter
 prep -top m030_miter
 # an array read past its end is undefined, and both sides must resolve it
 # alike, as one netlist would
@@ -27,4 +27,5 @@ gold/include/syw_ram_tiling.vh
 gold/syw_tun_rx_state.v
 gold_write.v gold/syw_tun_rx_write.v
 gate_write.v gate/syw_tun_rx_write.v
+tun_rx_write_pair.sv
 M030_miter.sv
