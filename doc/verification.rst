@@ -1118,21 +1118,28 @@ weakness found by probing or reasoning, with its reason.
        reader control shared in time. Both units are to be laid out at
        ``N_LINKS`` = 4.
    * - ``make pnr`` has finished for ``syw_route``, ``syw_tcode``, ``syw_slot``,
-       ``syw_lnode``, ``syw_port_in``, ``syw_guard`` and, at ``N_LINKS`` = 4,
-       ``syw_tun_tx``. ``syw_xbar`` and ``syw_csr`` have no layout result
-       after two runs each. The first crossbar run stopped in clock tree
-       synthesis at the hold buffer limit, and the second, with the limit
-       raised, reached detailed routing (17,040 hold buffers, 52 %
-       utilization, worst WC setup slack 366.2 ps after global routing, no
-       setup or hold violation at that step) and was stopped. The first run
-       of ``syw_csr`` was stopped in detailed routing, and the second, resumed
-       from the same global route, was ended by the machine running out of
-       memory in the third pass of detailed routing, with 1,430 violations
-       left (6,197 hold buffers, 47 % utilization, worst WC setup slack 49.5
-       ps after global routing, 13.3 GB at its peak).
-     - Detailed routing of these units needs 12 to 13 GB and about two
-       hours, and every run shared the machine with another layout or the
-       regression. Both misses are left at the figures above.
+       ``syw_lnode``, ``syw_port_in``, ``syw_guard``, ``syw_csr`` and, at
+       ``N_LINKS`` = 4, ``syw_tun_tx``. ``syw_xbar`` has no layout result
+       after two runs. The first stopped in clock tree synthesis at the hold
+       buffer limit, and the second, with the limit raised, reached detailed
+       routing (17,040 hold buffers, 52 % utilization, worst WC setup slack
+       366.2 ps after global routing, no setup or hold violation at that
+       step) and was stopped.
+     - Detailed routing of the crossbar needs about two hours and more memory
+       than the machine had free beside another layout or the regression.
+       The miss is left at the figures above.
+   * - The layout of ``syw_csr`` misses the BC hold target by 0.4 ps (TNS
+       -0.4 ps). The path runs from ``u_count.update_word_reg[6]`` straight
+       to the write address of the counter RAM macro, whose library hold
+       time is 50 ps, and its clock pin is reached 10.6 ps later than the
+       flop's. Every net is routed with no router violation, and the other
+       corners are met (WC setup 72.7 ps, WC hold 40.6 ps, BC setup 576.0
+       ps).
+     - Hold repair aims 5 ps past zero on the global route estimate, and the
+       extracted wires took the rest. It took three runs to finish the
+       layout (the first stopped in detailed routing, the second ran out of
+       memory), so no further run was made. A hold buffer on that address, or
+       a larger hold margin for the unit, would be the next step.
    * - ``syw_tun_rx`` at ``N_LINKS`` = 4 has no layout result after three
        runs. The first stopped in power grid generation, and the second, with
        a wider macro halo, reached global routing from the RTL before the

@@ -122,11 +122,12 @@ limits (see `syn/README.md`).
 | layout of `syw_lnode`, `N_LINKS` = 24 | as above | 8,035 cells, WC 189.1 / 41.1 ps, BC 571.5 / 20.0 ps, no violation or unrouted net | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
 | layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,585 cells, WC 518.1 / 10.3 ps, BC 746.1 / 10.2 ps, no violation or unrouted net | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
 | layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 824 cells, WC 475.0 / 12.3 ps, BC 724.7 / 14.3 ps, no violation or unrouted net | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
+| layout of `syw_csr`, `N_LINKS` = 24 | as above | 43,306 cells, every net routed, no router violation, WC 72.7 / 40.6 ps, BC setup 576.0 ps, BC hold -0.4 ps, so the hold target is missed by 0.4 ps (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
 | layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 23,621 cells and 10 macros, WC 291.5 / 66.5 ps, BC 647.7 / 12.1 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start, 9 of 9 packets delivered, 5.98 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset. From two random starts as well, and there 7,450 flop checks per run hold the RTL value except two waived for RTL X-optimism (known issue). One flop is X-pessimistic from the unknown state | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
-`syw_xbar`, `syw_csr` and `syw_tun_rx` have no finished layout, and the verification plan lists how far each run came.
+`syw_xbar` and `syw_tun_rx` have no finished layout, `syw_csr` misses BC hold by 0.4 ps, and the verification plan lists how far each run came.
 The whole block is too large for one layout on this flow, so `make pnr` lays
 out each unit of `syw_top` on its own, at full size where the unit holds
 under about 45,000 cells and at `N_LINKS` = 4 otherwise. `syn/README.md`
@@ -135,8 +136,9 @@ gives the constraints, the floorplan and the full layout table.
 ## Known issues
 
 The release is marked 1.0 with every feature of the requirements built, but
-it does not yet pass every check of a release. Three units (`syw_xbar`,
-`syw_csr` and `syw_tun_rx`) have no finished layout, the
+it does not yet pass every check of a release. Two units (`syw_xbar` and
+`syw_tun_rx`) have no finished layout, `syw_csr` misses its fast-corner
+hold slack by 0.4 ps, the
 tunnel receiver keeps 316.5 ps of the 353 ps synthesis margin, mutant M016
 of the tunnel receiver is waived with only the writer half of its
 equivalence proved, and the latency with a deleted logical address is

@@ -208,14 +208,16 @@ and utilization is that area over the core area.
 | `syw_guard` (link 1) | 24 | 824 | 0 | 99 | 44.2 % | 475.0 / 0 | 12.3 / 0 | 724.7 / 0 | 14.3 / 0 | 0 | 0 |
 | `syw_slot` | 24 | 7,439 | 1 | 1,202 | 42.8 % | 657.6 / 0 | 54.7 / 0 | 1,153.3 / 0 | 20.1 / 0 | 0 | 0 |
 | `syw_lnode` | 24 | 8,035 | 0 | 980 | 42.2 % | 189.1 / 0 | 41.1 / 0 | 571.5 / 0 | 20.0 / 0 | 0 | 0 |
+| `syw_csr` | 24 | 43,306 | 1 | 5,550 | 46.7 % | 72.7 / 0 | 40.6 / 0 | 576.0 / 0 | -0.4 / -0.4 | 0 | 0 |
 | `syw_tun_tx` | 4 | 23,621 | 10 | 5,974 | 42.5 % | 291.5 / 0 | 66.5 / 0 | 647.7 / 0 | 12.1 / 0 | 0 | 0 |
 
 The rows of `syw_route` and `syw_tcode` come from the RTL before the
 tiling functions of the RAM wrappers moved into a shared include, and those
 two units were not laid out again after that change of the wrappers'
 source. The other rows come from the released RTL of their unit.
-The units that are not listed (`syw_xbar`, `syw_tun_rx` and `syw_csr`) have
-no finished layout, and the known issues of the
+The row of `syw_csr` misses the BC hold target by 0.4 ps (a known issue).
+The units that are not listed (`syw_xbar` and `syw_tun_rx`) have no
+finished layout, and the known issues of the
 verification plan say how far each run came.
 
 In `syw_route` the worst path that starts at `rst_n` has 1,226 ps of setup
