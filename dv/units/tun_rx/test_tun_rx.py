@@ -37,3 +37,17 @@ def test_tun_rx(n_links):
         parameters={"N_LINKS": n_links},
         extra_env={"SYW_N_LINKS": str(n_links)},
     )
+
+
+@pytest.mark.parametrize("n_links", [4])
+def test_tun_rx_parse(n_links):
+    run(
+        name=f"tun_rx_parse_n{n_links}",
+        toplevel="syw_tun_rx",
+        sources=SOURCES,
+        test_module="tb_tun_rx_parse",
+        test_dir=HERE,
+        parameters={"N_LINKS": n_links},
+        extra_args=[str(HERE / "tb_tun_rx_parse.vlt")],
+        extra_env={"SYW_N_LINKS": str(n_links)},
+    )
