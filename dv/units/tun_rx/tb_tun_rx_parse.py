@@ -104,6 +104,7 @@ async def writer_held_queues_full(dut):
     await RisingEdge(dut.clk)
     dut.running.value = Force(0)
     watch.held = True
+    dut._log.info("writer held for %d cycles behind a lookup", HOLD_CYCLES)
     bench.lookup_hold = False
     await ClockCycles(dut.clk, HOLD_CYCLES)
     assert int(parse.item_count_reg.value) == ITEMS
@@ -132,6 +133,7 @@ async def writer_held_queues_full(dut):
 
     dut.running.value = Force(0)
     watch.held = True
+    dut._log.info("writer held for %d cycles at a frame boundary", HOLD_CYCLES)
     bench.burst = True
     for raw in frames:
         bench.send(raw)
