@@ -84,9 +84,9 @@ async def writer_held_queues_full(dut):
     # the parser keeps.
 
     # lookups behind the writer's first logical address
-    # The lookup port is held until the writer has taken the frame and record
-    # items, so that the first data unit enters an empty item queue and four
-    # lookups are accepted before the item queue is full.
+    # The lookup port is held until the writer has taken the frame item and the
+    # first record item, so that the first data unit enters an empty item queue
+    # and four lookups are accepted before the item queue is full.
     bench.lookup_hold = True
     records = []
     for index in range(10):
