@@ -137,7 +137,10 @@ others find up to date.
        changes and the RESTART flag with rollback, session after the tunnel
        is turned on, one and two time-code records a frame, allowed mask,
        the Murphi counterexample (a restart whose first frame is lost),
-       every cell taken from the free list at least twice
+       every cell taken from the free list at least twice, and (in
+       ``tb_tun_rx_parse``) the writer held for 200 cycles until the
+       parser's item and route queues are full with a lookup pending, then
+       released
    * - ``dv/model/tests``
      - self-tests of the reference model
 
@@ -1100,16 +1103,24 @@ weakness found by probing or reasoning, with its reason.
        (``a_resp_pending``, ``a_route_push_room``) and assumed by the parser
        proofs, but the route unit and the parser are not proved together.
        No four-state simulation of the RTL with its checkers is part of the flow.
-   * - The tun_rx unit test never has the parser push into a full item or
-       route queue. Copies of the parser whose item room check admits a push into a full
-       queue, or whose route room check ignores pending lookups, pass it, so
-       ``a_item_push_room`` and ``a_route_push_room`` are not shown to fire in
-       simulation.
-     - Not traced, and no stimulus that holds the writer off for long enough
-       was written. The parser proofs fail on both copies. In the same unit
-       test a copy that never takes answered lookups off its pending count
-       fires ``a_resp_pending``, and a copy whose single-port routes name
-       queue 0 fires ``a_route_queue_range``.
+   * - ``a_route_push_room`` is not shown to fire in simulation. The tun_rx
+       case ``writer_held_queues_full`` holds the writer for 200 cycles by
+       forcing its ``running`` input low, which idles it as a context sweep
+       does. The first hold waits behind a logical address until the item
+       queue holds 8 items and the route queue 4 routes, and the second
+       holds at a frame boundary while two frames wait in the input FIFO.
+       Every packet then arrives as the model predicts, and the case fails
+       if the queues were not full while the parser had a unit to push. A
+       copy of the parser whose item room check admits a push into a full
+       queue fires ``a_item_push_room`` (at 2,568 ns). A copy whose route
+       room check ignores pending lookups passes the case.
+     - The writer takes a route only with the lookup's first data item, and
+       each lookup brings at least two items, so the 8-entry item queue
+       holds at most 4 outstanding lookups and the route room check never
+       decides alone in the unit. This was found by reasoning and is not
+       proved. The parser proofs fail on both copies, because they let route
+       pops happen apart from item pops. At ``N_LINKS`` = 4 the longest real
+       writer idle is the 5-cycle sweep, which is why the case uses a force.
    * - ``u_tun_rx`` (84,680 cells) and ``u_tun_tx`` (56,391 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
