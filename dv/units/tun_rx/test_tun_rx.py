@@ -37,3 +37,16 @@ def test_tun_rx(n_links):
         parameters={"N_LINKS": n_links},
         extra_env={"SYW_N_LINKS": str(n_links)},
     )
+
+
+def test_tun_rx_rate():
+    n_links = 24
+    run(
+        name=f"tun_rx_rate_n{n_links}",
+        toplevel="syw_tun_rx",
+        sources=SOURCES,
+        test_module="tb_tun_rx_rate",
+        test_dir=HERE,
+        parameters={"N_LINKS": n_links},
+        extra_env={"SYW_N_LINKS": str(n_links)},
+    )
