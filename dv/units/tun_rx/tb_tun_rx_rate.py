@@ -50,6 +50,10 @@ COMMIT_CYCLES = 400
 # cells kept back from the buffer estimate for releases still in flight
 CELL_MARGIN = 8
 
+# The specification lets a reader fall idle on cells shorter than its fetch and
+# descriptor latency, so no cell holds fewer characters than this.
+MIN_CELL = 16
+
 LIMIT = 1024
 HOL = 1024
 
@@ -69,6 +73,28 @@ def route_table():
     table[MULTI_DELETED] = Route(0b1110000, delete=True, multi=True)
     table[MULTI_KEPT] = Route((1 << (LOCAL - 1)) | 1, multi=True)
     return table
+
+
+def short_cell(lengths, skip):
+    for index, n in enumerate(lengths):
+        head = min(n, CELL_BYTES) - (skip if index == 0 else 0)
+        tail = n % CELL_BYTES
+        if head < MIN_CELL or 0 < tail < MIN_CELL:
+            return True
+    return False
+
+
+def segments(rng, length, skip):
+    """Segment lengths of up to 256 bytes, some ending inside a cell."""
+    while True:
+        lengths = []
+        rest = length
+        while rest:
+            cut = min(rest, rng.choice([64, 128, 192, 256, 256, rng.randrange(MIN_CELL, 257)]))
+            lengths.append(cut)
+            rest -= cut
+        if not short_cell(lengths, skip):
+            return lengths
 
 
 class Plan:
@@ -184,14 +210,7 @@ class RateBench:
             length = rng.randrange(200, 1500)
         data = bytes([address]) + bytes(rng.randrange(256) for _ in range(length - 1))
 
-        # segments of up to 256 bytes, some ending inside a cell
-        lengths = []
-        rest = length
-        while rest:
-            cut = min(rest, rng.choice([64, 128, 192, 256, 256, rng.randrange(1, 257)]))
-            lengths.append(cut)
-            rest -= cut
-
+        lengths = segments(rng, length, skip)
         plan = Plan(queue, lengths, skip)
         self.plans[queue].append(plan)
         self.planned[queue] += plan.chars / self.rate[queue]
