@@ -37,7 +37,7 @@ LINK_MBPS = 400.0
 DATA_CYCLES = CLOCK_MHZ * 10 / LINK_MBPS
 END_CYCLES = CLOCK_MHZ * 4 / LINK_MBPS
 
-# MAC contract: at most 8 + n / 2.72 beats in any n cycles
+# at most 8 + n / 2.72 MAC beats in any n cycles
 MAC_BEAT_CYCLES = 2.72
 MAC_BURST = 8
 MAX_FRAME = 1514
@@ -50,8 +50,8 @@ COMMIT_CYCLES = 400
 # cells kept back from the buffer estimate for releases still in flight
 CELL_MARGIN = 8
 
-# The specification lets a reader fall idle on cells shorter than its fetch and
-# descriptor latency, so no cell holds fewer characters than this.
+# A reader may fall idle on cells shorter than its fetch and descriptor latency,
+# so no cell holds fewer characters than this.
 MIN_CELL = 16
 
 LIMIT = 1024
@@ -418,7 +418,7 @@ class RateBench:
                 if lane.plan.sent is None or lane.plan.sent + COMMIT_CYCLES > cycle:
                     lane.short.append(cycle)
 
-        # crossbar: offer, keep and grant two cycles after the request
+        # crossbar offer, keep and grant two cycles after the request
         if not lane.owned:
             assert not valid, f"cycle {cycle}: lane {lane.queue} valid without a grant"
             if self.granting and lane.grant_at is None and cycle >= lane.free_from:
