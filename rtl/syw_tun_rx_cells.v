@@ -2,7 +2,11 @@
 
 module syw_tun_rx_cells #(
     parameter CELLS  = 1024,
-    parameter CELL_W = 10
+    parameter CELL_W = 10,
+
+    // cell numbers to a list word, and its log2
+    parameter LANES  = 4,
+    parameter LANE_W = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,6 +29,9 @@ module syw_tun_rx_cells #(
 );
 
   localparam PREFETCH = 4;
+  localparam LIST_WORDS = CELLS / LANES;
+  localparam LIST_ADDR_W = CELL_W - LANE_W;
+  localparam LIST_W = LANES * CELL_W;
 
   // Free cells form a list in positions read_pos to write_pos - 1, kept modulo
   // twice the cell count. Before the write position first wraps, a position
@@ -34,11 +41,11 @@ module syw_tun_rx_cells #(
   reg [CELL_W:0] frame_pos_reg;
   reg [CELL_W:0] write_pos_reg;
   reg write_lapped_reg;
+  reg [CELL_W:0] free_total_reg;
 
   reg fetch_valid_reg;
   reg fetch_named_reg;
   reg [CELL_W-1:0] fetch_cell_reg;
-  wire [CELL_W-1:0] list_rdata;
 
   reg [CELL_W-1:0] prefetch_reg[0:PREFETCH-1];
   reg [1:0] prefetch_rd_reg;
@@ -50,31 +57,54 @@ module syw_tun_rx_cells #(
   wire fetch = listed != {(CELL_W + 1) {1'b0}} && outstanding < 3'd3 && !rollback;
   wire fetch_named = !write_lapped_reg && !read_pos_reg[CELL_W];
   wire push = fetch_valid_reg && !rollback;
-  wire [CELL_W-1:0] push_cell = fetch_named_reg ? fetch_cell_reg : list_rdata;
 
+  // list words
+  wire [LIST_W-1:0] list_rdata;
+  wire [LIST_W-1:0] list_wmask;
+  wire [LANE_W-1:0] write_lane = write_pos_reg[LANE_W-1:0];
+  wire [LANE_W-1:0] fetch_lane = fetch_cell_reg[LANE_W-1:0];
+  wire [CELL_W-1:0] fetch_word_cell = list_rdata[CELL_W*fetch_lane+:CELL_W];
+  wire [CELL_W-1:0] push_cell = fetch_named_reg ? fetch_cell_reg : fetch_word_cell;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+      assign list_wmask[CELL_W*lane+:CELL_W] = {CELL_W{write_lane == lane}};
+    end
+  endgenerate
+
+  // A fetch can read the word that a release writes in the same cycle. Its
+  // lane is never the one written, because a fetch reads a listed position
+  // and a release writes the first position past the list.
   syw_ram_1r1w #(
-      .WORDS (CELLS),
-      .WIDTH (CELL_W),
-      .ADDR_W(CELL_W)
+      .WORDS (LIST_WORDS),
+      .WIDTH (LIST_W),
+      .ADDR_W(LIST_ADDR_W)
   ) u_list_ram (
       .clk  (clk),
       .ren  (fetch && !fetch_named),
-      .raddr(read_pos_reg[CELL_W-1:0]),
+      .raddr(read_pos_reg[CELL_W-1:LANE_W]),
       .rdata(list_rdata),
       .wen  (release_valid),
-      .waddr(write_pos_reg[CELL_W-1:0]),
-      .wdata(release_cell),
-      .wmask({CELL_W{1'b1}})
+      .waddr(write_pos_reg[CELL_W-1:LANE_W]),
+      .wdata({LANES{release_cell}}),
+      .wmask(list_wmask)
   );
 
   // prefetch queue
   assign take_cell0 = prefetch_reg[prefetch_rd_reg];
   assign take_cell1 = prefetch_reg[prefetch_rd_reg+2'd1];
   assign take_avail = prefetch_count_reg;
-  assign free_total = listed + {{(CELL_W - 2) {1'b0}}, outstanding};
+  assign free_total = free_total_reg;
 
   // cells fetched but not taken go back to the list at a commit
   wire [2:0] untaken = outstanding - {1'b0, take_count};
+
+  // The count is held in a register to keep the position adders off the
+  // writer's path to the cell ram. It follows the releases and takes, and a
+  // rollback sets it to what the list holds once the prefetch queue is empty.
+  wire [CELL_W:0] released = {{CELL_W{1'b0}}, release_valid};
+  wire [CELL_W:0] taken = {{(CELL_W - 1) {1'b0}}, take_count};
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -82,6 +112,7 @@ module syw_tun_rx_cells #(
       frame_pos_reg <= {(CELL_W + 1) {1'b0}};
       write_pos_reg <= CELLS[CELL_W:0];
       write_lapped_reg <= 1'b0;
+      free_total_reg <= CELLS[CELL_W:0];
       fetch_valid_reg <= 1'b0;
       prefetch_rd_reg <= 2'd0;
       prefetch_wr_reg <= 2'd0;
@@ -96,11 +127,13 @@ module syw_tun_rx_cells #(
 
       if (rollback) begin
         read_pos_reg <= frame_pos_reg;
+        free_total_reg <= write_pos_reg - frame_pos_reg + released;
         prefetch_rd_reg <= 2'd0;
         prefetch_wr_reg <= 2'd0;
         prefetch_count_reg <= 3'd0;
       end else begin
         read_pos_reg <= read_pos_reg + {{CELL_W{1'b0}}, fetch};
+        free_total_reg <= free_total_reg + released - taken;
         prefetch_rd_reg <= prefetch_rd_reg + take_count;
         prefetch_wr_reg <= prefetch_wr_reg + {1'b0, push};
         prefetch_count_reg <= prefetch_count_reg + {2'b00, push} - {1'b0, take_count};

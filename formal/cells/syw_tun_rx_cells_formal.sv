@@ -1,17 +1,20 @@
-module syw_tun_rx_cells_formal (
+module syw_tun_rx_cells_formal #(
+    parameter int CELLS  = 4,
+    parameter int CELL_W = 2,
+    parameter int LANES  = 2,
+    parameter int LANE_W = 1
+) (
     input logic clk,
 
-    input logic [1:0] take_count,
-    input logic       commit,
-    input logic       rollback,
-    input logic       commit_queue,
-    input logic       release_valid,
-    input logic       release_queue,
-    input logic [1:0] release_cell
+    input logic [       1:0] take_count,
+    input logic              commit,
+    input logic              rollback,
+    input logic              commit_queue,
+    input logic              release_valid,
+    input logic              release_queue,
+    input logic [CELL_W-1:0] release_cell
 );
 
-  localparam int CELLS = 4;
-  localparam int CELL_W = 2;
   localparam int N_Q = 2;
 
   logic              rst_n;
@@ -22,7 +25,9 @@ module syw_tun_rx_cells_formal (
 
   syw_tun_rx_cells #(
       .CELLS (CELLS),
-      .CELL_W(CELL_W)
+      .CELL_W(CELL_W),
+      .LANES (LANES),
+      .LANE_W(LANE_W)
   ) u_cells (
       .clk(clk),
       .rst_n(rst_n),
@@ -86,18 +91,21 @@ module syw_tun_rx_cells_formal (
     for (int c = 0; c < CELLS; c++) count_ones = count_ones + bits[c];
   endfunction
 
-  // free list: a position not yet written since reset names its own cell
+  // free list: a position not yet written since reset names its own cell,
+  // and position k is lane k mod LANES of list word k / LANES
   wire [CELL_W:0] read_pos = u_cells.read_pos_reg;
   wire [CELL_W:0] write_pos = u_cells.write_pos_reg;
   wire [CELL_W:0] listed = write_pos - read_pos;
   wire lapped = u_cells.write_lapped_reg;
-  logic [CELLS-1:0][CELL_W-1:0] list_words;
+  logic [CELLS-1:0][CELL_W-1:0] list_entries;
   always_comb begin
-    for (int k = 0; k < CELLS; k++) list_words[k] = u_cells.u_list_ram.g_model.storage_reg[k];
+    for (int k = 0; k < CELLS; k++) begin
+      list_entries[k] = u_cells.u_list_ram.g_model.storage_reg[k>>LANE_W][CELL_W*(k&(LANES-1))+:CELL_W];
+    end
   end
 
   function automatic logic [CELL_W-1:0] entry_at(input logic [CELL_W:0] position);
-    entry_at = (!lapped && !position[CELL_W]) ? position[CELL_W-1:0] : list_words[position[CELL_W-1:0]];
+    entry_at = (!lapped && !position[CELL_W]) ? position[CELL_W-1:0] : list_entries[position[CELL_W-1:0]];
   endfunction
 
   // cells listed from start for count positions

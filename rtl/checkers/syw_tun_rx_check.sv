@@ -327,6 +327,11 @@ module syw_tun_rx_check #(
   wire [9:0] formal_slot1 = u_cells.prefetch_reg[formal_read_ptr+2'd1];
   wire [9:0] formal_slot2 = u_cells.prefetch_reg[formal_read_ptr+2'd2];
   wire [10:0] formal_outstanding = {8'd0, formal_prefetched} + {10'd0, formal_fetching};
+  wire [10:0] formal_listed = u_cells.write_pos_reg - formal_read_pos;
+
+  // the registered free count against the positions it stands for
+  a_formal_free_register :
+  assert property (@(posedge clk) disable iff (!rst_n) free_total == formal_listed + formal_outstanding);
 
   a_formal_frame_region :
   assert property (@(posedge clk) disable iff (!rst_n)
