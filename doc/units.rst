@@ -266,14 +266,22 @@ Tunnel receive buffer
 
 ``syw_tun_rx`` stores cells of 64 bytes as two 256-bit words of a one-port
 RAM (word ``{cell, half}``) and their descriptors in a RAM with separate read
-and write ports. Free cells form a list in a register file of 1,024 cell
-numbers. The list is read at one position and written at another, both
-counted modulo 2,048. Until the write position first wraps, a position below
-1,024 names its own cell and is not read, so the list needs no fill after
-reset. A rollback returns the read position to its value at the last commit,
-which returns every cell the frame took. The cells of a rolled-back frame
-are still stored there, because the free cells and the frame's cells
-together never exceed 1,024.
+and write ports. Free cells form a list of 1,024 cell numbers, held four to a
+40-bit word in a register file of 256 words. The list is read at one position
+and written at another, both counted modulo 2,048. Position *p* is lane
+*p* mod 4 of word (*p* mod 1,024) / 4, and a release writes its lane alone
+through the write mask. A read can hit the word that a release writes in the
+same cycle, but never the lane being written, because a read needs a listed
+cell and a release needs a cell that is not listed. Until the write position
+first wraps, a position below 1,024 names its own cell and is not read, so
+the list needs no fill after reset. A rollback returns the read position to
+its value at the last commit, which returns every cell the frame took. The
+cells of a rolled-back frame are still stored there, because the free cells
+and the frame's cells together never exceed 1,024. The free cell count that
+the writer checks is held in a register. It is raised by each release and
+lowered by each take, and a rollback loads it with the distance from the
+frame's read position to the write position. It therefore equals the listed
+and prefetched cells in every cycle, which ``make -C formal cells`` proves.
 
 Each queue reader keeps the state of its packet and a ring of 16 bytes. It
 fetches at most 8 bytes at a time (a chunk) as soon as the ring has room for

@@ -70,7 +70,7 @@ cells in 18 GB). Three stores are held in register file macros to that end.
 | --- | --- | --- |
 | `u_csr` | 137 counters of 32 bits, two to a word, fed by pre-counters of 8 to 12 bits in flops | one `fakeregfile_128x64` (70 words used) |
 | `u_slot` | both schedule banks, one row of each bank to a word | one `fakeregfile_64x64` (56 bits used) |
-| `u_tun_rx` | the free list of the 1,024 receive cells | eight `fakeregfile_128x64` |
+| `u_tun_rx` | the free list of the 1,024 receive cells, four cell numbers of 10 bits to a word | two `fakeregfile_128x64` (40 bits used) |
 
 The schedule banks hold 3,584 bits, below the 4,096-bit limit under which a
 wrapper uses flops, so their wrapper instance sets `FLOP_LIMIT` to 0. The
