@@ -232,7 +232,7 @@ module syw_tun_rx_write #(
       end else begin
         word_next[32*rec_unit_reg[2:0]+:32] = s_item_data;
       end
-      if (rec_unit_reg[2:0] == 3'd7 || rec_units_reg == 7'd1) begin
+      if (rec_units_reg == 7'd1 || rec_unit_reg[2:0] == 3'd7 && (!rec_unit_reg[3] || take_avail != 3'd0)) begin
         data_we = 1'b1;
         data_waddr = {rec_cell_next, rec_unit_reg[3]};
         data_wdata = word_full;
@@ -537,7 +537,8 @@ module syw_tun_rx_write #(
           rec_mask_next = rec_mask_reg;
           word_next = word_reg;
           take_count = 2'd0;
-          data_we = 1'b0;
+          // The cell write is left out, store_unit does not raise it for an
+          // item that stalls. This keeps the record decode off the ram address.
           desc_we = 1'b0;
           ctx_we = 1'b0;
           q_res_we = 1'b0;
