@@ -71,8 +71,9 @@ elab:
 	@mkdir -p $(BUILD_DIR)
 	yosys -q -l $(BUILD_DIR)/elab.log syn/elab.ys
 
+# the proofs are independent, and the longest takes about eight minutes
 formal:
-	$(MAKE) -C formal
+	$(MAKE) -C formal -j 3
 
 model:
 	$(MAKE) -C model

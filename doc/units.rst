@@ -270,9 +270,9 @@ and write ports. Free cells form a list of 1,024 cell numbers, held four to a
 40-bit word in a register file of 256 words. The list is read at one position
 and written at another, both counted modulo 2,048. Position *p* is lane
 *p* mod 4 of word (*p* mod 1,024) / 4, and a release writes its lane alone
-through the write mask. A read can hit the word that a release writes in the
-same cycle, but never the lane being written, because a read needs a listed
-cell and a release needs a cell that is not listed. Until the write position
+through the write mask. A read of the word that a release writes in the same
+cycle waits a cycle, because the register file macros do not define the data
+read from a word while it is written. Until the write position
 first wraps, a position below 1,024 names its own cell and is not read, so
 the list needs no fill after reset. A rollback returns the read position to
 its value at the last commit, which returns every cell the frame took. The

@@ -1,7 +1,7 @@
 BUILD := ../../build
 SBY := sby -f
 
-PROOFS := xbar guard port-in cells \
+PROOFS := xbar guard port-in cells cells-lanes \
 	progress-posted progress-distribution progress-all \
 	tun-rx-parse-n4 tun-rx-parse-n24
 
@@ -27,7 +27,10 @@ port-in:
 	cd port_in && $(SBY) port_in.sby -d $(BUILD)/formal_port_in
 
 cells:
-	cd cells && $(SBY) cells.sby -d $(BUILD)/formal_cells
+	cd cells && $(SBY) cells.sby cells4 -d $(BUILD)/formal_cells
+
+cells-lanes:
+	cd cells && $(SBY) cells.sby cells8 -d $(BUILD)/formal_cells8
 
 progress-posted progress-distribution progress-all:
 	cd progress && $(SBY) progress.sby $(subst progress-,,$@) -d $(BUILD)/formal_$(subst -,_,$@)

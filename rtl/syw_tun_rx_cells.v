@@ -54,8 +54,13 @@ module syw_tun_rx_cells #(
 
   wire [CELL_W:0] listed = write_pos_reg - read_pos_reg;
   wire [2:0] outstanding = prefetch_count_reg + {2'b00, fetch_valid_reg};
-  wire fetch = listed != {(CELL_W + 1) {1'b0}} && outstanding < 3'd3 && !rollback;
   wire fetch_named = !write_lapped_reg && !read_pos_reg[CELL_W];
+
+  // A register file macro does not define a read of the word it writes in
+  // the same cycle, so a fetch from the word that a release writes waits.
+  wire word_clash = release_valid && !fetch_named &&
+      read_pos_reg[CELL_W-1:LANE_W] == write_pos_reg[CELL_W-1:LANE_W];
+  wire fetch = listed != {(CELL_W + 1) {1'b0}} && outstanding < 3'd3 && !rollback && !word_clash;
   wire push = fetch_valid_reg && !rollback;
 
   // list words
@@ -73,9 +78,6 @@ module syw_tun_rx_cells #(
     end
   endgenerate
 
-  // A fetch can read the word that a release writes in the same cycle. Its
-  // lane is never the one written, because a fetch reads a listed position
-  // and a release writes the first position past the list.
   syw_ram_1r1w #(
       .WORDS (LIST_WORDS),
       .WIDTH (LIST_W),

@@ -176,5 +176,8 @@ module syw_tun_rx_cells_formal #(
   assert property (@(posedge clk) !rst_n || outstanding <= (CELL_W + 2)'(3));
   a_free_total :
   assert property (@(posedge clk) !rst_n || {1'b0, free_total} == {1'b0, listed} + outstanding);
+  a_no_word_clash :
+  assert property (@(posedge clk) !rst_n || !(u_cells.u_list_ram.ren && u_cells.u_list_ram.wen &&
+                                             u_cells.u_list_ram.raddr == u_cells.u_list_ram.waddr));
 
 endmodule
