@@ -417,3 +417,61 @@ gate-level test on the netlist of the released RTL.
        passes from the unknown state and from seeds 1 and 2, and lists this
        flop alone as X-pessimistic. A run of the cocotb test from the unknown
        state fails with 4 of 9 packets delivered.
+   * - L1
+     - The free list is now packed four cell numbers to a word, but the
+       proof at 4 cells can hold only one word of four lanes, whose word
+       address has no bits. A proof at 4 cells with two lanes checks only one
+       bit of the lane select, so a fault in the second lane bit (select or
+       write mask) would pass it.
+     - medium
+     - A second proof at 8 cells in two words of four lanes, as in the
+       receiver.
+     - ``make -C formal cells-lanes`` (unbounded, k-induction).
+   * - L2
+     - With four cells to a word, a fetch and a release can use the same
+       list word in one cycle (read position 1,028 and write position 1,029
+       both use word 1), which the unpacked list never did. The lanes differ,
+       but the register file macros do not define what a read returns from a
+       word written in the same cycle.
+     - medium
+     - A fetch from the word that a release writes in the same cycle waits a
+       cycle. The prefetch queue keeps the writer supplied meanwhile.
+     - ``a_no_word_clash`` in both free list proofs.
+   * - L3
+     - A free count register loaded with the previous cycle's count misses
+       that cycle's takes. With 3 cells free, a first segment takes 2 in
+       cycle *t*, and in *t* + 1 a later segment of another open packet that
+       needs 2 cells sees 3, is accepted and takes the last one. The list
+       runs dry in the middle of the segment and the writer stalls until a
+       reader releases a cell, for ever if every output is held. The
+       specification refuses that segment and ends its packet with EEP.
+     - high
+     - The count register adds each release and subtracts each take in the
+       same cycle, and a rollback loads it with the distance from the frame's
+       read position to the write position plus a release of that cycle, so
+       it equals the listed and prefetched cells in every cycle.
+     - ``a_free_total`` in both free list proofs, ``a_free_counted`` and
+       ``a_formal_free_register`` in the receive checker, tun_rx unit
+       ``buffer_full``.
+   * - L4
+     - A count that lags the releases by one cycle cannot be seen at the
+       ports, but ``TUN_FREE`` would read one low for a cycle after each
+       release.
+     - low
+     - None needed, because the count of L3 is exact.
+     - As L3.
+   * - L5
+     - A registered cell RAM command in the writer needs the readers' view
+       of the writer's RAM use and the RAM address multiplexer to move to the
+       registered enable together. If only the RAM side moves, a read in the
+       cycle of the delayed write is replaced by the write.
+     - medium
+     - Not built. The setup margin was won by raising the writer's cell RAM
+       enable only when its item is consumed, so the record decode no
+       longer reaches the RAM address.
+     - ``make synth`` (u_tun_rx margin).
+   * - L6
+     - The area table still named eight list macros.
+     - low
+     - The table names two.
+     - ``make synth`` (macro count).
