@@ -27,9 +27,8 @@ rtl/syw_tun_rx_cells.v
 rtl/syw_tun_rx_parse.v
 rtl/syw_tun_rx_write.v
 rtl/syw_tun_rx_state.v
-rtl/syw_tun_rx_reader.v
-rtl/syw_tun_rx_desc_port.v
-rtl/syw_tun_rx_data_port.v
+rtl/syw_tun_rx_lane.v
+rtl/syw_tun_rx_engine.v
 rtl/syw_tun_rx.v
 rtl/syw_csr_global.v
 rtl/syw_csr_port.v

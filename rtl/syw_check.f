@@ -11,4 +11,5 @@ rtl/checkers/syw_tcode_check.sv
 rtl/checkers/syw_lnode_check.sv
 rtl/checkers/syw_tun_rx_check.sv
 rtl/checkers/syw_top_check.sv
-rtl/checkers/syw_tun_rx_reader_check.sv
+rtl/checkers/syw_tun_rx_lane_check.sv
+rtl/checkers/syw_tun_rx_engine_check.sv

@@ -48,14 +48,18 @@ lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'request_wide'*"
 // pre-counter carries are read by the csr checker only
 lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'pending_wrap'*"
 
-// tunnel readers of stopped outputs wait for their head-of-line timeout, so
+// tunnel lanes of stopped outputs wait for their head-of-line timeout, so
 // the output running status is not read
 lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx.v" -match "*'out_running'*"
 
-// only the reader of queue 26 presents a destination mask
+// only the lane of queue 26 keeps a route and presents a destination mask
 lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx.v" -match "*'out_mask'*"
-lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx_reader.v" -match "*'d_mask'*"
-lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx_reader.v" -match "*'d_multi'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx_lane.v" -match "*'head_mask'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx_lane.v" -match "*'head_multi'*"
+
+// the queue and head flag of the visit at the rams are read by the checkers only
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx_engine.v" -match "*'active_queue'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx_engine.v" -match "*'active_head'*"
 
 // reserved record header bits and the keep bits of whole words are not read
 lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx_write.v" -match "*'header'*"

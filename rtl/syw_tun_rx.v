@@ -333,29 +333,27 @@ module syw_tun_rx #(
 
   assign free_cells = free_total;
 
-  // readers share one descriptor read, one release and one data read a cycle
-  wire [            N_Q-1:0] desc_req;
-  wire [            N_Q-1:0] desc_release;
-  wire [         CW*N_Q-1:0] desc_release_cell;
-  wire [            N_Q-1:0] desc_read;
-  wire [         CW*N_Q-1:0] desc_read_cell;
-  wire [            N_Q-1:0] desc_check;
-  wire [          5*N_Q-1:0] desc_src;
-  wire [            N_Q-1:0] desc_grant;
-  wire [            N_Q-1:0] desc_done;
-  wire                       desc_ok;
+  // one read engine serves every queue lane in turn
+  localparam LINK_DEPTH = 16;
+  localparam FAST_DEPTH = 32;
+  localparam FAST_CHUNK = 16;
+
+  wire [          3*N_Q-1:0] lane_state;
+  wire [            N_Q-1:0] lane_head_ready;
+  wire [            N_Q-1:0] lane_hungry;
+  wire [          6*N_Q-1:0] lane_room;
+  wire [          5*N_Q-1:0] lane_tail;
+  wire [            N_Q-1:0] head_load;
+  wire [            N_Q-1:0] head_mask;
+  wire                       head_multi;
+  wire [            N_Q-1:0] fill;
+  wire [                4:0] fill_count;
+  wire [              127:0] fill_data;
+  wire [               31:0] fill_enable;
+  wire [            N_Q-1:0] finish;
+  wire                       finish_eep;
   wire                       desc_ren;
   wire [             CW-1:0] desc_raddr;
-  wire [            N_Q-1:0] fetch_req;
-  wire [     (CW+1)*N_Q-1:0] fetch_word;
-  wire [          2*N_Q-1:0] fetch_lane;
-  wire [            N_Q-1:0] fetch_offset;
-  wire [          4*N_Q-1:0] fetch_count;
-  wire [          4*N_Q-1:0] fetch_tail;
-  wire [            N_Q-1:0] fetch_grant;
-  wire [            N_Q-1:0] fill;
-  wire [               63:0] fill_data;
-  wire [               15:0] fill_enable;
   wire                       data_read;
   wire [               CW:0] data_raddr;
   wire [            N_Q-1:0] out_req;
@@ -367,50 +365,42 @@ module syw_tun_rx #(
   wire [            N_Q-1:0] lane_ready;
   wire [            N_Q-1:0] ev_timeout;
 
-  syw_tun_rx_desc_port #(
-      .N    (N_Q),
-      .N_SRC(N_SRC)
-  ) u_desc_port (
+  syw_tun_rx_engine #(
+      .N_LINKS(N_LINKS),
+      .DESC_W(DESC_W),
+      .FAST_CHUNK(FAST_CHUNK)
+  ) u_engine (
       .clk(clk),
       .rst_n(rst_n),
-      .desc_req(desc_req),
-      .desc_release(desc_release),
-      .desc_release_cell(desc_release_cell),
-      .desc_read(desc_read),
-      .desc_read_cell(desc_read_cell),
-      .desc_check(desc_check),
-      .desc_src(desc_src),
-      .desc_grant(desc_grant),
+      .init_done(init_done),
+      .commit(cells_commit),
+      .queue_res(queue_res),
       .ctx_open(ctx_open),
       .ctx_res(ctx_res),
-      .ram_ren(desc_ren),
-      .ram_raddr(desc_raddr),
+      .lane_state(lane_state),
+      .lane_head_ready(lane_head_ready),
+      .lane_hungry(lane_hungry),
+      .lane_room(lane_room),
+      .lane_tail(lane_tail),
+      .desc_ren(desc_ren),
+      .desc_raddr(desc_raddr),
+      .desc_rdata(desc_rdata),
+      .data_busy(data_we),
+      .data_read(data_read),
+      .data_raddr(data_raddr),
+      .data_rdata(data_rdata),
       .release_valid(release_valid),
       .release_cell(release_cell),
       .release_queue(release_queue),
-      .desc_done(desc_done),
-      .desc_ok(desc_ok)
-  );
-
-  syw_tun_rx_data_port #(
-      .N(N_Q)
-  ) u_data_port (
-      .clk(clk),
-      .rst_n(rst_n),
-      .fetch_req(fetch_req),
-      .fetch_word(fetch_word),
-      .fetch_lane(fetch_lane),
-      .fetch_offset(fetch_offset),
-      .fetch_count(fetch_count),
-      .fetch_tail(fetch_tail),
-      .fetch_grant(fetch_grant),
-      .write_busy(data_we),
-      .read_en(data_read),
-      .read_addr(data_raddr),
-      .read_data(data_rdata),
+      .head_load(head_load),
+      .head_mask(head_mask),
+      .head_multi(head_multi),
       .fill(fill),
+      .fill_count(fill_count),
       .fill_data(fill_data),
-      .fill_enable(fill_enable)
+      .fill_enable(fill_enable),
+      .finish(finish),
+      .finish_eep(finish_eep)
   );
 
   syw_ram_1rw #(
@@ -454,37 +444,29 @@ module syw_tun_rx #(
 
   genvar q;
   generate
-    for (q = 0; q < N_Q; q = q + 1) begin : g_reader
-      syw_tun_rx_reader #(
+    for (q = 0; q < N_Q; q = q + 1) begin : g_lane
+      syw_tun_rx_lane #(
           .N_LINKS(N_LINKS),
-          .DESC_W (DESC_W),
+          .DEPTH  (q < N_LINKS ? LINK_DEPTH : FAST_DEPTH),
+          .CHUNK  (q < N_LINKS ? 8 : FAST_CHUNK),
           .ROUTED (q == N_Q - 1)
-      ) u_reader (
+      ) u_lane (
           .clk(clk),
           .rst_n(rst_n),
-          .init_done(init_done),
-          .queue_res(queue_res[CW*q+:CW]),
-          .desc_req(desc_req[q]),
-          .desc_release(desc_release[q]),
-          .desc_release_cell(desc_release_cell[CW*q+:CW]),
-          .desc_read(desc_read[q]),
-          .desc_read_cell(desc_read_cell[CW*q+:CW]),
-          .desc_check(desc_check[q]),
-          .desc_src(desc_src[5*q+:5]),
-          .desc_grant(desc_grant[q]),
-          .desc_done(desc_done[q]),
-          .desc_ok(desc_ok),
-          .desc_rdata(desc_rdata),
-          .fetch_req(fetch_req[q]),
-          .fetch_word(fetch_word[(CW+1)*q+:CW+1]),
-          .fetch_lane(fetch_lane[2*q+:2]),
-          .fetch_offset(fetch_offset[q]),
-          .fetch_count(fetch_count[4*q+:4]),
-          .fetch_tail(fetch_tail[4*q+:4]),
-          .fetch_grant(fetch_grant[q]),
+          .head_load(head_load[q]),
+          .head_mask(head_mask),
+          .head_multi(head_multi),
           .fill(fill[q]),
+          .fill_count(fill_count),
           .fill_data(fill_data),
           .fill_enable(fill_enable),
+          .finish(finish[q]),
+          .finish_eep(finish_eep),
+          .state(lane_state[3*q+:3]),
+          .head_ready(lane_head_ready[q]),
+          .hungry(lane_hungry[q]),
+          .room(lane_room[6*q+:6]),
+          .tail(lane_tail[5*q+:5]),
           .out_req(out_req[q]),
           .out_mask(out_mask[N_Q*q+:N_Q]),
           .out_multi(out_multi[q]),
@@ -511,7 +493,7 @@ module syw_tun_rx #(
   assign m_in_valid = lane_valid[N_Q-1];
   assign m_in_data = lane_data[`SYW_CHAR_W*(N_Q-1)+:`SYW_CHAR_W];
 
-  // reader timeouts can coincide, they are paid out one a cycle
+  // lane timeouts can coincide, they are paid out one a cycle
   reg [5:0] timeout_owed_reg;
   reg [5:0] timeout_count;
   integer k;

@@ -41,7 +41,6 @@ module syw_tun_rx_check #(
     input wire release_valid,
     input wire [9:0] release_cell,
     input wire read_en,
-    input wire [1:0] read_slots,
     input wire frame_valid,
     input wire frame_commit,
     input wire frame_rollback,
@@ -205,14 +204,14 @@ module syw_tun_rx_check #(
   a_release_owned :
   assert property (release_owned);
 
-  // the writer never waits, and at most two reads wait for it
+  // the writer never waits for a read
   property read_yields;
-    @(posedge clk) disable iff (!rst_n) (!data_we || !read_en) && read_slots <= 2'd2;
+    @(posedge clk) disable iff (!rst_n) !data_we || !read_en;
   endproperty
   a_read_yields :
   assert property (read_yields);
 
-  // The readers' wait bound assumes at most n/2 + 1 cell writes in any n
+  // The engine's visit budget assumes at most n/2 + 1 cell writes in any n
   // cycles: the level rises in a write cycle and falls in an idle one.
   reg [2:0] write_level_reg;
   always @(posedge clk) begin
@@ -254,14 +253,13 @@ module syw_tun_rx_check #(
   a_session_sweep :
   assert property (session_sweep);
 
-  // Only the reader of the routed queue keeps a route, and it must take it
+  // Only the lane of the routed queue keeps a route, and it must take it
   // from the descriptor that a first segment wrote into the queue's reserved
   // cell, never from one written for a later segment or by a sweep.
   localparam int N_Q = N_LINKS + 2;
   localparam [2:0] ITEM_DATA = 3'd2;
   localparam [1:0] REC_ROUTE = 2'd1;
   localparam [1:0] REC_STORE = 2'd2;
-  localparam [2:0] R_HEAD = 3'd1;
 
   logic [1023:0] head_written;
   wire head_write = u_write.running && u_write.s_item_kind == ITEM_DATA &&
@@ -275,8 +273,9 @@ module syw_tun_rx_check #(
     end
   end
 
-  wire route_taken = g_reader[N_Q-1].u_reader.state_reg == R_HEAD && g_reader[N_Q-1].u_reader.desc_done;
-  wire [9:0] route_cell = g_reader[N_Q-1].u_reader.cell_reg;
+  // the route reaches the lane from the head read of a routed queue visit
+  wire route_taken = u_engine.desc_ren && u_engine.active_head && u_engine.active_queue == 5'(N_Q - 1);
+  wire [9:0] route_cell = u_engine.desc_raddr;
 
   a_route_from_head :
   assert property (@(posedge clk) disable iff (!rst_n) !route_taken || head_written[route_cell]);
@@ -395,8 +394,7 @@ bind syw_tun_rx syw_tun_rx_check #(
     .data_we(u_write.data_we),
     .release_valid(release_valid),
     .release_cell(release_cell),
-    .read_en(u_data_port.read_en),
-    .read_slots(u_data_port.slot_count_reg),
+    .read_en(u_engine.data_read),
     .frame_valid(u_write.frame_valid),
     .frame_commit(u_write.frame_commit),
     .frame_rollback(u_write.frame_rollback),

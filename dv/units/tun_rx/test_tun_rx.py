@@ -17,12 +17,12 @@ SOURCES = [
     RTL / "syw_tun_rx_parse.v",
     RTL / "syw_tun_rx_write.v",
     RTL / "syw_tun_rx_state.v",
-    RTL / "syw_tun_rx_reader.v",
-    RTL / "syw_tun_rx_desc_port.v",
-    RTL / "syw_tun_rx_data_port.v",
+    RTL / "syw_tun_rx_lane.v",
+    RTL / "syw_tun_rx_engine.v",
     RTL / "syw_tun_rx.v",
     RTL / "checkers" / "syw_tun_rx_check.sv",
-    RTL / "checkers" / "syw_tun_rx_reader_check.sv",
+    RTL / "checkers" / "syw_tun_rx_lane_check.sv",
+    RTL / "checkers" / "syw_tun_rx_engine_check.sv",
 ]
 
 
