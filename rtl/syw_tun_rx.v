@@ -336,7 +336,6 @@ module syw_tun_rx #(
   // one read engine serves every queue lane in turn
   localparam LINK_DEPTH = 16;
   localparam FAST_DEPTH = 32;
-  localparam FAST_CHUNK = 16;
 
   wire [          3*N_Q-1:0] lane_state;
   wire [            N_Q-1:0] lane_head_ready;
@@ -347,8 +346,8 @@ module syw_tun_rx #(
   wire [            N_Q-1:0] head_mask;
   wire                       head_multi;
   wire [            N_Q-1:0] fill;
-  wire [                4:0] fill_count;
-  wire [              127:0] fill_data;
+  wire [                3:0] fill_count;
+  wire [               63:0] fill_data;
   wire [               31:0] fill_enable;
   wire [            N_Q-1:0] finish;
   wire                       finish_eep;
@@ -367,8 +366,7 @@ module syw_tun_rx #(
 
   syw_tun_rx_engine #(
       .N_LINKS(N_LINKS),
-      .DESC_W(DESC_W),
-      .FAST_CHUNK(FAST_CHUNK)
+      .DESC_W (DESC_W)
   ) u_engine (
       .clk(clk),
       .rst_n(rst_n),
@@ -432,13 +430,23 @@ module syw_tun_rx #(
   );
 
   // head-of-line timer steps
+  // Every lane keeps the step count at which its timeout falls, taken from
+  // one shared count and adder, in place of a counter of its own.
   reg [`SYW_HOL_UNIT_LOG2-1:0] hol_prescale_reg;
+  reg [`SYW_HOL_W-1:0] hol_count_reg;
   wire hol_tick = hol_prescale_reg == {`SYW_HOL_UNIT_LOG2{1'b1}};
+  wire [`SYW_HOL_W-1:0] hol_count_next = hol_count_reg + 1'b1;
+  wire [`SYW_HOL_W-1:0] hol_deadline = hol_count_reg + cfg_hol_timeout;
+  wire hol_enable = cfg_hol_timeout != {`SYW_HOL_W{1'b0}};
   always @(posedge clk) begin
     if (!rst_n) begin
       hol_prescale_reg <= {`SYW_HOL_UNIT_LOG2{1'b0}};
+      hol_count_reg <= {`SYW_HOL_W{1'b0}};
     end else begin
       hol_prescale_reg <= hol_prescale_reg + 1'b1;
+      if (hol_tick) begin
+        hol_count_reg <= hol_count_next;
+      end
     end
   end
 
@@ -448,7 +456,6 @@ module syw_tun_rx #(
       syw_tun_rx_lane #(
           .N_LINKS(N_LINKS),
           .DEPTH  (q < N_LINKS ? LINK_DEPTH : FAST_DEPTH),
-          .CHUNK  (q < N_LINKS ? 8 : FAST_CHUNK),
           .ROUTED (q == N_Q - 1)
       ) u_lane (
           .clk(clk),
@@ -475,7 +482,9 @@ module syw_tun_rx #(
           .m_data(lane_data[`SYW_CHAR_W*q+:`SYW_CHAR_W]),
           .m_ready(lane_ready[q]),
           .hol_tick(hol_tick),
-          .cfg_hol_timeout(cfg_hol_timeout),
+          .hol_next(hol_count_next),
+          .hol_deadline(hol_deadline),
+          .hol_enable(hol_enable),
           .ev_timeout(ev_timeout[q])
       );
     end

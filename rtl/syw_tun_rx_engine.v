@@ -1,9 +1,8 @@
 `include "syw_defs.vh"
 
 module syw_tun_rx_engine #(
-    parameter N_LINKS    = 24,
-    parameter DESC_W     = 62,
-    parameter FAST_CHUNK = 16
+    parameter N_LINKS = 24,
+    parameter DESC_W  = 62
 ) (
     input wire clk,
     input wire rst_n,
@@ -43,8 +42,8 @@ module syw_tun_rx_engine #(
     output wire [N_LINKS+1:0] head_mask,
     output wire               head_multi,
     output reg  [N_LINKS+1:0] fill,
-    output wire [        4:0] fill_count,
-    output wire [      127:0] fill_data,
+    output wire [        3:0] fill_count,
+    output wire [       63:0] fill_data,
     output wire [       31:0] fill_enable,
     output reg  [N_LINKS+1:0] finish,
     output wire               finish_eep
@@ -52,8 +51,6 @@ module syw_tun_rx_engine #(
 
   localparam N_Q = N_LINKS + 2;
   localparam CW = `SYW_TUN_CELL_W;
-  localparam [4:0] FAST_SIZE = FAST_CHUNK;
-  localparam [3:0] FAST_MASK = FAST_SIZE[3:0] - 4'd1;
 
   localparam [2:0] L_REQ = 3'd1;
   localparam [2:0] L_LAST = 3'd2;
@@ -79,15 +76,14 @@ module syw_tun_rx_engine #(
   // visit item fields, from the decision to the lane command
   localparam I_QUEUE = 0;
   localparam I_HEAD = I_QUEUE + 5;
-  localparam I_FAST = I_HEAD + 1;
-  localparam I_DESC = I_FAST + 1;
+  localparam I_DESC = I_HEAD + 1;
   localparam I_DESC_CELL = I_DESC + 1;
   localparam I_MOVE = I_DESC_CELL + CW;
   localparam I_WORD = I_MOVE + 1;
   localparam I_LANE = I_WORD + CW + 1;
   localparam I_OFFSET = I_LANE + 2;
   localparam I_CHUNK = I_OFFSET + 1;
-  localparam I_TAIL = I_CHUNK + 5;
+  localparam I_TAIL = I_CHUNK + 4;
   localparam I_RELEASE = I_TAIL + 5;
   localparam I_RELEASE_CELL = I_RELEASE + 1;
   localparam I_FINISH = I_RELEASE_CELL + CW;
@@ -109,7 +105,7 @@ module syw_tun_rx_engine #(
   reg started_reg;
   reg [N_Q-1:0] busy_reg;
   reg [N_Q-1:0] waiting_reg;
-  reg [CW-1:0] head_cell_reg[0:N_Q-1];
+  reg [CW*N_Q-1:0] head_cell_reg;
 
   // a lost cell ram read holds every stage before the ram for a cycle
   reg retry_valid_reg;
@@ -132,7 +128,7 @@ module syw_tun_rx_engine #(
   always @(*) begin
     for (q = 0; q < N_Q; q = q + 1) begin
       eligible[q] = started_reg && !busy_reg[q] && !head_load[q] && !finish[q] && (
-          lane_head_ready[q] && head_cell_reg[q] != queue_res[CW*q+:CW] ||
+          lane_head_ready[q] && head_cell_reg[CW*q+:CW] != queue_res[CW*q+:CW] ||
           !waiting_reg[q] && (lane_state[3*q+:3] == L_DISCARD || lane_hungry[q]));
     end
   end
@@ -208,7 +204,6 @@ module syw_tun_rx_engine #(
   wire [2:0] visit_state = lane_state[3*s3_queue_reg+:3];
   wire [5:0] visit_room = lane_room[6*s3_queue_reg+:6];
   wire [4:0] visit_tail = lane_tail[5*s3_queue_reg+:5];
-  wire visit_fast = s3_queue_reg >= N_LINKS[4:0];
   wire visit_walk = !s3_head_reg && visit_state == L_DISCARD;
   wire visit_data = !s3_head_reg && (visit_state == L_REQ || visit_state == L_LAST || visit_state == L_SEND);
 
@@ -224,17 +219,16 @@ module syw_tun_rx_engine #(
   wire current_done = current_pos >= current_count;
 
   // chunk up to the next chunk boundary or the end of the cell
-  wire [4:0] chunk_size = visit_fast ? FAST_SIZE : 5'd8;
-  wire [4:0] chunk_left = visit_fast ? FAST_SIZE - {1'b0, current_pos[3:0] & FAST_MASK} : 5'd8 - {2'd0, current_pos[2:0]};
+  wire [3:0] chunk_left = 4'd8 - {1'b0, current_pos[2:0]};
   wire [6:0] cell_left = current_count - current_pos;
-  wire [4:0] chunk = cell_left < {2'd0, chunk_left} ? cell_left[4:0] : chunk_left;
-  wire move = visit_data && !current_done && {1'b0, visit_room} >= {2'd0, chunk};
-  wire last_chunk = move && {2'd0, chunk} == cell_left;
+  wire [3:0] chunk = cell_left < {3'd0, chunk_left} ? cell_left[3:0] : chunk_left;
+  wire move = visit_data && !current_done && visit_room >= {2'd0, chunk};
+  wire last_chunk = move && {3'd0, chunk} == cell_left;
 
   // the end goes with the last byte, or on its own when the cell has no more
   wire finish_now = !crossing && current_end && (visit_walk || visit_data && (current_done || last_chunk));
   wire succ_read = (visit_walk || visit_data) && !current_end && !current_succ_valid;
-  wire [CW-1:0] read_cell = s3_head_reg ? head_cell_reg[s3_queue_reg] : current_next;
+  wire [CW-1:0] read_cell = s3_head_reg ? head_cell_reg[CW*s3_queue_reg+:CW] : current_next;
 
   // a checked read is refused while its cell is still an open packet's reserve
   wire [4:0] src_index = stored_src - 5'd1;
@@ -245,7 +239,7 @@ module syw_tun_rx_engine #(
   wire [CTX_W-1:0] current_ctx;
   assign current_ctx[C_CELL+:CW] = s3_head_reg ? read_cell : current_cell;
   assign current_ctx[C_COUNT+:7] = current_count;
-  assign current_ctx[C_POS+:7] = current_pos + (move ? {2'd0, chunk} : 7'd0);
+  assign current_ctx[C_POS+:7] = current_pos + (move ? {3'd0, chunk} : 7'd0);
   assign current_ctx[C_END] = current_end;
   assign current_ctx[C_EEP] = current_eep;
   assign current_ctx[C_NEXT+:CW] = current_next;
@@ -261,14 +255,13 @@ module syw_tun_rx_engine #(
   wire [ITEM_W-1:0] decided;
   assign decided[I_QUEUE+:5] = s3_queue_reg;
   assign decided[I_HEAD] = s3_head_reg;
-  assign decided[I_FAST] = visit_fast;
   assign decided[I_DESC] = s3_head_reg || succ_read && !still_open;
   assign decided[I_DESC_CELL+:CW] = read_cell;
-  assign decided[I_MOVE] = s3_head_reg ? {1'b0, visit_room} >= {2'd0, chunk_size} : move;
+  assign decided[I_MOVE] = s3_head_reg ? visit_room >= 6'd8 : move;
   assign decided[I_WORD+:CW+1] = s3_head_reg ? {read_cell, 1'b0} : {current_cell, current_pos[5]};
   assign decided[I_LANE+:2] = s3_head_reg ? 2'd0 : current_pos[4:3];
   assign decided[I_OFFSET] = current_pos[0];
-  assign decided[I_CHUNK+:5] = chunk;
+  assign decided[I_CHUNK+:4] = chunk;
   assign decided[I_TAIL+:5] = visit_tail;
   assign decided[I_RELEASE] = crossing || finish_now;
   assign decided[I_RELEASE_CELL+:CW] = stored_cell;
@@ -305,13 +298,13 @@ module syw_tun_rx_engine #(
   wire [CTX_W-1:0] s5_ctx = s5_item_reg[I_CTX+:CTX_W];
 
   // first chunk of a head cell, after a deleted address byte
-  wire [4:0] head_room = (s5_item_reg[I_FAST] ? FAST_SIZE : 5'd8) - {4'd0, d_skip};
+  wire [3:0] head_room = 4'd8 - {3'd0, d_skip};
   wire [6:0] head_left = d_count - {6'd0, d_skip};
-  wire [4:0] head_fit = head_left < {2'd0, head_room} ? head_left[4:0] : head_room;
-  wire [4:0] head_chunk = s5_move ? head_fit : 5'd0;
-  wire head_finish = s5_head && d_end && head_left == {2'd0, head_chunk};
+  wire [3:0] head_fit = head_left < {3'd0, head_room} ? head_left[3:0] : head_room;
+  wire [3:0] head_chunk = s5_move ? head_fit : 4'd0;
+  wire head_finish = s5_head && d_end && head_left == {3'd0, head_chunk};
 
-  wire [4:0] fill_size = s5_head ? head_chunk : s5_item_reg[I_CHUNK+:5];
+  wire [3:0] fill_size = s5_head ? head_chunk : s5_item_reg[I_CHUNK+:4];
   wire fill_offset = s5_head ? d_skip : s5_item_reg[I_OFFSET];
   wire result_finish = s5_item_reg[I_FINISH] || head_finish;
 
@@ -321,7 +314,7 @@ module syw_tun_rx_engine #(
     result_ctx = s5_ctx;
     if (s5_head) begin
       result_ctx[C_COUNT+:7] = d_count;
-      result_ctx[C_POS+:7] = {6'd0, d_skip} + {2'd0, head_chunk};
+      result_ctx[C_POS+:7] = {6'd0, d_skip} + {3'd0, head_chunk};
       result_ctx[C_END] = d_end;
       result_ctx[C_EEP] = d_eep;
       result_ctx[C_NEXT+:CW] = d_next;
@@ -338,13 +331,18 @@ module syw_tun_rx_engine #(
   end
 
   // chunk from the word: drop a deleted address byte, rotate to the lane tail
-  wire [63:0] first_lane = data_rdata[64*s5_lane+:64];
-  wire [63:0] second_lane = data_rdata[64*{s5_lane[1], 1'b1}+:64];
-  wire [127:0] window = {second_lane, first_lane};
-  wire [127:0] shifted = fill_offset ? {8'd0, window[127:8]} : window;
-  wire [255:0] rotated = {128'd0, shifted} << (8 * s5_tail[3:0]);
-  wire [16:0] count_mask = (17'd1 << fill_size) - 17'd1;
-  wire [63:0] enable_rotated = {47'd0, count_mask} << s5_tail;
+  wire [63:0] chunk_lane = data_rdata[64*s5_lane+:64];
+  wire [63:0] shifted = fill_offset ? {8'd0, chunk_lane[63:8]} : chunk_lane;
+  wire [63:0] rotated_1 = s5_tail[0] ? {shifted[55:0], shifted[63:56]} : shifted;
+  wire [63:0] rotated_2 = s5_tail[1] ? {rotated_1[47:0], rotated_1[63:48]} : rotated_1;
+  wire [63:0] rotated = s5_tail[2] ? {rotated_2[31:0], rotated_2[63:32]} : rotated_2;
+  wire [7:0] count_mask = 8'hff >> (4'd8 - fill_size);
+  wire [31:0] unrotated = {24'd0, count_mask};
+  wire [31:0] enable_1 = s5_tail[0] ? {unrotated[30:0], unrotated[31]} : unrotated;
+  wire [31:0] enable_2 = s5_tail[1] ? {enable_1[29:0], enable_1[31:30]} : enable_1;
+  wire [31:0] enable_3 = s5_tail[2] ? {enable_2[27:0], enable_2[31:28]} : enable_2;
+  wire [31:0] enable_4 = s5_tail[3] ? {enable_3[23:0], enable_3[31:24]} : enable_3;
+  wire [31:0] rotated_enable = s5_tail[4] ? {enable_4[15:0], enable_4[31:16]} : enable_4;
 
   // lane stage
   reg s6_valid_reg;
@@ -355,8 +353,8 @@ module syw_tun_rx_engine #(
   reg s6_finish_eep_reg;
   reg s6_release_reg;
   reg [CW-1:0] s6_release_cell_reg;
-  reg [4:0] s6_chunk_reg;
-  reg [127:0] s6_data_reg;
+  reg [3:0] s6_chunk_reg;
+  reg [63:0] s6_data_reg;
   reg [31:0] s6_enable_reg;
   reg s6_multi_reg;
   reg [N_Q-1:0] s6_mask_reg;
@@ -425,9 +423,9 @@ module syw_tun_rx_engine #(
   always @(posedge clk) begin
     for (q = 0; q < N_Q; q = q + 1) begin
       if (!started_reg && init_done) begin
-        head_cell_reg[q] <= queue_res[CW*q+:CW];
+        head_cell_reg[CW*q+:CW] <= queue_res[CW*q+:CW];
       end else if (s5_valid_reg && result_finish && s5_queue == q[4:0]) begin
-        head_cell_reg[q] <= s5_head ? d_next_pkt : s5_ctx[C_NEXT_PKT+:CW];
+        head_cell_reg[CW*q+:CW] <= s5_head ? d_next_pkt : s5_ctx[C_NEXT_PKT+:CW];
       end
     end
   end
@@ -454,14 +452,14 @@ module syw_tun_rx_engine #(
 
     s6_queue_reg <= s5_queue;
     s6_head_reg <= s5_head;
-    s6_fill_reg <= s5_move && fill_size != 5'd0;
+    s6_fill_reg <= s5_move && fill_size != 4'd0;
     s6_finish_reg <= result_finish;
     s6_finish_eep_reg <= s5_head ? d_eep : s5_ctx[C_EEP];
     s6_release_reg <= s5_item_reg[I_RELEASE] || head_finish;
     s6_release_cell_reg <= s5_head ? s5_ctx[C_CELL+:CW] : s5_item_reg[I_RELEASE_CELL+:CW];
     s6_chunk_reg <= fill_size;
-    s6_data_reg <= rotated[127:0] | rotated[255:128];
-    s6_enable_reg <= enable_rotated[31:0] | enable_rotated[63:32];
+    s6_data_reg <= rotated;
+    s6_enable_reg <= rotated_enable;
     s6_multi_reg <= d_multi;
     s6_mask_reg <= d_mask;
 

@@ -3,7 +3,6 @@
 module syw_tun_rx_lane #(
     parameter N_LINKS = 24,
     parameter DEPTH   = 16,
-    parameter CHUNK   = 8,
     parameter ROUTED  = 0
 ) (
     input wire clk,
@@ -14,8 +13,8 @@ module syw_tun_rx_lane #(
     input wire [    N_LINKS+1:0] head_mask,
     input wire                   head_multi,
     input wire                   fill,
-    input wire [            4:0] fill_count,
-    input wire [          127:0] fill_data,
+    input wire [            3:0] fill_count,
+    input wire [           63:0] fill_data,
     input wire [           31:0] fill_enable,
     input wire                   finish,
     input wire                   finish_eep,
@@ -36,8 +35,11 @@ module syw_tun_rx_lane #(
     output wire [`SYW_CHAR_W-1:0] m_data,
     input  wire                   m_ready,
 
+    // head-of-line timer: the tick count after this tick, and at the timeout
     input wire                  hol_tick,
-    input wire [`SYW_HOL_W-1:0] cfg_hol_timeout,
+    input wire [`SYW_HOL_W-1:0] hol_next,
+    input wire [`SYW_HOL_W-1:0] hol_deadline,
+    input wire                  hol_enable,
 
     output reg ev_timeout
 );
@@ -53,8 +55,10 @@ module syw_tun_rx_lane #(
 
   reg [2:0] state_reg;
   reg [2:0] state_next;
-  reg [`SYW_HOL_W-1:0] hol_reg;
-  reg [`SYW_HOL_W-1:0] hol_next;
+  reg hol_on_reg;
+  reg hol_on_next;
+  reg [`SYW_HOL_W-1:0] deadline_reg;
+  reg [`SYW_HOL_W-1:0] deadline_next;
   reg end_reg;
   reg end_next;
   reg eep_reg;
@@ -82,7 +86,7 @@ module syw_tun_rx_lane #(
   wire to_ahead = ahead_reg || sending && end_reg && head_load;
   wire to_current = !to_ahead && (loading || state_reg == L_IDLE && head_load);
   wire filled = fill && (to_ahead || to_current);
-  wire [5:0] fill_added = filled ? {1'b0, fill_count} : 6'd0;
+  wire [5:0] fill_added = filled ? {2'd0, fill_count} : 6'd0;
 
   // output
   wire show = sending && (count_reg != 6'd0 || end_reg);
@@ -103,11 +107,12 @@ module syw_tun_rx_lane #(
   assign head_ready = (state_reg == L_IDLE || sending && end_reg) && !ahead_reg;
   assign room = DEPTH[5:0] - held;
   assign tail = {{(5 - POS_W) {1'b0}}, tail_pos};
-  assign hungry = open_packet && {1'b0, room} >= {1'b0, fill_added} + CHUNK[6:0];
+  assign hungry = open_packet && {1'b0, room} >= {1'b0, fill_added} + 7'd8;
 
   always @(*) begin
     state_next = state_reg;
-    hol_next = hol_reg;
+    hol_on_next = hol_on_reg;
+    deadline_next = deadline_reg;
     end_next = end_reg;
     eep_next = eep_reg;
     head_next = head_reg;
@@ -134,7 +139,8 @@ module syw_tun_rx_lane #(
     case (state_reg)
       L_IDLE: begin
         if (head_load) begin
-          hol_next   = {`SYW_HOL_W{1'b0}};
+          hol_on_next = hol_enable;
+          deadline_next = hol_deadline;
           state_next = L_REQ;
         end
       end
@@ -142,11 +148,8 @@ module syw_tun_rx_lane #(
       L_REQ: begin
         if (out_grant) begin
           state_next = L_SEND;
-        end else if (hol_tick && cfg_hol_timeout != {`SYW_HOL_W{1'b0}}) begin
-          hol_next = hol_reg + 1'b1;
-          if (hol_next == cfg_hol_timeout) begin
-            state_next = L_LAST;
-          end
+        end else if (hol_tick && hol_on_reg && hol_next == deadline_reg) begin
+          state_next = L_LAST;
         end
       end
 
@@ -169,7 +172,8 @@ module syw_tun_rx_lane #(
           end_next   = 1'b0;
           state_next = L_IDLE;
           if (to_ahead) begin
-            hol_next = {`SYW_HOL_W{1'b0}};
+            hol_on_next = hol_enable;
+            deadline_next = hol_deadline;
             count_next = ahead_count_next;
             end_next = ahead_end_next;
             eep_next = ahead_eep_next;
@@ -192,7 +196,8 @@ module syw_tun_rx_lane #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= L_IDLE;
-      hol_reg <= {`SYW_HOL_W{1'b0}};
+      hol_on_reg <= 1'b0;
+      deadline_reg <= {`SYW_HOL_W{1'b0}};
       end_reg <= 1'b0;
       eep_reg <= 1'b0;
       head_reg <= {POS_W{1'b0}};
@@ -203,7 +208,8 @@ module syw_tun_rx_lane #(
       ahead_eep_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
-      hol_reg <= hol_next;
+      hol_on_reg <= hol_on_next;
+      deadline_reg <= deadline_next;
       end_reg <= end_next;
       eep_reg <= eep_next;
       head_reg <= head_next;
@@ -215,7 +221,7 @@ module syw_tun_rx_lane #(
     end
   end
 
-  // ring bytes, byte b from fill byte b mod 16
+  // ring bytes, byte b from fill byte b mod 8
   wire [DEPTH-1:0] ring_enable;
   generate
     if (DEPTH == 16) begin : g_fold
@@ -229,7 +235,7 @@ module syw_tun_rx_lane #(
   always @(posedge clk) begin
     for (b = 0; b < DEPTH; b = b + 1) begin
       if (filled && ring_enable[b]) begin
-        ring_reg[8*b+:8] <= fill_data[8*(b%16)+:8];
+        ring_reg[8*b+:8] <= fill_data[8*(b%8)+:8];
       end
     end
   end

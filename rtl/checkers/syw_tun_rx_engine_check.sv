@@ -1,6 +1,5 @@
 module syw_tun_rx_engine_check #(
-    parameter N_LINKS    = 24,
-    parameter FAST_CHUNK = 16
+    parameter N_LINKS = 24
 ) (
     input wire clk,
     input wire design_rst_n,
@@ -19,7 +18,6 @@ module syw_tun_rx_engine_check #(
     input wire s3_head,
     input wire [2:0] visit_state,
     input wire [5:0] visit_room,
-    input wire visit_fast,
     input wire visit_walk,
     input wire visit_data,
     input wire crossing,
@@ -27,7 +25,7 @@ module syw_tun_rx_engine_check #(
     input wire current_done,
     input wire [6:0] current_pos,
     input wire [6:0] current_count,
-    input wire [4:0] chunk,
+    input wire [3:0] chunk,
     input wire finish_now,
     input wire succ_read,
     input wire still_open,
@@ -104,17 +102,16 @@ module syw_tun_rx_engine_check #(
   // room sampled at the pick only grows, so a data visit always has room
   a_room_for_chunk :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s3_valid && !s3_head && visit_data && !current_done |-> {1'b0, visit_room} >= {2'd0, chunk});
+    s3_valid && !s3_head && visit_data && !current_done |-> visit_room >= {2'd0, chunk});
 
   a_chunk_size :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s3_valid && move |-> chunk != 5'd0 && chunk <= (visit_fast ? 5'(FAST_CHUNK) : 5'd8) &&
-      {2'd0, chunk} <= current_count - current_pos);
+    s3_valid && move |-> chunk != 4'd0 && chunk <= 4'd8 && {3'd0, chunk} <= current_count - current_pos);
 
   // chunks stay aligned, a deleted address byte is only the first of a cell
   a_chunk_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s3_valid && move |-> (visit_fast && FAST_CHUNK == 16 ? current_pos[3:1] == 3'd0 : current_pos[2:1] == 2'd0) &&
+    s3_valid && move |-> current_pos[2:1] == 2'd0 &&
       (!current_pos[0] || current_pos == 7'd1));
 
   a_one_release :
@@ -172,8 +169,7 @@ module syw_tun_rx_engine_check #(
 endmodule
 
 bind syw_tun_rx_engine syw_tun_rx_engine_check #(
-    .N_LINKS(N_LINKS),
-    .FAST_CHUNK(FAST_CHUNK)
+    .N_LINKS(N_LINKS)
 ) u_check (
     .clk(clk),
     .design_rst_n(rst_n),
@@ -192,7 +188,6 @@ bind syw_tun_rx_engine syw_tun_rx_engine_check #(
     .s3_head(s3_head_reg),
     .visit_state(visit_state),
     .visit_room(visit_room),
-    .visit_fast(visit_fast),
     .visit_walk(visit_walk),
     .visit_data(visit_data),
     .crossing(crossing),

@@ -17,7 +17,7 @@ module syw_tun_rx_lane_check #(
     input wire [4:0] tail,
     input wire head_load,
     input wire fill,
-    input wire [4:0] fill_count,
+    input wire [3:0] fill_count,
     input wire [DEPTH-1:0] ring_enable,
     input wire finish,
     input wire take_byte,
@@ -45,10 +45,10 @@ module syw_tun_rx_lane_check #(
 
   a_fill_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill && (loading || to_ahead) |-> {1'b0, count} + {1'b0, ahead_count} + {2'd0, fill_count} <= 7'(DEPTH));
+    fill && (loading || to_ahead) |-> {1'b0, count} + {1'b0, ahead_count} + {3'd0, fill_count} <= 7'(DEPTH));
 
   a_fill_size :
-  assert property (@(posedge clk) disable iff (!rst_n) fill |-> fill_count != 5'd0 && fill_count <= 5'd16);
+  assert property (@(posedge clk) disable iff (!rst_n) fill |-> fill_count != 4'd0 && fill_count <= 4'd8);
 
   // enables written out from the tail, independent of the engine's shifter
   logic [DEPTH-1:0] expected_enable;
