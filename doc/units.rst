@@ -275,48 +275,177 @@ which returns every cell the frame took. The cells of a rolled-back frame
 are still stored there, because the free cells and the frame's cells
 together never exceed 1,024.
 
-Each queue reader keeps the state of its packet and a ring of 16 bytes. It
-fetches at most 8 bytes at a time (a chunk) as soon as the ring has room for
-the chunk. Fetches run through the cell and go on into its successor once the
-successor's descriptor is in. The readers share the cell RAM and the descriptor RAM through
-two round-robin ports.
+Every queue has a lane (``syw_tun_rx_lane``) that holds the bytes ready for
+its output, and a single read engine (``syw_tun_rx_engine``) serves all 26
+lanes in turn. The engine keeps the read position of every queue (its
+context) in a register file of 32 words, one word per queue, and visits one
+queue at a time. A visit reads the context, decides from it and from the
+lane what to do, reads the descriptor RAM and the cell RAM, and writes the
+context back. It moves at most one chunk of 8 bytes, and a chunk never
+crosses an 8-byte boundary of the cell, so it is one 64-bit part of a cell
+word after a deleted address byte has been dropped.
 
-.. list-table:: Data port
+.. list-table:: Read context, one register file word per queue
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Content
+   * - ``cell``, ``count``, ``pos``
+     - 10, 7, 7
+     - current cell, its byte count and the next byte to move
+   * - ``end``, ``eep``
+     - 1, 1
+     - the current cell ends the packet, with EEP
+   * - ``next``, ``next_pkt``, ``src``
+     - 10, 10, 5
+     - successor cell, first cell of the next packet (from the head
+       descriptor) and the packet's source
+   * - ``succ_valid``, ``succ_count``, ``succ_end``, ``succ_eep``, ``succ_next``
+     - 1, 7, 1, 1, 10
+     - descriptor of the successor, once its checked read was accepted
+
+The context is 71 bits wide and is placed as two ``fakeregfile_32x46``
+macros at ASAP7. Besides the register file the engine keeps in flops, per
+queue, the head cell (the cell the lane's next packet starts in), a busy bit
+and a waiting bit. The head cells are loaded from the queue reserves when
+the state unit finishes its initialization. A word is read only for a
+queue whose lane has left idle, and the head visit that took the lane out of
+idle wrote that word.
+
+Visits
+~~~~~~
+
+A visit takes seven stages. All stages up to the RAM stage hold while a
+visit waits for the cell RAM, and the register file is then read again for
+the visit in *t* + 2, because the macros do not hold their output.
+
+.. list-table:: Visit pipeline
    :header-rows: 1
 
    * - Cycle
      - Action
    * - *t*
-     - A reader's fetch (word, chunk, byte count, ring position) is picked
-       into one of two read slots while a slot is free.
+     - One eligible queue is picked and marked busy. Queues 25 and 26 are
+       picked first, and the others round-robin.
    * - *t* + 1
-     - The older slot reads the cell RAM unless the writer writes in that
-       cycle, in which case it waits. The writer never waits.
+     - The register file is read.
    * - *t* + 2
-     - The chunk is selected from the word, a deleted address byte is
-       dropped, and the bytes are rotated to the reader's ring position.
+     - The context is registered.
    * - *t* + 3
-     - The reader writes the enabled ring bytes.
+     - The action is decided from the context and the lane's state, room
+       and ring position. A checked successor read is checked here against
+       the committed reassembly context of the packet's source.
+   * - *t* + 4
+     - The descriptor RAM and the cell RAM are read. The writer keeps the
+       cell RAM in every cycle it writes, and a visit that needs the cell
+       RAM in such a cycle waits to the next cycle without a write.
+   * - *t* + 5
+     - The descriptor and the word arrive. The new context is formed, and
+       the chunk is selected and rotated to the lane's ring position.
+   * - *t* + 6
+     - The context is written, the lane takes its command (head, chunk,
+       end) and the cell left behind is released to the free list.
 
-A descriptor request carries a release (the cell the reader has left), a read,
-or both. A read of a cell's successor is checked against the committed
-reassembly context of the packet's source. It is refused while the successor
-is still the reserve of an open packet, and the reader asks again. Granted
-requests are picked in cycle *t*, the check, the RAM read and the release to
-the free list happen in *t* + 1, and the descriptor reaches the reader in
-*t* + 2. A reader moves to the successor once every byte of its cell has been
-accepted and the successor's descriptor is in, and releases the cell it left
-with its next grant. After the end marker it releases the packet's last cell
-and waits for the next packet's first cell. A reader spilled by the
-head-of-line timeout does not fetch data. It walks and releases the cells of
-the packet by descriptor.
+The queue is free again in *t* + 6, so its next visit reads the context
+written in that cycle. A queue whose lane takes a head or an end in *t* + 6
+waits one more cycle, because the lane shows the change only in *t* + 7.
+The lane counts a chunk arriving in *t* + 6 in its room at once.
 
-The writer writes the cell RAM at most *n*/2 + 1 times in any *n* cycles,
-because a write takes at least one 32-bit item and every record has a header
-item that writes nothing. With two slots and 25 other readers ahead of it, a
-fetch therefore issues within 58 cycles of its request and is in the ring 3
-cycles later. A reader asks for the next chunk
-while it still holds at least 8 bytes, which last 85 cycles at 400 Mbit/s.
-A transmitter can fall idle only where the cells are shorter than the fetch
-and descriptor latency, which is the case for cells of fewer than about 11
-bytes, for example a packet sent as many 1-byte segments.
+.. list-table:: Eligibility and action
+   :header-rows: 1
+
+   * - Lane
+     - Eligible when
+     - Visit
+   * - idle, or sending a packet whose end is in the ring, with no next
+       packet loaded
+     - the head cell differs from the committed reserve of the queue
+     - Head: an unchecked descriptor read of the head cell and a read of
+       its first word. The first chunk starts after a deleted address byte.
+       The lane takes the head (and for queue 26 the route) with the chunk,
+       and with the end if the packet ends in that chunk.
+   * - request, last request cycle or sending, packet end not yet taken
+     - the ring has room for 8 bytes and the queue is not waiting
+     - Data: a cell whose bytes have all been moved is left for its
+       successor once the successor's descriptor is in, and the first chunk
+       of the successor moves in the same visit. A chunk is moved while the
+       cell has bytes left. The successor's descriptor is read, checked,
+       while it is not in and the cell does not end the packet. The end
+       goes to the lane with the last byte of the packet, or alone for a
+       cell without bytes left.
+   * - discard (spilled)
+     - the queue is not waiting
+     - Walk: as a data visit without bytes and without the end marker.
+       The walk ignores the byte position.
+
+A checked read is refused while its cell is still the reserve of an open
+packet of the packet's source. A visit that is refused and has nothing
+else to do sets the queue's waiting bit, and the next commit of the state
+unit clears every waiting bit. A refusal seen in the cycle of a commit sets
+no waiting bit, because the commit may have accepted the cell. A cell is
+released only when the visit leaves it for its committed successor or
+after the packet's end, and the head cell then becomes the packet's
+``next_pkt``. An empty queue keeps its last cell as its reserve.
+
+Lanes
+~~~~~
+
+A lane holds a ring of 16 bytes (queues 1 to 24) or 32 bytes (queues 25
+and 26, which run at one byte a cycle). Chunk bytes are written at the ring
+position after the bytes held. Once the packet being sent has its end in
+the ring, the next packet's head and chunks are loaded behind it, and the
+lane requests the next packet in the cycle after the end marker is taken.
+
+.. list-table:: Lane states
+   :header-rows: 1
+
+   * - State
+     - Behavior
+   * - Idle
+     - No packet is loaded.
+   * - Request
+     - The request is presented and the head-of-line timer runs.
+   * - Last
+     - The timer has run out. A grant of the previous cycle's request still
+       wins, otherwise the timeout is counted and the ring emptied. The lane
+       goes to discard, or to idle if the packet's end was already read.
+   * - Send
+     - The ring bytes are shown, then the end marker once the ring holds no
+       byte of the packet and its end is in.
+   * - Discard
+     - Nothing is shown while the engine walks and releases the packet's
+       cells. The end from the engine returns the lane to idle.
+
+The head-of-line timer of every lane counts in one shared step count of the
+unit. A lane entering request keeps the step count at which its timeout
+falls, computed once for all lanes from ``HOL``, and compares it with the
+shared count at every step.
+
+Sizing
+~~~~~~
+
+One visit can start every cycle. A link drains a byte every 10.6 cycles at
+400 Mbit/s, so a link needs a data visit every 85 cycles: 24 links take
+0.28 visits a cycle. Queues 25 and 26 at one byte a cycle take 0.125 each,
+0.25 together. A packet adds one head visit, and the end travels with the
+last chunk, so 64-byte packets add 0.035 a cycle for the links and 0.03
+for queues 25 and 26. Crossings to a successor move data and add nothing.
+The total of about 0.6 visits a cycle leaves room for cells shorter than
+8 bytes and for held visits.
+
+A visit waits for the writer for at most two cycles, because the writer
+never writes the cell RAM in three cycles in a row, and it writes at most
+*n*/2 + 1 times in any *n* cycles. A queue's visits are at least 6 cycles
+apart, so one queue can take 8 bytes every 6 cycles (1.3 bytes a cycle).
+Queues 25 and 26 are picked first and wait at most one pick for each other,
+so their chunk is in the ring within about 10 cycles of their request,
+against 24 cycles that their ring lasts at one byte a cycle. The two queues
+take at most one third of the picks. A link is eligible while it still
+holds 8 bytes, which last 85 cycles. Even with every other cycle held by
+the writer it gets a turn behind the other 23 links within about 70
+cycles, and its chunk is in the ring 6 cycles later.
+
+A transmitter can fall idle only where the cells are much shorter than a
+chunk, for example a packet sent as many 1-byte segments, because every
+cell takes at least one visit.
