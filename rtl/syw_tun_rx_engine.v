@@ -280,7 +280,9 @@ module syw_tun_rx_engine #(
   wire lost = active_valid && active[I_MOVE] && data_busy;
   wire issue = active_valid && !lost;
 
-  assign desc_ren = issue && active[I_DESC];
+  // The descriptor read has no side effect, so it is not held back with a
+  // lost cell read, which keeps the writer's enable off the descriptor RAM.
+  assign desc_ren = active_valid && active[I_DESC];
   assign desc_raddr = active[I_DESC_CELL+:CW];
   assign data_read = issue && active[I_MOVE];
   assign data_raddr = active[I_WORD+:CW+1];

@@ -3,6 +3,7 @@ module syw_tun_rx_engine_check #(
 ) (
     input wire clk,
     input wire design_rst_n,
+    input wire init_done,
     input wire pick_any,
     input wire [N_LINKS+1:0] pick_grant,
     input wire [N_LINKS+1:0] busy,
@@ -135,6 +136,9 @@ module syw_tun_rx_engine_check #(
   a_retry_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) stall && lost |=> !lost);
 
+  a_nothing_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !pick_any && !release_valid && busy == '0);
+
   a_release_in_visit :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> s6_valid);
 
@@ -173,6 +177,7 @@ bind syw_tun_rx_engine syw_tun_rx_engine_check #(
 ) u_check (
     .clk(clk),
     .design_rst_n(rst_n),
+    .init_done(init_done),
     .pick_any(pick_any),
     .pick_grant(pick_grant),
     .busy(busy_reg),
