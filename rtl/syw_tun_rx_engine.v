@@ -445,9 +445,9 @@ module syw_tun_rx_engine #(
         s3_ctx_reg <= ctx_rdata;
       end
       s4_item_reg <= decided;
-      if (lost) begin
-        retry_item_reg <= s4_item_reg;
-      end
+
+      // copied in every cycle so that the writer's enable reaches only the valid bit
+      retry_item_reg <= s4_item_reg;
     end
 
     s5_item_reg <= active;
