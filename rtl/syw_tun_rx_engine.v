@@ -16,8 +16,8 @@ module syw_tun_rx_engine #(
 
     // lane status
     input wire [3*(N_LINKS+2)-1:0] lane_state,
-    input wire [    N_LINKS+1:0] lane_head_ready,
-    input wire [    N_LINKS+1:0] lane_hungry,
+    input wire [      N_LINKS+1:0] lane_head_ready,
+    input wire [      N_LINKS+1:0] lane_hungry,
     input wire [6*(N_LINKS+2)-1:0] lane_room,
     input wire [5*(N_LINKS+2)-1:0] lane_tail,
 
@@ -107,7 +107,7 @@ module syw_tun_rx_engine #(
   reg [N_Q-1:0] waiting_reg;
   reg [CW*N_Q-1:0] head_cell_reg;
 
-  // a lost cell ram read holds every stage before the ram for a cycle
+  // a lost cell ram read holds every stage before the ram until it is read
   reg retry_valid_reg;
   wire stall = retry_valid_reg;
 
@@ -282,9 +282,9 @@ module syw_tun_rx_engine #(
 
   // The descriptor read has no side effect, so it is not held back with a
   // lost cell read, which keeps the writer's enable off the descriptor RAM.
-  assign desc_ren = active_valid && active[I_DESC];
+  assign desc_ren   = active_valid && active[I_DESC];
   assign desc_raddr = active[I_DESC_CELL+:CW];
-  assign data_read = issue && active[I_MOVE];
+  assign data_read  = issue && active[I_MOVE];
   assign data_raddr = active[I_WORD+:CW+1];
 
   // result stage
@@ -436,11 +436,11 @@ module syw_tun_rx_engine #(
   always @(posedge clk) begin
     if (!stall) begin
       s1_queue_reg <= pick_index;
-      s1_head_reg <= pick_head;
+      s1_head_reg  <= pick_head;
       s2_queue_reg <= s1_queue_reg;
-      s2_head_reg <= s1_head_reg;
+      s2_head_reg  <= s1_head_reg;
       s3_queue_reg <= s2_queue_reg;
-      s3_head_reg <= s2_head_reg;
+      s3_head_reg  <= s2_head_reg;
       if (s2_valid_reg && !s2_head_reg) begin
         s3_ctx_reg <= ctx_rdata;
       end

@@ -9,15 +9,15 @@ module syw_tun_rx_lane #(
     input wire rst_n,
 
     // commands of the read engine
-    input wire                   head_load,
-    input wire [    N_LINKS+1:0] head_mask,
-    input wire                   head_multi,
-    input wire                   fill,
-    input wire [            3:0] fill_count,
-    input wire [           63:0] fill_data,
-    input wire [           31:0] fill_enable,
-    input wire                   finish,
-    input wire                   finish_eep,
+    input wire               head_load,
+    input wire [N_LINKS+1:0] head_mask,
+    input wire               head_multi,
+    input wire               fill,
+    input wire [        3:0] fill_count,
+    input wire [       63:0] fill_data,
+    input wire [       31:0] fill_enable,
+    input wire               finish,
+    input wire               finish_eep,
 
     // status for the engine
     output wire [2:0] state,

@@ -66,8 +66,9 @@ module syw_tun_rx_engine_check #(
   assert property (@(posedge clk) disable iff (!rst_n) busy == in_flight);
 
   a_pick_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0(pick_grant) && (pick_grant & busy) == '0 && pick_any == (pick_grant != '0));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      pick_grant
+  ) && (pick_grant & busy) == '0 && pick_any == (pick_grant != '0));
 
   generate
     for (genvar a = 0; a <= 5; a++) begin : g_stage
@@ -182,8 +183,12 @@ bind syw_tun_rx_engine syw_tun_rx_engine_check #(
     .pick_grant(pick_grant),
     .busy(busy_reg),
     .waiting(waiting_reg),
-    .stage_valid({s5_valid_reg, retry_valid_reg, s4_valid_reg, s3_valid_reg, s2_valid_reg, s1_valid_reg}),
-    .stage_queue({s5_queue, retry_item_reg[4:0], s4_item_reg[4:0], s3_queue_reg, s2_queue_reg, s1_queue_reg}),
+    .stage_valid({
+      s5_valid_reg, retry_valid_reg, s4_valid_reg, s3_valid_reg, s2_valid_reg, s1_valid_reg
+    }),
+    .stage_queue({
+      s5_queue, retry_item_reg[4:0], s4_item_reg[4:0], s3_queue_reg, s2_queue_reg, s1_queue_reg
+    }),
     .queue_res(queue_res),
     .ctx_ren(ctx_ren),
     .ctx_raddr(ctx_raddr),

@@ -87,7 +87,11 @@ module syw_tun_rx_lane_check #(
     if (ROUTED) begin : g_route
       a_route_from_head_load :
       assert property (@(posedge clk) disable iff (!rst_n)
-        !(state == L_IDLE && head_load) |=> $stable(out_mask) && $stable(out_multi));
+        !(state == L_IDLE && head_load) |=> $stable(
+          out_mask
+      ) && $stable(
+          out_multi
+      ));
     end else begin : g_no_route
       a_no_route :
       assert property (@(posedge clk) disable iff (!rst_n) out_mask == '0 && !out_multi);
