@@ -82,12 +82,14 @@ module syw_tun_rx_lane_check #(
   a_no_data_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) fill |-> (to_ahead ? !ahead_end : !end_pending));
 
-  // the route changes only when a head descriptor is loaded
+  // The route changes only when a head descriptor is loaded into an idle
+  // lane, or when the next packet, whose head was loaded behind the end,
+  // takes over after the end marker.
   generate
     if (ROUTED) begin : g_route
       a_route_from_head_load :
       assert property (@(posedge clk) disable iff (!rst_n)
-        !(state == L_IDLE && head_load) |=> $stable(
+        !(state == L_IDLE && head_load) && !(take_end && to_ahead) |=> $stable(
           out_mask
       ) && $stable(
           out_multi
