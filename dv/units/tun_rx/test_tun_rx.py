@@ -64,3 +64,18 @@ def test_tun_rx_rate():
         parameters={"N_LINKS": n_links},
         extra_env={"SYW_N_LINKS": str(n_links)},
     )
+
+
+# the full-size build runs only the cases whose fault needs 26 queues
+@pytest.mark.parametrize("n_links, cases", [(4, None), (24, ["frame_at_reset", "head_burst"])])
+def test_tun_rx_engine(n_links, cases):
+    run(
+        name=f"tun_rx_engine_n{n_links}",
+        toplevel="syw_tun_rx",
+        sources=SOURCES,
+        test_module="tb_tun_rx_engine",
+        test_dir=HERE,
+        parameters={"N_LINKS": n_links},
+        testcase=cases,
+        extra_env={"SYW_N_LINKS": str(n_links)},
+    )

@@ -1,0 +1,765 @@
+import os
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+from tb_tun_rx import Bench, payload
+from tunrx_model import (
+    CELL_BYTES,
+    CELLS,
+    EEP,
+    EV_EEP_END,
+    EV_GAP,
+    EV_SPILL,
+    EV_TIMEOUT,
+    Route,
+    data_record,
+    frame,
+)
+
+N_LINKS = int(os.environ.get("SYW_N_LINKS", "4"))
+N_Q = N_LINKS + 2
+LOCAL = N_LINKS + 1
+ROUTED = N_LINKS + 2
+CHAR_W = 9
+
+# 400 Mbit/s link at 425 MHz, ten bits a data character and four an end marker
+DATA_CYCLES = 425.0 * 10 / 400.0
+END_CYCLES = 425.0 * 4 / 400.0
+
+# at most 8 + n / 2.72 MAC beats in any n cycles
+MAC_BEAT_CYCLES = 2.72
+MAC_BURST = 8
+
+# A fetch issues within 58 cycles of its request and is in the ring 3 cycles
+# later, and a reader asks while it still holds 8 characters. A ready sink
+# therefore waits at most 53 cycles away from a cell start, and a reader moves
+# at least 8 characters per 61 cycles.
+FETCH_CYCLES = 58 + 3
+FETCH_GAP = FETCH_CYCLES - 8
+FETCH_FLOOR = 8 / FETCH_CYCLES
+
+# logical addresses
+KEPT_BASE = 32
+DELETED_BASE = 64
+GROUP_KEPT, GROUP_DELETED = 120, 121
+
+
+def route_table():
+    table = {}
+    for port in range(1, LOCAL + 1):
+        table[KEPT_BASE + port - 1] = Route(1 << (port - 1))
+        table[DELETED_BASE + port - 1] = Route(1 << (port - 1), delete=True)
+    table[GROUP_KEPT] = Route(0b11)
+    table[GROUP_DELETED] = Route(0b1100, delete=True)
+    return table
+
+
+def address_of(queue, deleted):
+    if queue == ROUTED:
+        return GROUP_DELETED if deleted else GROUP_KEPT
+    return queue if deleted else KEPT_BASE + queue - 1
+
+
+def cell_starts(lengths, skip):
+    """Indices of the delivered characters that open a cell."""
+    starts = set()
+    offset = 0
+    for n in lengths:
+        for k in range(max(1, (n + CELL_BYTES - 1) // CELL_BYTES)):
+            starts.add(max(0, offset + CELL_BYTES * k - skip))
+        offset += n
+    return starts
+
+
+def segment_records(source, data, lengths, eep=False):
+    records = []
+    offset = 0
+    for index, n in enumerate(lengths):
+        last = index == len(lengths) - 1
+        records.append(data_record(source, index == 0, last, data[offset : offset + n], eep=eep and last))
+        offset += n
+    return records
+
+
+def cut(length, size=256):
+    return [min(size, length - i) for i in range(0, length, size)] or [0]
+
+
+class Lane:
+    def __init__(self, queue):
+        self.queue = queue
+        self.paced = False
+        self.next_time = 0.0
+        self.ready = 0
+        self.owned = False
+        self.offer = None
+        self.grant_at = None
+        self.free_from = 0
+        self.requesting = False
+        self.request_start = None
+        self.request_cycles = []
+        self.chars = []
+        self.packet = None
+        self.packets = []
+
+    def sink_ready(self, cycle):
+        if not self.paced:
+            return 1
+        return int(cycle >= self.next_time)
+
+
+class EngineBench(Bench):
+    """Deterministic lanes, a MAC that keeps the beat contract and per-cycle records."""
+
+    def __init__(self, dut, hol=1024, limits=None, seed=1):
+        super().__init__(dut, table=route_table(), limits=limits, hol=hol, seed=seed, fast=True)
+        self.lanes = {q: Lane(q) for q in range(1, N_Q + 1)}
+        self.queue_frames = deque()
+        self.beats = deque()
+        self.beat = None
+        self.tokens = float(MAC_BURST)
+        self.interval = 1
+        self.last_beat = -100
+        self.frame_ends = []
+        self.first_accept = None
+        self.frames_queued = 0
+        self.beat_cycles = []
+        self.lookups = deque()
+        self.timeouts = []
+        self.task = None
+
+    # reset and the cycle loop
+    async def start(self, clock=True):
+        dut = self.dut
+        if clock:
+            cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+        dut.rst_n.value = 0
+        dut.s_mac_tvalid.value = 0
+        dut.s_mac_tdata.value = 0
+        dut.s_mac_tkeep.value = 0
+        dut.s_mac_tlast.value = 0
+        dut.s_mac_tuser.value = 0
+        dut.cfg_tunnel_en.value = 1
+        dut.cfg_mac_local.value = 0x020000000001
+        dut.cfg_vlan_en.value = 0
+        dut.cfg_vlan_vid.value = 0
+        dut.cfg_ethertype.value = 0x88B5
+        limit = 0
+        for q, value in enumerate(self.limits):
+            limit |= value << (11 * q)
+        dut.cfg_queue_limit.value = limit
+        dut.cfg_hol_timeout.value = self.hol
+        dut.cfg_allowed.value = self.allowed
+        dut.lookup_ready.value = 1
+        dut.resp_valid.value = 0
+        dut.resp_mask.value = 0
+        dut.resp_delete.value = 0
+        dut.resp_multi.value = 0
+        dut.resp_status.value = 0
+        dut.dir_grant.value = 0
+        dut.m_dir_ready.value = 0
+        dut.out_running.value = (1 << (N_LINKS + 1)) - 1
+        dut.grant.value = 0
+        dut.m_in_ready.value = 0
+        await ClockCycles(dut.clk, 5)
+        dut.rst_n.value = 1
+        self.task = cocotb.start_soon(self.loop())
+
+    def stop(self):
+        self.task.cancel()
+
+    async def loop(self):
+        # cycle 0 is the first cycle with rst_n high
+        while True:
+            self.drive_mac()
+            self.drive_lookup()
+            self.drive_lanes()
+            await ReadOnly()
+            self.sample()
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    # MAC stream
+    def send(self, raw, bad=False, at=0, pause=0, **kwargs):
+        """Queue a frame to start at cycle `at` at the earliest and `pause` cycles after the last beat
+        of the frame ahead; returns the frame's index in `frame_ends`."""
+        self.queue_frames.append((raw, bad, at, pause))
+        self.frames_queued += 1
+        self.model.receive(raw, bad=bad, **kwargs)
+        return self.frames_queued - 1
+
+    def idle(self):
+        return not self.queue_frames and not self.beats and self.beat is None
+
+    def drive_mac(self):
+        dut = self.dut
+        self.tokens = min(float(MAC_BURST), self.tokens + 1 / MAC_BEAT_CYCLES)
+        if self.beat is not None:
+            return
+        if not self.beats and self.queue_frames:
+            raw, bad, at, pause = self.queue_frames[0]
+            after = self.frame_ends[-1] + pause if self.frame_ends else 0
+            if self.cycle >= max(at, after):
+                self.queue_frames.popleft()
+                chunks = [raw[i : i + 8] for i in range(0, len(raw), 8)]
+                self.beats.extend((c, i == len(chunks) - 1, bad) for i, c in enumerate(chunks))
+        if self.beats and self.tokens >= 1 and self.cycle - self.last_beat >= self.interval:
+            self.beat = self.beats.popleft()
+            chunk, last, bad = self.beat
+            dut.s_mac_tdata.value = int.from_bytes(chunk.ljust(8, b"\0"), "little")
+            dut.s_mac_tkeep.value = (1 << len(chunk)) - 1
+            dut.s_mac_tlast.value = int(last)
+            dut.s_mac_tuser.value = int(last and bad)
+            dut.s_mac_tvalid.value = 1
+        else:
+            dut.s_mac_tvalid.value = 0
+            dut.s_mac_tlast.value = 0
+            dut.s_mac_tuser.value = 0
+
+    def drive_lookup(self):
+        dut = self.dut
+        if self.lookups and self.lookups[0][0] <= self.cycle:
+            _, address = self.lookups.popleft()
+            entry = self.table.get(address)
+            status, mask, delete, multi = 1, 0, 0, 0
+            if entry is not None:
+                status, mask, delete, multi = 0, entry.mask, int(entry.delete), int(entry.multi)
+            dut.resp_valid.value = 1
+            dut.resp_status.value = status
+            dut.resp_mask.value = mask
+            dut.resp_delete.value = delete
+            dut.resp_multi.value = multi
+        else:
+            dut.resp_valid.value = 0
+
+    def drive_lanes(self):
+        dut = self.dut
+        grants = 0
+        ready = 0
+        for q in range(1, N_Q):
+            lane = self.lanes[q]
+            lane.ready = lane.sink_ready(self.cycle)
+            ready |= lane.ready << (q - 1)
+            if lane.grant_at == self.cycle:
+                grants |= 1 << (q - 1)
+        dut.dir_grant.value = grants
+        dut.m_dir_ready.value = ready
+        lane = self.lanes[ROUTED]
+        lane.ready = lane.sink_ready(self.cycle)
+        dut.m_in_ready.value = lane.ready
+        dut.grant.value = int(lane.grant_at == self.cycle)
+
+    def sample(self):
+        dut = self.dut
+        cycle = self.cycle
+        tready = int(dut.s_mac_tready.value)
+        if cycle >= 1:
+            assert tready == 1, f"cycle {cycle}: s_mac_tready low out of reset"
+        if self.beat is not None and tready:
+            if self.first_accept is None:
+                self.first_accept = cycle
+            self.tokens -= 1
+            self.last_beat = cycle
+            self.beat_cycles.append(cycle)
+            if self.beat[1]:
+                self.frame_ends.append(cycle)
+            self.beat = None
+        if int(dut.lookup_valid.value):
+            self.lookups.append((cycle + 2, int(dut.lookup_addr.value)))
+        evt = int(dut.evt.value)
+        for i in range(10):
+            if evt >> i & 1:
+                self.events[i] += 1
+        if evt >> EV_TIMEOUT & 1:
+            self.timeouts.append(cycle)
+        req = int(dut.dir_req_valid.value)
+        valid = int(dut.m_dir_valid.value)
+        data = int(dut.m_dir_data.value)
+        for q in range(1, N_Q):
+            self.step(self.lanes[q], req >> (q - 1) & 1, valid >> (q - 1) & 1, data >> (CHAR_W * (q - 1)) & 0x1FF)
+        route = (int(dut.req_mask.value), int(dut.req_multi.value))
+        self.step(self.lanes[ROUTED], int(dut.req_valid.value), int(dut.m_in_valid.value), int(dut.m_in_data.value), route)
+
+    def step(self, lane, req, valid, char, route=None):
+        cycle = self.cycle
+        q = lane.queue
+        if lane.grant_at == cycle:
+            lane.owned = True
+            lane.grant_at = None
+            lane.packet = {"grant": cycle, "request": lane.request_start, "cycles": [], "idle_start": 0, "idle_body": 0}
+
+        # request time for the head-of-line timer
+        if not lane.owned and req and not lane.requesting:
+            lane.request_start = cycle
+        if lane.requesting and (not req or lane.owned):
+            lane.request_cycles.append((lane.request_start, cycle))
+        lane.requesting = bool(req) and not lane.owned and lane.grant_at is None
+
+        # offer, keep and grant as the crossbar does
+        if not lane.owned:
+            assert not valid, f"cycle {cycle}: lane {q} valid without a grant"
+            if q in self.hold or lane.grant_at is not None or cycle < lane.free_from:
+                lane.offer = None
+                return
+            if lane.offer == cycle - 1:
+                lane.offer = None
+                if req:
+                    lane.grant_at = cycle + 1
+                    if route is not None:
+                        self.masks.append(route)
+            elif req:
+                if route is not None and route[1]:
+                    lane.grant_at = cycle + 1
+                    self.masks.append(route)
+                else:
+                    lane.offer = cycle
+            return
+
+        packet = lane.packet
+        if valid and lane.ready:
+            packet["cycles"].append(cycle)
+            base = lane.next_time if cycle - lane.next_time < 1 else float(cycle)
+            if char & 0x100:
+                packet["end"] = cycle
+                self.out[q].append((bytes(lane.chars), char))
+                lane.packets.append(packet)
+                lane.chars = []
+                lane.owned = False
+                lane.free_from = cycle + 1
+                lane.next_time = base + END_CYCLES
+            else:
+                lane.chars.append(char)
+                lane.next_time = base + DATA_CYCLES
+        elif lane.ready and cycle > packet["grant"]:
+            if lane.chars:
+                packet["idle_body"] += 1
+            else:
+                packet["idle_start"] += 1
+
+    # waiting
+    async def cycles(self, n):
+        await ClockCycles(self.dut.clk, n)
+
+    def delivered(self, queues=None):
+        if queues is None:
+            queues = range(1, N_Q + 1)
+        return all(len(self.out[q]) >= len(self.model.delivered(q)) for q in queues)
+
+    async def settle(self, limit=100000, queues=None, tail=40):
+        """Wait until the MAC is idle and every expected packet has left."""
+        waited = 0
+        while not (self.idle() and self.delivered(queues)) and waited < limit:
+            await self.cycles(10)
+            waited += 10
+        await self.cycles(tail)
+
+    async def until(self, condition, limit, what):
+        waited = 0
+        while not condition():
+            assert waited < limit, f"cycle {self.cycle}: no {what} within {limit} cycles"
+            await self.cycles(1)
+            waited += 1
+
+    def check_idle(self, what):
+        free = int(self.dut.free_cells.value)
+        assert free == CELLS - N_Q, f"{what}: {free} free cells on an idle receiver, expected {CELLS - N_Q}"
+        for q, lane in self.lanes.items():
+            assert not lane.owned and not lane.requesting, f"{what}: lane {q} still busy with no packet queued"
+
+    def check_masks(self):
+        routed = [(p["mask"], int(p["multi"])) for p in self.model.queues[ROUTED] if p["end"] is not None]
+        assert self.masks == routed[: len(self.masks)], "input 26 request masks differ from the model's routes"
+
+    def forget(self, queue):
+        """Take the spilled packet, the next one the lane has not sent, from the model."""
+        return self.model.queues[queue].pop(len(self.out[queue]))
+
+
+def gaps(cycles, starts=()):
+    """Longest wait between characters away from cell starts and at them."""
+    inside = 0
+    at_start = 0
+    for index in range(1, len(cycles)):
+        wait = cycles[index] - cycles[index - 1] - 1
+        if index in starts:
+            at_start = max(at_start, wait)
+        else:
+            inside = max(inside, wait)
+    return inside, at_start
+
+
+SIZES = (1, 7, 8, 9, 15, 16, 17, 31, 32, 33, 63, 64, 65, 130)
+
+
+@cocotb.test()
+async def back_to_back_visits(dut):
+    """One queue busy at a time, read as fast as its sink allows: packets of every size around the
+    chunk, word and cell, with and without a deleted address byte, alone and with a committed
+    packet behind."""
+    bench = EngineBench(dut)
+    await bench.start()
+    log = dut._log
+    rng = bench.rng
+    seq = 0
+    source = 0
+    for queue in (1, LOCAL, ROUTED):
+        figures = []
+        for size in SIZES:
+            for deleted in (False, True):
+                address = address_of(queue, deleted)
+                source = source % LOCAL + 1
+                first = payload(rng, address, size)
+                bench.send(frame(seq, [data_record(source, True, True, first)]))
+                seq += 1
+                await bench.settle()
+                bench.check()
+                bench.check_idle(f"queue {queue}, {size} bytes alone")
+                alone = bench.lanes[queue].packets[-1]
+
+                second = payload(rng, address, size)
+                bench.send(frame(seq, [data_record(source, True, True, first), data_record(LOCAL - source + 1, True, True, second)]))
+                seq += 1
+                await bench.settle()
+                bench.check()
+                bench.check_idle(f"queue {queue}, {size} bytes with a packet behind")
+                pair = bench.lanes[queue].packets[-2:]
+                turn = pair[1]["cycles"][0] - pair[0]["end"]
+                chars = size - int(deleted) + 1
+                figures.append(f"{size}{'d' if deleted else ''}:{alone['end'] - alone['grant']}/{turn}/{chars / (pair[1]['end'] - pair[0]['grant'] + 1) * 2:.2f}")
+        log.info("queue %d, size[d = deleted]:grant to end marker/end marker to next character/characters a cycle for two packets: %s", queue, " ".join(figures))
+    bench.check_masks()
+
+
+async def spill(bench, queue, hol):
+    """Wait for the head-of-line timeout of the held queue and check when it came."""
+    lane = bench.lanes[queue]
+    count = len(bench.timeouts)
+    await bench.until(lambda: len(bench.timeouts) > count, hol * 64 + 200, f"timeout on queue {queue}")
+    await bench.until(lambda: lane.request_cycles and not lane.requesting, 10, f"request drop on queue {queue}")
+    start, end = lane.request_cycles[-1]
+    held = end - start
+    assert (hol - 1) * 64 <= held <= hol * 64, f"queue {queue}: request held {held} cycles before the spill, HOL {hol}"
+    return held
+
+
+@cocotb.test()
+async def spill_then_idle(dut):
+    """A packet spilled by the head-of-line timeout as the queue's last packet, then an idle queue and
+    a new packet; also spilled packets of several cells, with an open tail and with a packet behind."""
+    hol = 2
+    bench = EngineBench(dut, hol=hol)
+    await bench.start()
+    log = dut._log
+    rng = bench.rng
+    seq = 0
+    spilled = 0
+    held = []
+    for queue in (2, LOCAL, ROUTED):
+        address = address_of(queue, False)
+        source = queue % LOCAL + 1
+
+        # one and five cells, last in the queue
+        for size in (20, 300):
+            bench.hold.add(queue)
+            bench.send(frame(seq, segment_records(source, payload(rng, address, size), cut(size))))
+            seq += 1
+            held.append(await spill(bench, queue, hol))
+            bench.forget(queue)
+            spilled += 1
+            await bench.cycles(1000)
+            bench.check_idle(f"queue {queue}, {size}-byte packet spilled")
+            bench.hold.discard(queue)
+            bench.send(frame(seq, [data_record(source, True, True, payload(rng, address, 40))]))
+            seq += 1
+            await bench.settle()
+            bench.check()
+            bench.check_idle(f"queue {queue}, packet after the spill")
+
+        # spilled while its tail is still to come
+        bench.hold.add(queue)
+        data = payload(rng, address, 400)
+        records = segment_records(source, data, [100, 200, 100])
+        bench.send(frame(seq, records[:1]))
+        seq += 1
+        held.append(await spill(bench, queue, hol))
+        bench.forget(queue)
+        spilled += 1
+        bench.hold.discard(queue)
+        await bench.cycles(300)
+        bench.send(frame(seq, records[1:2]))
+        bench.send(frame(seq + 1, records[2:]))
+        seq += 2
+        await bench.settle()
+        await bench.cycles(500)
+        bench.check()
+        bench.check_idle(f"queue {queue}, spilled packet with an open tail")
+        bench.send(frame(seq, [data_record(source, True, True, payload(rng, address, 70))]))
+        seq += 1
+        await bench.settle()
+        bench.check()
+        bench.check_idle(f"queue {queue}, packet after the open spill")
+
+        # spilled with a committed packet behind
+        bench.hold.add(queue)
+        bench.send(frame(seq, [data_record(source, True, True, payload(rng, address, 90)), data_record(source, True, True, payload(rng, address, 33))]))
+        seq += 1
+        held.append(await spill(bench, queue, hol))
+        bench.forget(queue)
+        spilled += 1
+        bench.hold.discard(queue)
+        await bench.settle()
+        bench.check()
+        bench.check_idle(f"queue {queue}, packet behind a spill")
+
+    assert bench.events[EV_TIMEOUT] == spilled, f"{bench.events[EV_TIMEOUT]} timeouts counted, {spilled} packets spilled"
+    assert bench.events[EV_SPILL] == 0
+    bench.check_masks()
+    log.info("spill_then_idle: %d packets spilled, requests held %s cycles (HOL %d)", spilled, held, hol)
+
+
+def reset_groups():
+    """Queues of the first frame after each reset, input 26 in every group."""
+    others = list(range(1, LOCAL + 1))
+    return [others[i : i + 4] + [ROUTED] for i in range(0, len(others), 4)]
+
+
+@cocotb.test()
+async def frame_at_reset(dut):
+    """Frames offered from the first cycle after reset: a frame of one beat burst with packets for five
+    queues, input 26 among them, then a frame with a packet for every queue. The reset comes from idle
+    or with packets in flight."""
+    log = dut._log
+    bench = None
+    figures = []
+    rounds = [(group, offset, False) for group in reset_groups() for offset in (0, 3)]
+    rounds += [(reset_groups()[0], 0, True), (reset_groups()[-1], 1, True)]
+    for round_index, (group, offset, busy) in enumerate(rounds):
+        if bench is not None:
+            if busy:
+                # packets in flight at the reset
+                for q in range(1, N_LINKS + 1):
+                    bench.lanes[q].paced = True
+                source = 0
+                records = []
+                for q in range(1, N_Q + 1):
+                    source = source % LOCAL + 1
+                    records.append(data_record(source, True, True, payload(bench.rng, address_of(q, q % 2 == 0), 48)))
+                ends = len(bench.frame_ends)
+                bench.send(frame(bench.seq, records))
+                await bench.until(lambda: len(bench.frame_ends) > ends, 2000, "frame before the reset")
+                await bench.cycles(150)
+                assert any(lane.chars for lane in bench.lanes.values()), "no packet in flight at the reset"
+            bench.stop()
+        bench = EngineBench(dut, seed=round_index + 1)
+        await bench.start(clock=round_index == 0)
+        rng = bench.rng
+
+        # five records of up to 4 bytes fill the 8 beats the MAC may burst
+        records = []
+        for index, q in enumerate(group):
+            records.append(data_record(index + 1, True, True, payload(rng, address_of(q, index % 2 == 0), 1 + (index + round_index) % 4)))
+        raw = frame(0, records)
+        assert len(raw) <= 8 * MAC_BURST
+        bench.send(raw, at=offset)
+        source = 0
+        records = []
+        for q in range(1, N_Q + 1):
+            source = source % LOCAL + 1
+            records.append(data_record(source, True, True, payload(rng, address_of(q, q % 2 == 1), 13)))
+        bench.send(frame(1, records))
+        bench.seq = 2
+        await bench.settle()
+        bench.check()
+        bench.check_idle(f"round {round_index}")
+        bench.check_masks()
+        last = max(p["end"] for q in range(1, N_Q + 1) for p in bench.lanes[q].packets)
+        figures.append(
+            f"queues {','.join(map(str, group))} at {offset}{' after traffic' if busy else ''}: first beat {bench.first_accept}, "
+            f"last beats {bench.frame_ends[0]} and {bench.frame_ends[1]}, last end marker {last}"
+        )
+    log.info("frame_at_reset, cycle 0 is the first with rst_n high: %s", "; ".join(figures))
+
+
+@cocotb.test()
+async def writer_phase(dut):
+    """One lane read while minimum records for a held queue reach the MAC at fixed intervals, so the
+    writer takes the cell RAM periodically."""
+    log = dut._log
+    held = 1
+    limits = [256] * N_Q
+    limits[held - 1] = 1000
+    bench = EngineBench(dut, limits=limits)
+    await bench.start()
+    rng = bench.rng
+    seq = 0
+    results = []
+    for queue, size, window in ((ROUTED, 1000, 600), (2, 400, 1500)):
+        lane = bench.lanes[queue]
+        lane.paced = queue <= N_LINKS
+        source = 2
+        for interval in (2, 3, 4, 5, 6):
+            bench.hold.update({queue, held})
+            data = payload(rng, address_of(queue, False), size)
+            lengths = cut(size, 250)
+            bench.send(frame(seq, segment_records(source, data, lengths)))
+            seq += 1
+            await bench.settle(tail=300, queues=[])
+
+            # minimum records at one beat per interval, and the lane let go
+            count = (window + 400) // interval + 16
+            records = [data_record(1, True, True, bytes([held, 1, 2, 3])) for _ in range(count)]
+            for start in range(0, count, 180):
+                bench.send(frame(seq, records[start : start + 180]))
+                seq += 1
+            bench.interval = interval
+            bench.hold.discard(queue)
+            await bench.until(lambda: lane.owned and lane.chars, 2000, f"first character on lane {queue}")
+            opened = bench.cycle + 50
+            await bench.until(lambda: bench.cycle >= opened + window, window + 100, "window end")
+            packet = lane.packet
+            moved = sum(1 for c in packet["cycles"] if opened <= c < opened + window)
+            beats = sum(1 for c in bench.beat_cycles if opened <= c < opened + window)
+            inside = [c for c in packet["cycles"] if opened <= c < opened + window]
+            longest, _ = gaps(inside)
+            idle = packet["idle_body"]
+            mac_busy = not bench.idle()
+            await bench.settle(queues=[queue])
+            bench.interval = 1
+            bench.hold.discard(held)
+            await bench.settle()
+            bench.check()
+            bench.check_idle(f"lane {queue}, interval {interval}")
+            results.append(f"lane {queue}, beat every {interval}: {moved / window:.3f} a cycle, longest wait {longest}, {beats} beats in the window")
+            assert mac_busy, f"lane {queue}, interval {interval}: records ran out before the window ended"
+            if lane.paced:
+                assert idle == 0, f"lane {queue}, records every {interval} cycles: sink ready without a character {idle} times inside the packet"
+            else:
+                assert moved / window >= FETCH_FLOOR, (
+                    f"lane {queue}, records every {interval} cycles: {moved} characters in {window} cycles, floor {FETCH_FLOOR:.3f} a cycle"
+                )
+        lane.paced = False
+    log.info("writer_phase, characters a cycle in the window: %s", "; ".join(results))
+    bench.check_masks()
+
+
+def random_cut(rng, length):
+    lengths = []
+    while length:
+        n = min(length, rng.choice([1, 3, 8, 64, 65, 100, 256, rng.randrange(1, 257)]))
+        lengths.append(n)
+        length -= n
+    return lengths
+
+
+@cocotb.test()
+async def refused_then_commit(dut):
+    """Long packets of several sources cut into segments across frames, read in cut-through on lanes
+    25, 26 and a link, with the next commit at every cycle offset from the lane catching up; then open
+    packets ended by a sequence gap."""
+    log = dut._log
+    bench = EngineBench(dut)
+    await bench.start()
+    rng = bench.rng
+    queues = {LOCAL: 1, ROUTED: 2, 2: 3}
+    seq = 0
+    index = 0
+    early = {q: 0 for q in queues}
+    for deleted in (False, True):
+        pending = {}
+        last_frame = {}
+        for q, source in queues.items():
+            data = payload(rng, address_of(q, deleted), rng.randrange(900, 1500))
+            pending[q] = deque(segment_records(source, data, random_cut(rng, len(data))))
+        first_packet = {q: len(bench.model.queues[q]) for q in queues}
+        while any(pending.values()):
+            order = list(queues)
+            rng.shuffle(order)
+            records = []
+            for q in order:
+                if pending[q]:
+                    records.append(pending[q].popleft())
+                    if not pending[q]:
+                        last_frame[q] = bench.frames_queued
+            pause = index % 13 + (150 if index % 3 else 0)
+            bench.send(frame(seq, records), pause=pause)
+            seq += 1
+            index += 1
+        await bench.settle()
+        bench.check()
+        bench.check_idle(f"interleaved segments, deleted address {deleted}")
+        for q in queues:
+            packet = bench.lanes[q].packets[first_packet[q]]
+            commit = bench.frame_ends[last_frame[q]]
+            early[q] += sum(1 for c in packet["cycles"] if c < commit)
+
+    # open packets ended by a lost frame
+    ended = []
+    for pause in (0, 600):
+        for q, source in queues.items():
+            data = payload(rng, address_of(q, False), 200)
+            bench.send(frame(seq, segment_records(source, data, [120, 80])[:1]))
+            ended.append((q, len(bench.model.queues[q]) - 1))
+            seq += 1
+        for q, source in queues.items():
+            bench.send(frame(seq, [data_record(source, False, False, bytes(range(80)))]), pause=pause)
+            seq += 1
+        bench.send(frame(seq + 1, [data_record(source, True, True, payload(rng, address_of(q, True), 30)) for q, source in queues.items()]), pause=pause)
+        seq += 2
+        await bench.settle()
+        bench.check()
+        bench.check_idle(f"sequence gap after a pause of {pause}")
+    for q, i in ended:
+        assert bench.out[q][i][1] == EEP, f"queue {q} packet {i}: ended by the gap without EEP"
+    assert bench.events[EV_GAP] == 2 and bench.events[EV_EEP_END] == 2 * len(queues)
+    bench.check_masks()
+    log.info("refused_then_commit: characters sent before the last segment's frame ended, per queue: %s", early)
+
+
+@cocotb.test()
+async def head_burst(dut):
+    """Queue 25 streams a long packet at one character a cycle while frames commit a first segment for
+    every link."""
+    log = dut._log
+    bench = EngineBench(dut)
+    await bench.start()
+    rng = bench.rng
+    for q in range(1, N_LINKS + 1):
+        bench.lanes[q].paced = True
+    lane = bench.lanes[LOCAL]
+    seq = 0
+    figures = []
+    for size in (1400, 1000):
+        lengths = cut(size)
+        bench.hold.add(LOCAL)
+        bench.send(frame(seq, segment_records(1, payload(rng, LOCAL, size), lengths)))
+        seq += 1
+        await bench.settle(queues=[], tail=300)
+        first = len(bench.out[LOCAL])
+        bench.hold.discard(LOCAL)
+        await bench.until(lambda: lane.owned and lane.chars, 2000, "first character on lane 25")
+        await bench.cycles(50)
+        for _ in range(2):
+            records = []
+            for q in range(1, N_LINKS + 1):
+                records.append(data_record(q % LOCAL + 1, True, True, payload(rng, address_of(q, q % 2 == 0), 56)))
+            bench.send(frame(seq, records))
+            seq += 1
+        await bench.settle()
+        bench.check()
+        bench.check_idle(f"head burst behind a {size}-byte packet")
+        packet = bench.lanes[LOCAL].packets[first]
+        inside, at_start = gaps(packet["cycles"][:-1], cell_starts(lengths, 1))
+        links = [p for q in range(1, N_LINKS + 1) for p in bench.lanes[q].packets[-2:]]
+        body = max(p["idle_body"] for p in links)
+        start = max(p["idle_start"] for p in links)
+        figures.append(
+            f"{size} bytes on lane 25: {len(packet['cycles'])} characters in {packet['end'] - packet['grant']} cycles, "
+            f"longest wait {inside} inside a cell and {at_start} at a cell start; link lanes: most idle ready cycles "
+            f"{start} before the first character and {body} after it"
+        )
+        assert inside <= FETCH_GAP, f"lane 25 waited {inside} cycles inside a cell, bound {FETCH_GAP}"
+        assert body == 0, f"a link lane left its ready sink without a character {body} times inside a packet"
+    log.info("head_burst: %s", "; ".join(figures))
