@@ -188,7 +188,8 @@ class EngineBench(Bench):
         of the frame ahead; returns the frame's index in `frame_ends`."""
         self.queue_frames.append((raw, bad, at, pause))
         self.frames_queued += 1
-        self.model.receive(raw, bad=bad, **kwargs)
+        outcome = self.model.receive(raw, bad=bad, **kwargs)
+        assert outcome == ("bad" if bad else "good"), f"frame {self.frames_queued - 1} is {outcome} in the model"
         return self.frames_queued - 1
 
     def idle(self):
@@ -371,7 +372,7 @@ class EngineBench(Bench):
 
     def check_masks(self):
         routed = [(p["mask"], int(p["multi"])) for p in self.model.queues[ROUTED] if p["end"] is not None]
-        assert self.masks == routed[: len(self.masks)], "input 26 request masks differ from the model's routes"
+        assert self.masks == routed, "input 26 request masks differ from the model's routes"
 
     def forget(self, queue):
         """Take the spilled packet, the next one the lane has not sent, from the model."""
@@ -398,14 +399,15 @@ SIZES = (1, 7, 8, 9, 15, 16, 17, 31, 32, 33, 63, 64, 65, 130)
 async def back_to_back_visits(dut):
     """One queue busy at a time, read as fast as its sink allows: packets of every size around the
     chunk, word and cell, with and without a deleted address byte, alone and with a committed
-    packet behind."""
+    packet behind. Lane 2 has a 400 Mbit/s sink, the others take a character every cycle."""
     bench = EngineBench(dut)
     await bench.start()
     log = dut._log
     rng = bench.rng
     seq = 0
     source = 0
-    for queue in (1, LOCAL, ROUTED):
+    bench.lanes[2].paced = True
+    for queue in (1, 2, LOCAL, ROUTED):
         figures = []
         for size in SIZES:
             for deleted in (False, True):
@@ -763,3 +765,62 @@ async def head_burst(dut):
         assert inside <= FETCH_GAP, f"lane 25 waited {inside} cycles inside a cell, bound {FETCH_GAP}"
         assert body == 0, f"a link lane left its ready sink without a character {body} times inside a packet"
     log.info("head_burst: %s", "; ".join(figures))
+
+
+@cocotb.test()
+async def waiting_lanes(dut):
+    """Input 26 streams a long packet at one character a cycle while every link lane waits in
+    cut-through for the next segment of its packet."""
+    log = dut._log
+    bench = EngineBench(dut)
+    await bench.start()
+    rng = bench.rng
+    lane = bench.lanes[ROUTED]
+    seq = 0
+
+    # first segments for every link, the rest held back
+    tails = []
+    records = []
+    for q in range(1, N_LINKS + 1):
+        source = q % LOCAL + 1
+        data = payload(rng, q, 300)
+        head, tail = segment_records(source, data, [44, 256])
+        records.append(head)
+        tails.append(tail)
+        if len(records) == 16:
+            bench.send(frame(seq, records))
+            seq += 1
+            records = []
+    if records:
+        bench.send(frame(seq, records))
+        seq += 1
+    await bench.settle(queues=[], tail=1000)
+    for q in range(1, N_LINKS + 1):
+        assert len(bench.lanes[q].chars) == 43, f"lane {q}: {len(bench.lanes[q].chars)} of 43 committed characters sent"
+
+    # the stream, then the tails
+    size = 1400
+    lengths = cut(size)
+    bench.send(frame(seq, segment_records(LOCAL, payload(rng, GROUP_DELETED, size), lengths)))
+    seq += 1
+    await bench.settle(queues=[ROUTED])
+    packet = lane.packets[-1]
+    inside, at_start = gaps(packet["cycles"][:-1], cell_starts(lengths, 1))
+    rate = len(packet["cycles"]) / (packet["end"] - packet["grant"])
+    for start in range(0, len(tails), 5):
+        bench.send(frame(seq, tails[start : start + 5]))
+        seq += 1
+    await bench.settle()
+    bench.check()
+    bench.check_idle("waiting lanes")
+    bench.check_masks()
+    log.info(
+        "waiting_lanes: %d link lanes waiting, input 26 sent %d characters at %.3f a cycle, longest wait %d inside a cell and %d at a cell start",
+        N_LINKS,
+        len(packet["cycles"]),
+        rate,
+        inside,
+        at_start,
+    )
+    assert inside <= FETCH_GAP, f"input 26 waited {inside} cycles inside a cell, bound {FETCH_GAP}"
+    assert rate >= FETCH_FLOOR, f"input 26 moved {rate:.3f} characters a cycle, floor {FETCH_FLOOR:.3f}"

@@ -67,7 +67,7 @@ def test_tun_rx_rate():
 
 
 # the full-size build runs only the cases whose fault needs 26 queues
-@pytest.mark.parametrize("n_links, cases", [(4, None), (24, ["frame_at_reset", "head_burst"])])
+@pytest.mark.parametrize("n_links, cases", [(4, None), (24, ["frame_at_reset", "head_burst", "waiting_lanes"])])
 def test_tun_rx_engine(n_links, cases):
     run(
         name=f"tun_rx_engine_n{n_links}",
