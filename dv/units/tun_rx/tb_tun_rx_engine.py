@@ -697,6 +697,22 @@ async def refused_then_commit(dut):
             commit = bench.frame_ends[last_frame[q]]
             early[q] += sum(1 for c in packet["cycles"] if c < commit)
 
+    # the successor in the last frame of the stream, committed at every offset
+    for offset in range(13):
+        heads = []
+        tails = []
+        for q, source in queues.items():
+            data = payload(rng, address_of(q, offset % 2 == 1), 140 + offset)
+            head, tail = segment_records(source, data, [40 + offset, 100])
+            heads.append(head)
+            tails.append(tail)
+        bench.send(frame(seq, heads))
+        bench.send(frame(seq + 1, tails), pause=300 + offset)
+        seq += 2
+        await bench.settle(limit=5000)
+        bench.check()
+        bench.check_idle(f"last frame at offset {offset}")
+
     # open packets ended by a lost frame
     ended = []
     for pause in (0, 600):
