@@ -439,8 +439,9 @@ async def spill(bench, queue, hol):
     """Wait for the head-of-line timeout of the held queue and check when it came."""
     lane = bench.lanes[queue]
     count = len(bench.timeouts)
+    requests = len(lane.request_cycles)
     await bench.until(lambda: len(bench.timeouts) > count, hol * 64 + 200, f"timeout on queue {queue}")
-    await bench.until(lambda: lane.request_cycles and not lane.requesting, 10, f"request drop on queue {queue}")
+    await bench.until(lambda: len(lane.request_cycles) > requests and not lane.requesting, 10, f"request drop on queue {queue}")
     start, end = lane.request_cycles[-1]
     held = end - start
     assert (hol - 1) * 64 <= held <= hol * 64, f"queue {queue}: request held {held} cycles before the spill, HOL {hol}"
