@@ -33,10 +33,11 @@ END_CYCLES = 425.0 * 4 / 400.0
 MAC_BEAT_CYCLES = 2.72
 MAC_BURST = 8
 
-# A fetch issues within 58 cycles of its request and is in the ring 3 cycles
-# later, and a reader asks while it still holds 8 characters. A ready sink
-# therefore waits at most 53 cycles away from a cell start, and a reader moves
-# at least 8 characters per 61 cycles.
+# A chunk asked for while the lane still holds 8 characters is in its ring
+# within 61 cycles. This is the bound of the queue readers, and the engine's
+# bound for queues 25 and 26 lies well inside it. A ready sink then waits at
+# most 53 cycles away from a cell start, and a lane moves at least 8
+# characters per 61 cycles.
 FETCH_CYCLES = 58 + 3
 FETCH_GAP = FETCH_CYCLES - 8
 FETCH_FLOOR = 8 / FETCH_CYCLES
