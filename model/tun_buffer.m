@@ -1,4 +1,4 @@
--- receive pipeline: contexts, queues, cells, commit and rollback, readers
+-- receive pipeline: contexts, queues, cells, commit and rollback, read engine
 
 const
   NSRC: 2;
@@ -7,6 +7,9 @@ const
   LIMIT: 3;
   NSEQ: 2;
   NSEG: 3;
+  -- unsafe orders of the read engine, each must end in a counterexample
+  END_WITH_FILL: false;
+  LATE_START: false;
 
 type
   src_t: 1..NSRC;
@@ -16,7 +19,8 @@ type
   qseq_t: 0..NSEQ-1;
   seg_t: 0..NSEG-1;
   ctx_state_t: enum { IDLE, OPEN, DROP };
-  reader_state_t: enum { WAIT_HEAD, IN_CELL };
+  lane_state_t: enum { LANE_IDLE, LANE_REQ, LANE_SEND, LANE_DISCARD };
+  lane_input_t: enum { NO_INPUT, END_INPUT, DONE_INPUT };
 
   desc_t: record
     end_flag: boolean;
@@ -45,12 +49,28 @@ type
     qseq: qseq_t;
   end;
 
-  reader_t: record
-    state: reader_state_t;
+  -- read context of one queue, qseq is a ghost
+  read_context_t: record
+    started: boolean;
+    loaded: boolean;
     cell: cell_t;
+    data_left: boolean;
+    end_flag: boolean;
+    eep: boolean;
+    next: cell_t;
     next_pkt: cell_t;
     src: src_t;
+    succ_valid: boolean;
+    succ_end: boolean;
+    succ_eep: boolean;
+    succ_next: cell_t;
     qseq: qseq_t;
+  end;
+
+  lane_t: record
+    state: lane_state_t;
+    end_pending: boolean;
+    input: lane_input_t;
   end;
 
 var
@@ -65,7 +85,8 @@ var
   ctx_c: array [src_t] of context_t;
   q_w: array [queue_t] of queue_state_t;
   q_c: array [queue_t] of queue_state_t;
-  reader: array [queue_t] of reader_t;
+  context: array [queue_t] of read_context_t;
+  lane: array [queue_t] of lane_t;
 
   in_frame: boolean;
   rec_active: boolean;
@@ -189,9 +210,11 @@ begin
   for q: queue_t do
     r[q_w[q].res] := true;
     r[q_c[q].res] := true;
-    r[reader[q].cell] := true;
-    if reader[q].state = IN_CELL then
-      r[reader[q].next_pkt] := true;
+    if context[q].started then
+      r[context[q].cell] := true;
+    end;
+    if context[q].loaded then
+      r[context[q].next_pkt] := true;
     end;
   end;
   for s: src_t do
@@ -249,11 +272,21 @@ startstate
     q_w[q].count := 1;
     q_w[q].qseq := 0;
     q_c[q] := q_w[q];
-    reader[q].state := WAIT_HEAD;
-    reader[q].cell := q - 1;
-    undefine reader[q].next_pkt;
-    undefine reader[q].src;
-    reader[q].qseq := 0;
+    undefine context[q];
+    context[q].loaded := false;
+    context[q].succ_valid := false;
+    context[q].qseq := 0;
+    -- the context must hold the first reserve before any commit can move
+    -- queue_res on
+    if LATE_START then
+      context[q].started := false;
+    else
+      context[q].started := true;
+      context[q].cell := q - 1;
+    end;
+    lane[q].state := LANE_IDLE;
+    lane[q].end_pending := false;
+    lane[q].input := NO_INPUT;
   end;
   in_frame := false;
   clear_record();
@@ -453,54 +486,207 @@ begin
   commit();
 end;
 
--- readers see committed state only
+-- read engine, one visit a step
+procedure release(q: queue_t; c: cell_t);
+begin
+  assert context[q].loaded "reader frees a cell before it has loaded the head";
+  assert !free[c] & !alloc_mask[c] & committed[c] "reader frees a cell it does not own";
+  assert desc[c].queue = q & desc[c].qseq = context[q].qseq "reader frees a cell of another packet";
+  free[c] := true;
+  q_w[q].count := q_w[q].count - 1;
+  q_c[q].count := q_c[q].count - 1;
+  undefine desc[c];
+  written[c] := false;
+  committed[c] := false;
+end;
+
+procedure load_head(q: queue_t);
+var h: cell_t;
+begin
+  h := context[q].cell;
+  assert committed[h] "reader entered an uncommitted head";
+  assert !free[h] & !alloc_mask[h] "reader head not owned";
+  assert desc[h].head & desc[h].queue = q "head of another queue";
+  assert desc[h].qseq = context[q].qseq "packet out of queue order";
+  assert desc[h].seg = 0 "packet starts with a later segment";
+  context[q].loaded := true;
+  context[q].data_left := true;
+  context[q].end_flag := desc[h].end_flag;
+  context[q].eep := desc[h].eep;
+  if desc[h].end_flag then
+    undefine context[q].next;
+  else
+    context[q].next := desc[h].next;
+  end;
+  context[q].next_pkt := desc[h].next_pkt;
+  context[q].src := desc[h].src;
+  context[q].succ_valid := false;
+  lane[q].state := LANE_REQ;
+end;
+
+-- checked read of the successor descriptor
+procedure read_successor(q: queue_t);
+var c: cell_t;
+var n: cell_t;
+var s: src_t;
+begin
+  c := context[q].cell;
+  n := context[q].next;
+  s := context[q].src;
+  if !(ctx_c[s].state = OPEN & ctx_c[s].res = n) then
+    assert committed[n] "reader entered an uncommitted cell";
+    assert desc[n].src = desc[c].src & desc[n].qseq = desc[c].qseq & !desc[n].head "chain joins another packet";
+    assert desc[n].seg = desc[c].seg | desc[n].seg = (desc[c].seg + 1) % NSEG "segment out of order";
+    context[q].succ_valid := true;
+    context[q].succ_end := desc[n].end_flag;
+    context[q].succ_eep := desc[n].eep;
+    if desc[n].end_flag then
+      undefine context[q].succ_next;
+    else
+      context[q].succ_next := desc[n].next;
+    end;
+  end;
+end;
+
+-- move to the successor whose descriptor was read by an earlier visit
+procedure cross(q: queue_t);
+var n: cell_t;
+begin
+  n := context[q].next;
+  assert committed[n] & desc[n].end_flag = context[q].succ_end & desc[n].eep = context[q].succ_eep "successor changed after its read";
+  release(q, context[q].cell);
+  context[q].cell := n;
+  context[q].end_flag := context[q].succ_end;
+  context[q].eep := context[q].succ_eep;
+  if context[q].succ_end then
+    undefine context[q].next;
+  else
+    assert desc[n].next = context[q].succ_next "successor changed after its read";
+    context[q].next := context[q].succ_next;
+  end;
+  context[q].data_left := true;
+  context[q].succ_valid := false;
+  undefine context[q].succ_end;
+  undefine context[q].succ_eep;
+  undefine context[q].succ_next;
+end;
+
+-- last cell done: free it and point the context at the next head
+procedure finish_packet(q: queue_t; walk: boolean);
+var c: cell_t;
+begin
+  c := context[q].cell;
+  if !walk then
+    assert desc[c].eep | desc[c].last_seg "EOP before the last segment";
+  end;
+  release(q, c);
+  context[q].cell := context[q].next_pkt;
+  context[q].qseq := (context[q].qseq + 1) % NSEQ;
+  context[q].loaded := false;
+  -- pos = count and the end flag stay in the context until the next head
+  -- visit
+  undefine context[q].eep;
+  undefine context[q].next;
+  undefine context[q].src;
+  -- with END_WITH_FILL the lane takes the input a step later, after the
+  -- queue may already have been picked again
+  if END_WITH_FILL then
+    lane[q].input := walk ? DONE_INPUT : END_INPUT;
+  elsif walk then
+    lane[q].state := LANE_IDLE;
+  else
+    lane[q].end_pending := true;
+  end;
+end;
+
 ruleset q: queue_t do
-  rule "reader head"
-    reader[q].state = WAIT_HEAD & reader[q].cell != q_c[q].res
+  rule "engine first visit"
+    !context[q].started
   ==>
-  var h: cell_t;
   begin
-    h := reader[q].cell;
-    assert committed[h] "reader entered an uncommitted head";
-    assert !free[h] & !alloc_mask[h] "reader head not owned";
-    assert desc[h].head & desc[h].queue = q "head of another queue";
-    assert desc[h].qseq = reader[q].qseq "packet out of queue order";
-    assert desc[h].seg = 0 "packet starts with a later segment";
-    reader[q].state := IN_CELL;
-    reader[q].next_pkt := desc[h].next_pkt;
-    reader[q].src := desc[h].src;
+    context[q].started := true;
+    context[q].cell := q_c[q].res;
+  end;
+end;
+
+ruleset q: queue_t; moved_all: boolean do
+  rule "engine visit"
+    context[q].started &
+    ((lane[q].state = LANE_IDLE & context[q].cell != q_c[q].res) |
+     (lane[q].state = LANE_SEND & !lane[q].end_pending) |
+     lane[q].state = LANE_DISCARD) &
+    (!moved_all | (lane[q].state = LANE_SEND & context[q].data_left))
+  ==>
+  begin
+    switch lane[q].state
+    case LANE_IDLE:
+      load_head(q);
+    case LANE_SEND:
+      if context[q].data_left then
+        if moved_all then
+          context[q].data_left := false;
+        end;
+        if !context[q].end_flag & !context[q].succ_valid then
+          read_successor(q);
+        end;
+      elsif !context[q].end_flag then
+        if context[q].succ_valid then
+          cross(q);
+        else
+          read_successor(q);
+        end;
+      else
+        finish_packet(q, false);
+      end;
+    case LANE_DISCARD:
+      if !context[q].end_flag then
+        if context[q].succ_valid then
+          cross(q);
+        else
+          read_successor(q);
+        end;
+      else
+        finish_packet(q, true);
+      end;
+    else
+    end;
+  end;
+end;
+
+-- lanes
+ruleset q: queue_t do
+  rule "lane granted"
+    lane[q].state = LANE_REQ
+  ==>
+  begin
+    lane[q].state := LANE_SEND;
   end;
 
-  rule "reader move"
-    reader[q].state = IN_CELL &
-    (desc[reader[q].cell].end_flag |
-     !(ctx_c[reader[q].src].state = OPEN & ctx_c[reader[q].src].res = desc[reader[q].cell].next))
+  rule "head-of-line timeout"
+    lane[q].state = LANE_REQ
   ==>
-  var c: cell_t;
-  var n: cell_t;
   begin
-    c := reader[q].cell;
-    assert !alloc_mask[c] & !free[c] "reader frees a cell it does not own";
-    free[c] := true;
-    q_w[q].count := q_w[q].count - 1;
-    q_c[q].count := q_c[q].count - 1;
-    if desc[c].end_flag then
-      assert desc[c].eep | desc[c].last_seg "EOP before the last segment";
-      reader[q].cell := reader[q].next_pkt;
-      reader[q].state := WAIT_HEAD;
-      undefine reader[q].next_pkt;
-      undefine reader[q].src;
-      reader[q].qseq := (reader[q].qseq + 1) % NSEQ;
+    lane[q].state := LANE_DISCARD;
+  end;
+
+  rule "end marker taken"
+    lane[q].state = LANE_SEND & lane[q].end_pending
+  ==>
+  begin
+    lane[q].state := LANE_IDLE;
+    lane[q].end_pending := false;
+  end;
+
+  rule "lane input"
+    lane[q].input != NO_INPUT
+  ==>
+  begin
+    if lane[q].input = END_INPUT then
+      lane[q].end_pending := true;
     else
-      n := desc[c].next;
-      assert committed[n] "reader entered an uncommitted cell";
-      assert desc[n].src = desc[c].src & desc[n].qseq = desc[c].qseq & !desc[n].head "chain joins another packet";
-      assert desc[n].seg = desc[c].seg | desc[n].seg = (desc[c].seg + 1) % NSEG "segment out of order";
-      reader[q].cell := n;
+      lane[q].state := LANE_IDLE;
     end;
-    undefine desc[c];
-    written[c] := false;
-    committed[c] := false;
+    lane[q].input := NO_INPUT;
   end;
 end;
 
