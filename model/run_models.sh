@@ -65,12 +65,18 @@ check tun_buffer_q1
 variant tun_buffer.m tun_buffer_d17
 check tun_buffer_d17 --bound 17
 
-# the two orders of the read engine that lose cells
+# orders of the read engine that lose cells or park a queue for good
 variant tun_buffer.m tun_buffer_end_with_fill NQ=1 END_WITH_FILL=true
 expect_error tun_buffer_end_with_fill "Assertion failed: .*reader frees a cell before it has loaded the head"
 
 variant tun_buffer.m tun_buffer_late_start NQ=1 LATE_START=true
 expect_error tun_buffer_late_start 'invariant "no cell both free and live, none leaked" failed'
+
+variant tun_buffer.m tun_buffer_walk_keeps_head_cell NQ=1 WALK_KEEPS_HEAD_CELL=true
+expect_error tun_buffer_walk_keeps_head_cell "Assertion failed: .*reader entered an uncommitted head"
+
+variant tun_buffer.m tun_buffer_wait_misses_commit NQ=1 WAIT_MISSES_COMMIT=true
+expect_error tun_buffer_wait_misses_commit 'invariant "a parked queue waits on an open reserve" failed'
 
 # deliberate test bugs in copies of the model, each must be caught
 mutant() {
@@ -90,5 +96,7 @@ mutant working_reserve '/^  if !(ctx_c\[s\]\.state = OPEN/s/ctx_c/ctx_w/g' \
   "Assertion failed: .*reader entered an uncommitted cell"
 mutant walk_keeps_last '/^  release(q, c);$/s/.*/  if !walk then release(q, c); end;/' \
   'invariant "no cell both free and live, none leaked" failed'
-mutant head_past_reserve 's/(lane\[q\]\.state = LANE_IDLE & context\[q\]\.cell != q_c\[q\]\.res)/(lane[q].state = LANE_IDLE)/' \
+mutant head_past_reserve 's/(lane\[q\]\.state = LANE_IDLE & context\[q\]\.head_cell != q_c\[q\]\.res)/(lane[q].state = LANE_IDLE)/' \
   "Assertion failed: .*reader entered an uncommitted head"
+mutant commit_keeps_wait '/^procedure commit/,/^end;/s/^    context\[q\]\.wait := false;$/    context[q].wait := context[q].wait;/' \
+  'invariant "a parked queue waits on an open reserve" failed'

@@ -10,6 +10,8 @@ const
   -- unsafe orders of the read engine, each must end in a counterexample
   END_WITH_FILL: false;
   LATE_START: false;
+  WALK_KEEPS_HEAD_CELL: false;
+  WAIT_MISSES_COMMIT: false;
 
 type
   src_t: 1..NSRC;
@@ -54,6 +56,7 @@ type
     started: boolean;
     loaded: boolean;
     cell: cell_t;
+    head_cell: cell_t;
     data_left: boolean;
     end_flag: boolean;
     eep: boolean;
@@ -64,6 +67,8 @@ type
     succ_end: boolean;
     succ_eep: boolean;
     succ_next: cell_t;
+    wait_pending: boolean;
+    wait: boolean;
     qseq: qseq_t;
   end;
 
@@ -190,6 +195,10 @@ begin
   end;
   for q: queue_t do
     q_c[q] := q_w[q];
+    context[q].wait := false;
+    if !WAIT_MISSES_COMMIT then
+      context[q].wait_pending := false;
+    end;
   end;
   for c: cell_t do
     alloc_mask[c] := false;
@@ -275,6 +284,8 @@ startstate
     undefine context[q];
     context[q].loaded := false;
     context[q].succ_valid := false;
+    context[q].wait_pending := false;
+    context[q].wait := false;
     context[q].qseq := 0;
     -- the context must hold the first reserve before any commit can move
     -- queue_res on
@@ -283,6 +294,7 @@ startstate
     else
       context[q].started := true;
       context[q].cell := q - 1;
+      context[q].head_cell := q - 1;
     end;
     lane[q].state := LANE_IDLE;
     lane[q].end_pending := false;
@@ -509,6 +521,10 @@ begin
   assert desc[h].head & desc[h].queue = q "head of another queue";
   assert desc[h].qseq = context[q].qseq "packet out of queue order";
   assert desc[h].seg = 0 "packet starts with a later segment";
+  -- head_cell is read only while the lane is IDLE
+  if !WALK_KEEPS_HEAD_CELL then
+    undefine context[q].head_cell;
+  end;
   context[q].loaded := true;
   context[q].data_left := true;
   context[q].end_flag := desc[h].end_flag;
@@ -548,6 +564,15 @@ begin
   end;
 end;
 
+-- a refused read with nothing else to do parks the queue until a commit
+procedure read_or_wait(q: queue_t);
+begin
+  read_successor(q);
+  if !context[q].succ_valid then
+    context[q].wait_pending := true;
+  end;
+end;
+
 -- move to the successor whose descriptor was read by an earlier visit
 procedure cross(q: queue_t);
 var n: cell_t;
@@ -581,6 +606,9 @@ begin
   end;
   release(q, c);
   context[q].cell := context[q].next_pkt;
+  if !(walk & WALK_KEEPS_HEAD_CELL) then
+    context[q].head_cell := context[q].next_pkt;
+  end;
   context[q].qseq := (context[q].qseq + 1) % NSEQ;
   context[q].loaded := false;
   -- pos = count and the end flag stay in the context until the next head
@@ -606,13 +634,14 @@ ruleset q: queue_t do
   begin
     context[q].started := true;
     context[q].cell := q_c[q].res;
+    context[q].head_cell := q_c[q].res;
   end;
 end;
 
 ruleset q: queue_t; moved_all: boolean do
   rule "engine visit"
-    context[q].started &
-    ((lane[q].state = LANE_IDLE & context[q].cell != q_c[q].res) |
+    context[q].started & !context[q].wait_pending & !context[q].wait &
+    ((lane[q].state = LANE_IDLE & context[q].head_cell != q_c[q].res) |
      (lane[q].state = LANE_SEND & !lane[q].end_pending) |
      lane[q].state = LANE_DISCARD) &
     (!moved_all | (lane[q].state = LANE_SEND & context[q].data_left))
@@ -633,7 +662,7 @@ ruleset q: queue_t; moved_all: boolean do
         if context[q].succ_valid then
           cross(q);
         else
-          read_successor(q);
+          read_or_wait(q);
         end;
       else
         finish_packet(q, false);
@@ -643,7 +672,7 @@ ruleset q: queue_t; moved_all: boolean do
         if context[q].succ_valid then
           cross(q);
         else
-          read_successor(q);
+          read_or_wait(q);
         end;
       else
         finish_packet(q, true);
@@ -660,6 +689,16 @@ ruleset q: queue_t do
   ==>
   begin
     lane[q].state := LANE_SEND;
+  end;
+
+  -- the flag is set a cycle after the check, and a commit in between
+  -- must cancel it
+  rule "engine wait"
+    context[q].wait_pending
+  ==>
+  begin
+    context[q].wait := true;
+    context[q].wait_pending := false;
   end;
 
   rule "head-of-line timeout"
@@ -698,3 +737,11 @@ invariant "no cell both free and live, none leaked"
 
 invariant "queue counts"
   forall q: queue_t do q_c[q].count <= NCELL & q_w[q].count <= NCELL end;
+
+invariant "a parked queue waits on an open reserve"
+  forall q: queue_t do
+    context[q].wait ->
+      (context[q].loaded & !context[q].end_flag & !context[q].succ_valid &
+       ctx_c[context[q].src].state = OPEN &
+       ctx_c[context[q].src].res = context[q].next)
+  end;
