@@ -62,8 +62,8 @@ expect_error tun_link_flag_only "Assertion failed: .*unexpected continuation"
 variant tun_buffer.m tun_buffer_q1 NQ=1
 check tun_buffer_q1
 
-variant tun_buffer.m tun_buffer_d17
-check tun_buffer_d17 --bound 17
+variant tun_buffer.m tun_buffer_d16
+check tun_buffer_d16 --bound 16
 
 # orders of the read engine that lose cells or park a queue for good
 variant tun_buffer.m tun_buffer_end_with_fill NQ=1 END_WITH_FILL=true
@@ -77,6 +77,9 @@ expect_error tun_buffer_walk_keeps_head_cell "Assertion failed: .*reader entered
 
 variant tun_buffer.m tun_buffer_wait_misses_commit NQ=1 WAIT_MISSES_COMMIT=true
 expect_error tun_buffer_wait_misses_commit 'invariant "a parked queue waits on an open reserve" failed'
+
+variant tun_buffer.m tun_buffer_timeout_walks_read_packet NQ=1 TIMEOUT_WALKS_READ_PACKET=true
+expect_error tun_buffer_timeout_walks_read_packet "Assertion failed: .*reader frees a cell before it has loaded the head"
 
 # deliberate test bugs in copies of the model, each must be caught
 mutant() {

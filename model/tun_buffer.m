@@ -12,6 +12,7 @@ const
   LATE_START: false;
   WALK_KEEPS_HEAD_CELL: false;
   WAIT_MISSES_COMMIT: false;
+  TIMEOUT_WALKS_READ_PACKET: false;
 
 type
   src_t: 1..NSRC;
@@ -601,6 +602,7 @@ procedure finish_packet(q: queue_t; walk: boolean);
 var c: cell_t;
 begin
   c := context[q].cell;
+  assert context[q].loaded "reader frees a cell before it has loaded the head";
   if !walk then
     assert desc[c].eep | desc[c].last_seg "EOP before the last segment";
   end;
@@ -642,15 +644,15 @@ ruleset q: queue_t; moved_all: boolean do
   rule "engine visit"
     context[q].started & !context[q].wait_pending & !context[q].wait &
     ((lane[q].state = LANE_IDLE & context[q].head_cell != q_c[q].res) |
-     (lane[q].state = LANE_SEND & !lane[q].end_pending) |
+     ((lane[q].state = LANE_REQ | lane[q].state = LANE_SEND) & !lane[q].end_pending) |
      lane[q].state = LANE_DISCARD) &
-    (!moved_all | (lane[q].state = LANE_SEND & context[q].data_left))
+    (!moved_all | ((lane[q].state = LANE_REQ | lane[q].state = LANE_SEND) & context[q].data_left))
   ==>
   begin
     switch lane[q].state
     case LANE_IDLE:
       load_head(q);
-    case LANE_SEND:
+    case LANE_REQ, LANE_SEND:
       if context[q].data_left then
         if moved_all then
           context[q].data_left := false;
@@ -701,11 +703,18 @@ ruleset q: queue_t do
     context[q].wait_pending := false;
   end;
 
+  -- a packet read to its end before the grant has no cells left to walk,
+  -- so its lane drops the ring and goes to IDLE
   rule "head-of-line timeout"
     lane[q].state = LANE_REQ
   ==>
   begin
-    lane[q].state := LANE_DISCARD;
+    if lane[q].end_pending & !TIMEOUT_WALKS_READ_PACKET then
+      lane[q].state := LANE_IDLE;
+    else
+      lane[q].state := LANE_DISCARD;
+    end;
+    lane[q].end_pending := false;
   end;
 
   rule "end marker taken"
