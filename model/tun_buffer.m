@@ -597,7 +597,7 @@ begin
   undefine context[q].succ_next;
 end;
 
--- last cell done: free it and point the context at the next head
+-- last cell of the packet
 procedure finish_packet(q: queue_t; walk: boolean);
 var c: cell_t;
 begin
@@ -637,6 +637,16 @@ ruleset q: queue_t do
     context[q].started := true;
     context[q].cell := q_c[q].res;
     context[q].head_cell := q_c[q].res;
+  end;
+
+  -- the flag is set a cycle after the check, and a commit in between
+  -- must cancel it
+  rule "engine wait"
+    context[q].wait_pending
+  ==>
+  begin
+    context[q].wait := true;
+    context[q].wait_pending := false;
   end;
 end;
 
@@ -691,16 +701,6 @@ ruleset q: queue_t do
   ==>
   begin
     lane[q].state := LANE_SEND;
-  end;
-
-  -- the flag is set a cycle after the check, and a commit in between
-  -- must cancel it
-  rule "engine wait"
-    context[q].wait_pending
-  ==>
-  begin
-    context[q].wait := true;
-    context[q].wait_pending := false;
   end;
 
   -- a packet read to its end before the grant has no cells left to walk,
