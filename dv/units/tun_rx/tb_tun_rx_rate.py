@@ -659,18 +659,10 @@ class RateBench:
 
 GROUPS = ("link start", "link body", "local and routed start", "local and routed body")
 
-# Rate targets that the present readers miss. They stay listed as known issues
-# and do not fail the run. A listed group that meets its target fails, so the
+# Rate targets that the design misses. They stay listed as known issues and
+# do not fail the run. A listed group that meets its target fails, so the
 # list has to follow the design.
-KNOWN_MISSES = {
-    ("every_queue_busy", "link start"),
-    ("every_queue_busy", "local and routed start"),
-    ("every_queue_busy", "local and routed body"),
-    ("local_and_routed_busy", "local and routed start"),
-    ("one_link_stalled", "link start"),
-    ("one_link_stalled", "local and routed start"),
-    ("one_link_stalled", "local and routed body"),
-}
+KNOWN_MISSES = set()
 
 WINDOW = 6000
 LEAD = 5000
