@@ -17,7 +17,11 @@ its fix. Rows T1 to T7 come from the review of the change that presents the
 heads of the tunnel receiver parser's item and route queues from registers
 and checks the writer's queue limit for every queue. Rows T1 to T3 record
 cases that were worked and found no fault. Row G1 was found by tracing the
-gate-level test on the netlist of the released RTL.
+gate-level test on the netlist of the released RTL. Rows L1 to L6 come from
+the review of the plan that packed the tunnel receiver's free list and held
+its count in a register, and rows V1 to V8 from the review of the plan that
+replaced the 26 tunnel queue readers by one read engine shared in time. Row
+V9 was found by the Murphi model of that engine.
 
 .. list-table::
    :header-rows: 1
@@ -475,3 +479,110 @@ gate-level test on the netlist of the released RTL.
      - low
      - The table names two.
      - ``make synth`` (macro count).
+   * - V1
+     - A queue picked again before its lane has applied the previous visit
+       sees the old lane state. An 8-byte packet in cell A with the next
+       packet at B gets a data visit, then an end visit, and a third visit
+       picked before the end reaches the lane finds the stale context (cell
+       B, position equal to count, end set). It pushes a second end marker
+       and frees B, which is the next packet's first cell or the queue's
+       reserve. A spilled last packet has the same fault, and there a head
+       visit reads the uncommitted reserve.
+     - high
+     - A queue stays busy until its lane has taken the visit's command, and
+       a queue whose lane takes a head or an end waits one cycle more. The
+       action is chosen from the lane's state at the decision.
+     - tun_rx unit ``back_to_back_visits`` (one queue busy, packets of 1 to
+       130 bytes with and without a deleted address byte, on a link lane,
+       lane 25 and input 26), engine and lane checkers, and the model order
+       ``END_WITH_FILL`` of ``make model``, which must fail.
+   * - V2
+     - The end of a spill walk left the head cell on the spilled packet. The
+       head cell then differs from the queue's reserve, and the next head
+       visit reads the uncommitted reserve.
+     - high
+     - Every end, the end of a walk included, sets the head cell to the
+       packet's ``next_pkt``.
+     - tun_rx unit ``spill_then_idle`` (spilled last packets of one and five
+       cells, then a new packet) and the model order
+       ``WALK_KEEPS_HEAD_CELL``, which must fail.
+   * - V3
+     - The first visits after initialization take one queue a cycle, so
+       queue 26 would take its reserve about 26 cycles after
+       ``init_done``. A frame queued during initialization commits within
+       about 5 cycles and moves the reserve, so its packet is never
+       delivered and its cell is never freed.
+     - high
+     - The head cells of all queues are loaded from the queue reserves in
+       the cycle in which ``init_done`` is seen.
+     - tun_rx unit ``frame_at_reset`` at ``N_LINKS`` = 4 and 24 (a frame for
+       five queues in the first cycles after reset, from idle and with
+       packets in flight) and the model order ``LATE_START``, which must
+       fail.
+   * - V4
+     - A visit that lost the cell RAM to the writer was dropped. With one
+       queue busy and its visits 4 cycles apart, minimum records for another
+       queue every 4 cycles collide with every visit, and the queue sends
+       nothing for a whole frame.
+     - high
+     - A visit that needs the cell RAM in a cycle in which the writer
+       writes waits for the next cycle, and the stages before it hold. The
+       writer writes the cell RAM at most *n*/2 + 1 times in any *n* cycles,
+       so a read waits at most two cycles.
+     - tun_rx unit ``writer_phase`` (input 26 or a link lane read alone
+       while records for a held queue arrive every 2 to 6 cycles).
+   * - V5
+     - A lane waiting for a successor that is still an open packet's
+       reserve was eligible again after every visit. With 20 lanes waiting
+       in cut-through, queue 25 got 8 bytes every 22 cycles.
+     - high
+     - A refused visit with nothing else to do sets the queue's waiting bit,
+       and the next commit clears every waiting bit. A refusal seen in the
+       cycle of a commit sets none, because the commit may have accepted the
+       cell. Without that rule a queue can stay parked on a committed cell.
+     - tun_rx unit ``refused_then_commit`` and ``waiting_lanes`` (24 links
+       in cut-through while input 26 streams), and the model order
+       ``WAIT_MISSES_COMMIT``, which must fail.
+   * - V6
+     - Round-robin over 26 queues cannot give queues 25 and 26 a turn within
+       the few cycles of slack that a 16-byte ring leaves at one byte a
+       cycle. A frame with first segments for all 24 links gave queue 25 a
+       gap of 17 cycles.
+     - medium
+     - Queues 25 and 26 are picked first and have rings of 32 bytes.
+     - tun_rx unit ``head_burst`` at ``N_LINKS`` = 24 and the rate test
+       ``test_tun_rx_rate`` (every queue busy).
+   * - V7
+     - Nothing was fetched before the grant, and the end marker, the cell
+       crossing and the head each took a visit of their own, so queue 26
+       with 8-byte packets managed 0.43 characters a cycle.
+     - medium
+     - Data visits run in the request states, a head visit reads the first
+       word of its cell, the end goes with the last chunk, a crossing moves
+       the successor's first chunk, and the next packet's head and chunks
+       load behind the end marker of the packet being sent.
+     - ``test_tun_rx_rate`` (lanes 25 and 26 never idle after the grant
+       cycle), ``back_to_back_visits``, and the model order
+       ``TIMEOUT_WALKS_READ_PACKET`` (below), which must fail.
+   * - V8
+     - The visit budget of the plan (0.58 a cycle) left out the end and head
+       visits of queues 25 and 26, the visits lost to the writer and the
+       polls of V5. Recomputed with every link at line rate and queues 25 and
+       26 at one byte a cycle, 0.665 visits a cycle are needed.
+     - medium
+     - The sizing of the unit manual counts every visit, and the engine
+       picks the two fast queues first so that a saturated engine slows the
+       links, which have 85 cycles of slack.
+     - ``test_tun_rx_rate`` (no idle cycle on any lane with every queue
+       busy).
+   * - V9
+     - With data read before the grant, a whole packet can be in the lane's
+       ring when its head-of-line timer runs out. A spill walk then starts
+       from the next packet's head, which the engine has not loaded, and
+       releases it.
+     - high
+     - A lane whose timer runs out after its packet's end was read goes
+       straight to idle and empties its ring.
+     - The model order ``TIMEOUT_WALKS_READ_PACKET`` of ``make model``,
+       which must fail, and the lane cover point ``c_timeout_after_end``,
+       which no test hits (known issue).

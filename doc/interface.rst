@@ -286,11 +286,14 @@ Head-of-line timeout
 ~~~~~~~~~~~~~~~~~~~~
 
 Every crossbar source has a head-of-line timer: the 25 inputs and the 26
-tunnel queue readers. The timer starts when the packet's request is first
+tunnel receive queues. The timer starts when the packet's request is first
 presented and is cleared by its grant. The timer counts in steps of 64
 cycles, so a packet that is still not granted between (``HOL`` - 1) x 64 and
 ``HOL`` x 64 cycles after its request is spilled and counted. The tunnel
-readers use port 26's register. ``HOL`` = 0 disables the timer.
+queues use port 26's register. ``HOL`` = 0 disables the timer. At an input a
+new ``HOL`` value applies at once to the waiting packet. A tunnel queue takes
+the value when its packet's request starts, so a new value applies from its
+next packet.
 
 Errors at the input
 ~~~~~~~~~~~~~~~~~~~
@@ -1098,7 +1101,7 @@ Global counters sit at 0xA00 + 4 *n*.
    * - 25 to 34
      - tunnel receive: good frames, bad or malformed frames, ignored frames,
        gaps, continuation without packet, queue-limit drops, no-cell drops,
-       packets ended with EEP, spills, reader timeouts
+       packets ended with EEP, spills, queue timeouts
 
 Interrupts
 ~~~~~~~~~~

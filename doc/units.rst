@@ -57,7 +57,7 @@ ports is in the interface specification.
      - ``N_LINKS``
      - 1
      - filter, parser, sequence and session check, reassembly buffer,
-       queues, readers
+       queues, read engine and lanes
    * - ``syw_csr``
      - ``N_LINKS``
      - 1
