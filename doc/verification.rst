@@ -133,14 +133,33 @@ others find up to date.
    * - ``dv/units/tun_rx/test_tun_rx.py``
      - good, bad, malformed and ignored frames, VLAN, gaps and wrap, tunnel
        off and on, queue limit, buffer full, cell reuse over a long random
-       run, minimum records at the worst burst, reader timeout, session
+       run, minimum records at the worst burst, queue timeout, a timeout value
+       lowered while a packet waits, session
        changes and the RESTART flag with rollback, session after the tunnel
        is turned on, one and two time-code records a frame, allowed mask,
        the Murphi counterexample (a restart whose first frame is lost),
        every cell taken from the free list at least twice, and (in
        ``tb_tun_rx_parse``) the writer held for 200 cycles until the
        parser's item and route queues are full with a lookup pending, then
-       released
+       released. ``tb_tun_rx_engine`` covers the read engine's review
+       findings: one queue busy at a time with packets of 1 to 130 bytes
+       (``back_to_back_visits``), spilled last packets followed by a new one
+       (``spill_then_idle``), frames in the first cycles after reset at 4
+       and 24 links (``frame_at_reset``), a queue read while records for a
+       held queue take the cell RAM every 2 to 6 cycles (``writer_phase``),
+       cut-through reads of segmented packets with refused successors and a
+       gap (``refused_then_commit``), first segments for every link while
+       lane 25 streams (``head_burst``) and every link waiting in
+       cut-through while input 26 streams (``waiting_lanes``).
+   * - ``dv/units/tun_rx/test_tun_rx.py::test_tun_rx_rate``
+     - the read rate at ``N_LINKS`` = 24 with frames at the MAC contract
+       limit and packets of 64 characters and of several cells: every queue
+       busy, queues 25 and 26 alone, and every queue busy with one link sink
+       stalled. Link lanes are taken at 400 Mbit/s, lanes 25 and 26 in every
+       cycle. A link lane must offer a character in every cycle its sink is
+       ready from the cycle after its grant to its end marker, and lanes 25
+       and 26 may idle at most once at the start of each cell. Every packet
+       is compared with the model.
    * - ``dv/model/tests``
      - self-tests of the reference model
 
@@ -589,13 +608,19 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
        queue 1) across take, commit, rollback and release, the places add
        up to the cell count, and ``free_total`` counts the free list and
        the prefetched cells
-     - ``syw_tun_rx_cells`` (free list in a register file) with 4 cells.
-       The writer, the queues, the contexts and the readers are abstracted
-       as free inputs: at most two prefetched cells taken a cycle, never in
-       a rollback cycle, commit and rollback never together, a commit hands
-       the frame to a freely chosen queue, a release names a cell held by
-       the queue that releases it.
+     - ``syw_tun_rx_cells`` (free list packed in a register file) with 4
+       cells in two list words of two lanes. The writer, the queues, the
+       contexts and the read engine are abstracted as free inputs: at most
+       two prefetched cells taken a cycle, never in a rollback cycle, commit
+       and rollback never together, a commit hands the frame to a freely
+       chosen queue, a release names a cell held by the queue that releases
+       it. The list is never read and written at the same word in one cycle.
      - k-induction, length 2, unbounded, passes
+   * - ``cells-lanes``
+     - as ``cells``
+     - as ``cells``, with 8 cells in two list words of four lanes, as the
+       receiver packs them
+     - k-induction, length 2, bitwuzla, unbounded, passes (about 8 minutes)
    * - ``progress-posted``
      - a unicast, group-adaptive or direct-lane request is granted at most
        22 cycles after it is first presented
@@ -632,8 +657,8 @@ A bounded proof covers only behaviour that starts close enough to reset. The
 input port proof covers the first 14 cycles after reset. Runs of the input
 port proof with abc pdr were stopped after 30 to 50 minutes without a
 result. All proofs run on the RTL that holds the
-two-stage crossbar, the registered start window and the free-list cell
-allocator.
+two-stage crossbar, the registered start window and the packed free list
+of the tunnel receiver.
 
 The progress limits are the bounds of the Crossbar section of the interface
 specification at four ports and *L* = 3. The harness gives every waiting
@@ -698,8 +723,13 @@ and is not kept as a target.
 ``make model`` runs the Murphi models of the tunnel (``model/README.rst``):
 the message model of records, frames, loss, bad frames and tunnel off and
 on, and the receive buffer model with contexts, queues, cells, commit and
-rollback. The two-queue buffer model is bounded at depth 16. ``make formal``
-runs in CI, ``make model`` does not.
+rollback, read through one engine with lanes, refused successor reads, the
+head-of-line timeout and the spill walk. Five orders of the engine that lose
+cells or park a queue for good, and five deliberate test bugs of the model,
+must each end in a counterexample. The two-queue buffer model is bounded at
+depth 16, and a bounded run on two threads does not always reach every
+state within the bound. ``make formal`` runs in CI, ``make model`` does
+not.
 
 Mutants
 -------

@@ -572,6 +572,31 @@ async def reader_timeout(dut):
 
 
 @cocotb.test()
+async def timeout_value_change(dut):
+    """A new head-of-line timeout applies to a waiting tunnel queue only from its next packet."""
+    bench = Bench(dut, hold=[3], hol=40)
+    await bench.start()
+    rng = bench.rng
+    bench.send(frame(0, [data_record(1, True, True, payload(rng, 3, 20))]))
+    while not int(dut.dir_req_valid.value) >> 2 & 1:
+        await RisingEdge(dut.clk)
+
+    # lowered below the time already waited, the packet keeps its 40 steps
+    await ClockCycles(dut.clk, 5 * 64)
+    dut.cfg_hol_timeout.value = 2
+    await ClockCycles(dut.clk, 33 * 64)
+    assert bench.events[EV_TIMEOUT] == 0
+    await ClockCycles(dut.clk, 2 * 64 + 100)
+    assert bench.events[EV_TIMEOUT] == 1
+
+    # the next packet waits at most 2 steps
+    bench.send(frame(1, [data_record(2, True, True, payload(rng, 3, 20))]))
+    await ClockCycles(dut.clk, 600)
+    assert bench.events[EV_TIMEOUT] == 2
+    assert bench.out[3] == []
+
+
+@cocotb.test()
 async def restart_hidden_by_loss(dut):
     """The remote restarts and the first frame of its new session, the one with the restart flag, is lost.
     The next frame's session number ends the open packet, so the continuation is an orphan."""
