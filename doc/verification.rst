@@ -134,7 +134,8 @@ others find up to date.
      - good, bad, malformed and ignored frames, VLAN, gaps and wrap, tunnel
        off and on, queue limit, buffer full, cell reuse over a long random
        run, minimum records at the worst burst, queue timeout, a timeout value
-       lowered while a packet waits, session
+       lowered while a packet waits, grants swept around the timeout step,
+       session
        changes and the RESTART flag with rollback, session after the tunnel
        is turned on, one and two time-code records a frame, allowed mask,
        the Murphi counterexample (a restart whose first frame is lost),
@@ -546,6 +547,35 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
      - ``c_every_cell_reused``: each of the 1,024 cells has been taken from
        the free list twice
      - tun_rx unit ``every_cell_taken_twice``
+   * - tunnel read engine meets the writer and the open packets
+     - ``c_writer_takes_ram``, ``c_writer_takes_retry``,
+       ``c_writer_takes_head_read``: a visit waits because the writer has
+       the cell RAM, also twice in a row and in a head visit;
+       ``c_refused_successor``: a successor read refused as an open
+       packet's reserve; ``c_queue_waits``: a queue waits for a commit
+     - tun_rx unit ``writer_phase``, ``refused_then_commit``,
+       ``waiting_lanes``
+   * - tunnel read engine under load
+     - ``c_every_stage_busy``: five visits in flight;
+       ``c_crossing_with_data``: a visit leaves a cell and moves the
+       successor's first chunk
+     - ``test_tun_rx_rate``, ``test_tunnel.py::test_receive_target``
+   * - spill walk of a tunnel queue
+     - ``c_spill_walk_crossing``, ``c_spill_walk_end``: a walk leaves a cell
+       and ends a packet; ``c_finish_in_discard``: the lane in discard takes
+       the end
+     - tun_rx unit ``spill_then_idle``, ``test_tunnel.py::test_stopped_link``
+   * - tunnel lane ring and the next packet
+     - ``c_fill_while_taking``: a chunk arrives while the output takes a
+       byte; ``c_ring_full``: the ring is full; ``c_head_behind_end``,
+       ``c_next_packet_ready``: the next packet loads behind the end marker
+       and is requested after it
+     - ``test_tun_rx_rate``, tun_rx unit ``back_to_back_visits``
+   * - tunnel queue timeout at its edges
+     - ``c_grant_in_last``: a grant in the cycle after the timeout step;
+       ``c_timeout_after_end``: a timeout of a packet whose end is already
+       in the lane
+     - tun_rx unit ``timeout_edges``
 
 Formal and model checking
 -------------------------

@@ -597,6 +597,57 @@ async def timeout_value_change(dut):
 
 
 @cocotb.test()
+async def timeout_edges(dut):
+    """Head-of-line timeouts of packets already read to their end, and grants around the deadline."""
+    bench = Bench(dut, hold=[3], hol=2, fast=True)
+    await bench.start()
+    rng = bench.rng
+
+    async def requested():
+        while not int(dut.dir_req_valid.value) >> 2 & 1:
+            await RisingEdge(dut.clk)
+
+    # short packets fit the lane whole before the timeout spills them
+    sent = 0
+    for length in (2, 5, 9):
+        bench.send(frame(sent, [data_record(1, True, True, payload(rng, 3, length))]))
+        sent += 1
+        await requested()
+        await ClockCycles(dut.clk, 300)
+    assert bench.events[EV_TIMEOUT] == 3
+    assert bench.out[3] == []
+
+    # the hold is lifted 0 to 199 cycles after the request, so one grant
+    # lands in the cycle after the deadline step
+    packets = []
+    for offset in range(200):
+        data = payload(rng, 3, 12 + offset % 40)
+        packets.append(data[1:])
+        timeouts = bench.events[EV_TIMEOUT]
+        delivered = len(bench.out[3])
+        bench.send(frame(sent, [data_record(1, True, True, data)]))
+        sent += 1
+        await requested()
+        await ClockCycles(dut.clk, offset)
+        bench.hold.discard(3)
+        while bench.events[EV_TIMEOUT] == timeouts and len(bench.out[3]) == delivered:
+            await RisingEdge(dut.clk)
+        bench.hold.add(3)
+        await ClockCycles(dut.clk, 20)
+    await ClockCycles(dut.clk, 500)
+
+    spilled = bench.events[EV_TIMEOUT] - 3
+    seen = bench.out[3]
+    assert len(seen) + spilled == len(packets)
+    assert 0 < spilled < len(packets)
+    remaining = iter(packets)
+    for data, end in seen:
+        assert end == EOP
+        assert data in remaining, "a delivered packet was not sent, or came out of order"
+    assert int(dut.free_cells.value) == 1024 - N_Q
+
+
+@cocotb.test()
 async def restart_hidden_by_loss(dut):
     """The remote restarts and the first frame of its new session, the one with the restart flag, is lost.
     The next frame's session number ends the open packet, so the continuation is an orphan."""
