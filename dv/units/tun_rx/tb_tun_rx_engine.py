@@ -842,3 +842,35 @@ async def waiting_lanes(dut):
     )
     assert inside <= FETCH_GAP, f"input 26 waited {inside} cycles inside a cell, bound {FETCH_GAP}"
     assert rate >= FETCH_FLOOR, f"input 26 moved {rate:.3f} characters a cycle, floor {FETCH_FLOOR:.3f}"
+
+
+@cocotb.test()
+async def refused_then_waiting(dut):
+    """A link lane waits in cut-through for the second segment of its packet: once its successor
+    read is refused, the queue gets no visit until the next commit, and the packet then completes."""
+    bench = EngineBench(dut)
+    await bench.start()
+    rng = bench.rng
+    engine = dut.u_engine
+    queue = 1
+    lane = bench.lanes[queue]
+
+    # first segment committed, the second held back
+    data = payload(rng, queue, 300)
+    head, tail = segment_records(queue % LOCAL + 1, data, [44, 256])
+    bench.send(frame(0, [head]))
+    await bench.settle(queues=[], tail=300)
+    assert len(lane.chars) == 43, f"lane {queue}: {len(lane.chars)} of 43 committed characters sent"
+
+    # no frame arrives, so nothing commits
+    visits = 0
+    for _ in range(500):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        visits += int(engine.pick_grant.value) >> (queue - 1) & 1
+    assert visits == 0, f"queue {queue} picked {visits} times while waiting for a commit"
+
+    bench.send(frame(1, [tail]))
+    await bench.settle()
+    bench.check()
+    bench.check_idle("waiting queue after the commit")
