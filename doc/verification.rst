@@ -767,16 +767,22 @@ Mutants
 ``dv/mutants/mutants.tsv`` lists deliberate test bugs, one-line faults
 drawn across the units by ``dv/mutants/draw.py`` and planted in copies by
 ``dv/mutants/run.py``. ``make mutants`` runs the rows marked for CI. The
-first draw gave 30 rows. Row M005 is dropped, because its line is gone since
-the receive cell allocator became a free list, and a second draw of one
-control line added M031, so 30 rows are in the set. Of these, 24 are killed
-by their unit's test, five are proved equivalent (M009 on the routing
-table, M010 on the global registers, M017 on the crossbar and M029 on the
-tunnel receiver at ``N_LINKS`` = 24, M030 on the tunnel receiver at
-``N_LINKS`` = 4), and M016 of the tunnel receiver is waived with half of its
-argument proved. Every row is in CI. M031, which lets the receive input FIFO
-take a beat when full, is killed by the tun_rx unit case ``mac_overrun``, in
-which the MAC breaks its beat contract.
+first draw gave 30 rows, a second draw of one control line added M031, and a
+third draw added six rows (M032 to M037) in the tunnel receiver's read
+engine and lanes when they replaced the queue readers. Rows M005 and M008
+are dropped, because their lines are gone since the receive cell allocator
+became a free list and since the queue readers became one shared read
+engine, so 35 rows are in the set. Of these, 29 are killed by their unit's
+test, five are proved equivalent (M009 on the routing table, M010 on the
+global registers, M017 on the crossbar and M029 on the tunnel receiver at
+``N_LINKS`` = 24, M030 on the tunnel receiver at ``N_LINKS`` = 4), and M016
+of the tunnel receiver is waived with half of its argument proved. Every row
+is in CI. M031, which lets the receive input FIFO take a beat when full, is
+killed by the tun_rx unit case ``mac_overrun``, in which the MAC breaks its
+beat contract. M034, which never sets the read engine's waiting bit, is
+killed only by the tun_rx unit case ``refused_then_waiting``, which checks
+that a queue whose successor read was refused is not picked again before
+the next commit.
 
 ``make mutants`` runs the proof of an equivalent row in place of its test
 and fails when the proof does not pass. The proofs of M009, M010, M017 and
@@ -860,27 +866,27 @@ same miter with the masks required equal on every descriptor write fails by
 BMC at step 11, so the difference is visible to it. ``make mutants`` runs
 the writer half as the row ``M016-proof``.
 
-The reader half is that only the reader of the routed queue keeps a route,
-and it takes the mask only from the descriptor that it reads in its head
-state. That cell was the queue's reserved cell when the packet's first
-segment arrived, and the first segment writes its descriptor before the
-frame commits. The writer, the state unit, the readers and the descriptor
-port were read for a path on which a later segment's cell is read as a head
-(a rollback, a gap, a new session, the tunnel turned off, a context
-reopened), and none was found. A rollback restores the reserved cells and
-returns the frame's cells to the free list, and a gap, a new session and
-the tunnel turned off close open packets with a descriptor of zero mask in
-the context's reserved cell. The receive checker asserts this half
-(``a_route_from_head``). It fails when the routed reader takes its route
-from a cell whose last descriptor was not a first segment's write into its
-head cell. The assertion runs in every simulation that contains the
-receiver, but it covers only the states that the tests reach. A proof needs
-the invariant that no cell last written by a later segment is reachable as
-a packet head, which spans the cell allocator, the descriptor RAM and the
-readers. A cell ownership invariant for it was tried and did not close, so
-the reader half is not proved. It also relies on the parser never
-committing a frame in the middle of a record, which no assertion or proof
-covers.
+The reader half is that only the lane of the routed queue keeps a route, and
+it takes the mask only from the descriptor that a head visit of the read
+engine reads. A head visit reads the queue's head cell, which is the queue's
+reserved cell at initialization or the ``next_pkt`` of the packet that the
+engine finished last, so it was the queue's reserved cell when the packet's
+first segment arrived, and the first segment writes its descriptor before
+the frame commits. The writer and the state unit were read for a path on
+which a later segment's cell becomes a queue's reserved cell (a rollback, a
+gap, a new session, the tunnel turned off, a context reopened), and none was
+found, but the engine's side of this argument was taken from reading the
+RTL only. The receive checker asserts the half (``a_route_from_head``). It
+fails when the routed lane takes its route from a cell whose last descriptor
+was not a first segment's write into its head cell. The assertion runs in
+every simulation that contains the receiver, but it covers only the states
+that the tests reach. A proof needs the invariant that no cell last written
+by a later segment is reachable as a packet head, which spans the cell
+allocator, the descriptor RAM and the read engine. A cell ownership
+invariant for it was tried on the queue readers and did not close, and no
+proof of the whole receiver was tried on the engine, so the reader half is
+not proved. It also relies on the parser never committing a frame in the
+middle of a record, which no assertion or proof covers.
 
 .. list-table::
    :header-rows: 1
@@ -914,14 +920,9 @@ covers.
      - ``N_LINKS`` = 4, 1,024 cells
      - 24 s
 
-The last ``make mutants`` run was interrupted after 19 of its 31 rows (M001
-to M020, M005 being dropped), and none of these had failed. The other rows
-were then run with ``python3 dv/mutants/run.py --ci`` and their ids, the
-command of ``make mutants``, and that run passed. Together they give the
-counts above. A complete ``make mutants`` run of the final table was not
-made.
-The wall times come from these two runs, with four rows at a time on eight
-cores that other jobs shared (load average 3 to 11).
+A complete ``make mutants`` run of the final table passed in 566 s, with
+four rows at a time on eight cores that a layout and other simulations
+shared. The proof times above come from the earlier runs.
 
 Gate-level checks
 -----------------
@@ -1330,11 +1331,12 @@ weakness found by probing or reasoning, with its reason.
      - The build was stopped at its 15-minute limit to free the machine, so
        its full time is not known.
    * - Mutant M016 of the tunnel receiver is waived. Its writer half is
-       proved, and its reader half, that the routed reader takes a mask only
+       proved, and its reader half, that the routed lane takes a mask only
        from a first segment's descriptor in its head cell, is not.
      - The reader half needs an invariant over the cell allocator, the
-       descriptor RAM and the readers, and a cell ownership invariant for it
-       did not close (see Mutants). The checker assertion
+       descriptor RAM and the read engine. A cell ownership invariant for it
+       did not close on the queue readers, and no proof was tried on the
+       read engine (see Mutants). The checker assertion
        ``a_route_from_head`` holds in every entry of ``make test`` that
        contains the receiver, the 24-link top-level tests included, but it
        covers only the states that those tests reach. No test kills the mutant, because reading the
@@ -1344,7 +1346,7 @@ weakness found by probing or reasoning, with its reason.
      - No assertion or proof covers this ordering. The parser proofs cover
        its queue heads and queue room only.
    * - The tunnel receiver works only with 10-bit cell numbers
-       (``SYW_TUN_CELL_W`` = 10). The reader decodes the next-cell and
+       (``SYW_TUN_CELL_W`` = 10). The read engine decodes the next-cell and
        next-packet pointers of a descriptor at fixed bit offsets
        (``desc_rdata[19:10]`` and ``desc_rdata[29:20]``), which are right
        only for that width.
