@@ -584,5 +584,6 @@ V9 was found by the Murphi model of that engine.
      - A lane whose timer runs out after its packet's end was read goes
        straight to idle and empties its ring.
      - The model order ``TIMEOUT_WALKS_READ_PACKET`` of ``make model``,
-       which must fail, and the lane cover point ``c_timeout_after_end``,
-       which no test hits (known issue).
+       which must fail, and tun_rx unit ``timeout_edges`` (short packets
+       spilled after their end was read, lane cover point
+       ``c_timeout_after_end``).
