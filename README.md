@@ -72,7 +72,7 @@ make lint test elab formal mutants coverage
 | `make lint` | Verilator `-Wall` and slang at full size (`N_LINKS` = 24) and reduced size (`N_LINKS` = 4), and the checkers under `--assert` at both sizes, failing on any warning. Waivers are in `rtl/syw_lint.vlt`, each with its reason. |
 | `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in parallel |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
-| `make formal` | SymbiYosys proofs at small sizes (crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership, the tunnel receive parser's queue heads and queue room), about 3 minutes on a loaded machine. `make -C formal known-failing` runs the proofs that fail on the current RTL, none at present. |
+| `make formal` | SymbiYosys proofs at small sizes (crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership at 4 and 8 cells, the tunnel receive parser's queue heads and queue room), three at a time, about 9 minutes on a loaded machine. `make -C formal known-failing` runs the proofs that fail on the current RTL, none at present. |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy of the RTL and run against its test, or against its proof of equivalence (a Yosys equivalence script or an sby miter) when the row is marked equivalent. A proof that a row names as part of its reason runs too and must pass |
 | `make coverage` | the tests of `make test` again with line, branch and cover-property counters, merged by `verilator_coverage`. The full-size model is built in the background while the other tests run, and a build that fails or exceeds 40 minutes fails the target. It also fails below 90% of the lines or branches of a unit or on a missed cover point that is not a known issue. Exclusions are in `dv/coverage/exclusions.txt`, each with its reason. |
 | `make random-soak SEEDS=20` | the full-size random test of `dv/top/test_full.py`, every feature on at once, on seeds 101 onward, two at a time (`SOAK_JOBS`), not in CI |
@@ -94,7 +94,8 @@ limits (see `syn/README.md`).
 | Figure | Target | Measured | Make target | Test or report |
 | --- | --- | --- | --- | --- |
 | tunnel transmit, 24 links saturated with 64-byte packets, MAC at 10 Gbit/s, 100 us | nothing lost | every packet delivered once, every link at 1.0000 of line rate, MAC 89% busy | `make test` | `dv/top/test_tunnel.py::test_transmit_24_links` |
-| tunnel receive, frames at 95% of the links' capacity | every transmitter busy 98% of the time from 10 us on, no drop | every transmitter 100% busy from 10 to 100 us, 1,685 of 1,685 packets, no drop | `make test` | `dv/top/test_tunnel.py::test_receive_target` |
+| tunnel receive, frames at 95% of the links' capacity | every transmitter busy 98% of the time from 10 us on, no drop | every transmitter 100% busy from 10 to 100 us, 1,685 of 1,685 packets, no drop, 807 of 1,024 cells free at 100 us | `make test` | `dv/top/test_tunnel.py::test_receive_target` |
+| tunnel receive read rate, every queue busy, 24 link lanes at 400 Mbit/s | every link lane at line rate, lanes 25 and 26 at one character a cycle | no link lane idle after its grant, lanes 25 and 26 idle only in their grant cycles (5,964 and 5,975 characters in 6,000 cycles) | `make test` | `dv/units/tun_rx/test_tun_rx.py::test_tun_rx_rate` |
 | latency, kept logical address, guards on | at most 10 cycles | 9 cycles | `make test` | `dv/top/test_top.py::test_latency` |
 | latency, deleted path address, guards on | at most 10 cycles | 7 cycles | `make test` | `dv/top/test_top.py::test_latency` |
 | latency, deleted logical address, guards on | at most 10 cycles | 10 cycles, no margin (known issue) | `make test` | `dv/top/test_top.py::test_latency` |
@@ -105,17 +106,17 @@ limits (see `syn/README.md`).
 | crossbar ownership, four ports | proved | unbounded k-induction proof passes | `make formal` | `formal/xbar` |
 | guard invariant at the grant cycle | proved | unbounded k-induction proof passes | `make formal` | `formal/guard` |
 | input port character stream, 4-entry FIFO | proved | bounded, BMC to depth 14 passes | `make formal` | `formal/port_in` |
-| receive cell ownership, 4 cells, two queues | proved | unbounded k-induction proof passes | `make formal` | `formal/cells` |
+| receive cell ownership, 4 and 8 cells in packed list words, two queues | proved | unbounded k-induction proofs pass | `make formal` | `formal/cells` |
 | tunnel receive parser queue heads and queue room, from reset, 4 and 24 links | proved | unbounded k-induction proofs pass | `make formal` | `formal/tun_rx_parse` |
 | crossbar progress, four ports | granted within a stated bound | unbounded k-induction proofs pass: unicast, group-adaptive and direct-lane requests granted within 22 cycles without distribution traffic and 77 with it, distribution requests within 35 | `make formal` | `formal/progress` |
 | line coverage per unit | at least 90% | lowest 98.7% (tunnel receiver), 99.3% over all units | `make coverage` | verification plan, Coverage |
 | branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.6% over all units | `make coverage` | verification plan, Coverage |
 | cover points of the test plan | every one hit | 27 of 27 hit | `make coverage` | verification plan, Cover points |
-| mutants | every one killed or proved equivalent, at most two waived | of 30, 24 killed, 5 proved equivalent (M009, M010, M017 and M029 at `N_LINKS` = 24, M030 at 4), 1 waived (M016, its writer half proved at 4 and its reader half not proved, known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
+| mutants | every one killed or proved equivalent, at most two waived | of 35, 29 killed, 5 proved equivalent (M009, M010, M017 and M029 at `N_LINKS` = 24, M030 at 4), 1 waived (M016, its writer half proved at 4 and its reader half not proved, known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
 | full-size random test, every feature on | every seed passes | 32 of 32 seeds pass (1, 2 and 101 to 130) | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
 | setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
-| setup margin per unit before placement | at least 353 ps (15% of the period) | every unit but the tunnel receiver, which keeps 316.5 ps, so `make synth` fails (known issue) | `make synth` | `syn/README.md`, Results |
-| cells per unit, full size | under about 45,000, to lay out a unit alone | 289,828 cells and 42 RAM macros in all, every unit under the limit but the tunnel receiver (84,680) and transmitter (56,391) (known issue) | `make synth` | `syn/README.md`, Results |
+| setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 407.8 ps (tunnel receiver) | `make synth` | `syn/README.md`, Results |
+| cells per unit, full size | under about 45,000, to lay out a unit alone | 276,995 cells and 38 RAM macros in all, every unit under the limit but the tunnel receiver (72,189) and transmitter (56,161) (known issue) | `make synth` | `syn/README.md`, Results |
 | layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,515 cells, WC setup / hold 367.7 / 50.0 ps, BC 678.6 / 11.6 ps, no violation or unrouted net | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
 | layout of `syw_tcode`, `N_LINKS` = 24 | as above | 2,960 cells, WC 410.2 / 13.2 ps, BC 708.1 / 9.3 ps, no violation or unrouted net | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
 | layout of `syw_slot`, `N_LINKS` = 24 | as above | 7,439 cells, WC 657.6 / 54.7 ps, BC 1,153.3 / 20.1 ps, no violation or unrouted net | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
