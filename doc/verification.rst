@@ -1133,24 +1133,6 @@ weakness found by probing or reasoning, with its reason.
 
    * - Issue
      - Reason
-   * - ``make synth`` fails its margin check on the tunnel receiver, which
-       keeps 316.5 ps of setup slack before placement against the required
-       353 ps (15% of the period). Its worst path runs from the free list's
-       write position (``u_cells/write_pos_reg``) through the free cell
-       count, the writer's cell check and its write enable to the address
-       pins of the eight cell data RAM macros. Every other unit keeps more
-       than 600 ps. At ``N_LINKS`` = 4 the receiver keeps 329.5 ps on the
-       same path, so ``make -C syn synth N_LINKS=4`` also fails its margin
-       check after writing the netlist.
-     - Three attempts moved the figure from -48 ps to 59.2 ps and then to
-       316.5 ps (the item and route queues present their head entries from
-       registers, and the writer checks the limit of every queue before the
-       route picks one, both proved cycle-equivalent). The next step would
-       keep the free cell count in a register, which was not designed. Much
-       of the remaining delay is unbuffered fanout to the eight macros, which
-       placement buffers. A register on the cell RAM command would add a
-       cycle to the writer, which the readers' wait bound assumes, and was
-       not made.
    * - Three points of the review of the tunnel receiver's head registers
        remain open (design review rows T5 to T7). The writer's equivalence
        proof is not kept as a target. The parser pushes every lookup response
@@ -1182,13 +1164,29 @@ weakness found by probing or reasoning, with its reason.
        proved. The parser proofs fail on both copies, because they let route
        pops happen apart from item pops. At ``N_LINKS`` = 4 the longest real
        writer idle is the 5-cycle sweep, which is why the case uses a force.
-   * - ``u_tun_rx`` (84,680 cells) and ``u_tun_tx`` (56,391 cells) are above the
+   * - ``u_tun_rx`` (72,189 cells) and ``u_tun_tx`` (56,161 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
-     - The 26 readers are about 1,760 cells each after the shared read path, and
-       the parser, writer and state units hold about 30,000 more. A further cut needs
-       reader control shared in time. Both units are to be laid out at
-       ``N_LINKS`` = 4.
+     - Sharing the read control in time took the receiver from 84,680 to
+       72,189 cells. The 26 lanes are about 24,000 of them, most of it their
+       rings of 16 or 32 bytes in flops with their write enables and output
+       multiplexers, which the engine's one visit a cycle needs to keep every
+       link at line rate. The parser, writer and state units hold about
+       38,000. A further cut needs the rings in a shared RAM or a smaller
+       writer and state unit. Both units are to be laid out at ``N_LINKS`` =
+       4. This is the second attempt at the limit (after the shared read path
+       of the queue readers), so the miss is listed with its figure.
+   * - The tunnel read engine's cell RAM reads meet the writer's writes. The
+       sizing of the unit manual rests on the writer taking the RAM in about
+       0.12 cycles of every cycle at the receive target, and the engine in
+       about 0.67 visits a cycle with every link at line rate and queues 25
+       and 26 at one byte a cycle. With minimum-size records at the MAC's
+       limit the writer takes about 0.37, and the engine is then close to
+       saturation.
+     - ``test_tun_rx_rate`` measures the receive target's mix and the
+       minimum-record case of ``test_tunnel.py`` measures line rate at the
+       inputs, but no test runs every queue busy at one byte a cycle against
+       minimum records for other queues.
    * - ``make pnr`` has finished for ``syw_route``, ``syw_tcode``, ``syw_slot``,
        ``syw_lnode``, ``syw_port_in``, ``syw_guard``, ``syw_csr`` and, at
        ``N_LINKS`` = 4, ``syw_tun_tx``. ``syw_xbar`` has no layout result
