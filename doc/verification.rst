@@ -1168,11 +1168,11 @@ weakness found by probing or reasoning, with its reason.
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
      - Sharing the read control in time took the receiver from 84,680 to
-       72,189 cells. The 26 lanes are about 24,000 of them, most of it their
-       rings of 16 or 32 bytes in flops with their write enables and output
-       multiplexers, which the engine's one visit a cycle needs to keep every
-       link at line rate. The parser, writer and state units hold about
-       38,000. A further cut needs the rings in a shared RAM or a smaller
+       72,189 cells. The 26 lanes are 31,216 of them (1,134 for a link lane),
+       most of it their rings of 16 or 32 bytes in flops with their write
+       enables and output multiplexers, which the engine's one visit a cycle
+       needs to keep every link at line rate. The engine holds 7,326, and the
+       parser, writer and state units about 32,000. A further cut needs the rings in a shared RAM or a smaller
        writer and state unit. Both units are to be laid out at ``N_LINKS`` =
        4. This is the second attempt at the limit (after the shared read path
        of the queue readers), so the miss is listed with its figure.
