@@ -412,16 +412,16 @@ exclusion that matches nothing, on a cover point of the plan that is in no
 checker and on a missed cover point that is not listed under known issues.
 Missed lines and branches are written to ``build/cov/missed.txt``.
 
-The figures below were measured by ``make coverage`` in a regression run
-of the final RTL on a clean clone (101 entries on six workers while the
+The figures below were measured by ``make coverage`` on the RTL with the
+tunnel receiver's read engine (105 entries on four workers while the
 full-size model was built, then the nine full-size entries), over the unit,
-model and top-level entries at both sizes. The 101 entries took 491 s and
-the nine full-size entries 176 s more, with layouts running beside them on
-the same eight cores. The regression run of the released tree gave the
-same figures, in 691 s and 244 s with one layout beside it. Every unit is above both limits,
-and all 27 cover points are hit. The remaining misses are mostly
-``default`` arms of full state ``case`` statements and rare paths of the
-receive parser.
+model and top-level entries at both sizes. The 105 entries took 666 s and
+the nine full-size entries 104 s more, with a layout, a synthesis run and
+the gate-level checks beside them on the same eight cores. Every unit is
+above both limits. Of the 43 cover points, 42 are hit, and
+``c_every_stage_busy`` of the read engine is missed (known issue). The
+remaining misses are mostly ``default`` arms of full state ``case``
+statements and rare paths of the receive parser.
 
 .. list-table:: Coverage measured on ``make coverage``
    :header-rows: 1
@@ -460,8 +460,8 @@ receive parser.
      - 60 of 60 (100.0%)
      - 17 of 17 (100.0%)
    * - tun_rx
-     - 1,009 of 1,022 (98.7%)
-     - 349 of 358 (97.5%)
+     - 987 of 1,000 (98.7%)
+     - 404 of 413 (97.8%)
    * - tun_tx
      - 683 of 687 (99.4%)
      - 194 of 196 (99.0%)
@@ -469,8 +469,8 @@ receive parser.
      - 137 of 137 (100.0%)
      - 34 of 34 (100.0%)
    * - all units
-     - 3,185 of 3,206 (99.3%)
-     - 1,115 of 1,131 (98.6%)
+     - 3,163 of 3,184 (99.3%)
+     - 1,170 of 1,186 (98.7%)
 
 Cover points
 ------------
@@ -556,10 +556,11 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
      - tun_rx unit ``writer_phase``, ``refused_then_commit``,
        ``waiting_lanes``
    * - tunnel read engine under load
-     - ``c_every_stage_busy``: five visits in flight;
-       ``c_crossing_with_data``: a visit leaves a cell and moves the
-       successor's first chunk
+     - ``c_every_stage_busy``: a visit waits for the cell RAM while four
+       more are in flight; ``c_crossing_with_data``: a visit leaves a cell
+       and moves the successor's first chunk
      - ``test_tun_rx_rate``, ``test_tunnel.py::test_receive_target``
+       (``c_every_stage_busy`` is missed, known issue)
    * - spill walk of a tunnel queue
      - ``c_spill_walk_crossing``, ``c_spill_walk_end``: a walk leaves a cell
        and ends a packet; ``c_finish_in_discard``: the lane in discard takes
@@ -1176,6 +1177,13 @@ weakness found by probing or reasoning, with its reason.
        writer and state unit. Both units are to be laid out at ``N_LINKS`` =
        4. This is the second attempt at the limit (after the shared read path
        of the queue readers), so the miss is listed with its figure.
+   * - The read engine's cover point ``c_every_stage_busy`` (a visit waiting
+       for the cell RAM while four more are in flight) is missed by every
+       entry of ``make coverage``.
+     - It needs a burst of at least five eligible queues picked in a row
+       while the writer takes the cell RAM. The head burst case commits first
+       segments for every link, but the writer is idle by then. No case
+       was written that sends frames behind such a burst.
    * - The tunnel read engine's cell RAM reads meet the writer's writes. The
        sizing of the unit manual rests on the writer taking the RAM in about
        0.12 cycles of every cycle at the receive target, and the engine in

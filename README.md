@@ -110,8 +110,8 @@ limits (see `syn/README.md`).
 | tunnel receive parser queue heads and queue room, from reset, 4 and 24 links | proved | unbounded k-induction proofs pass | `make formal` | `formal/tun_rx_parse` |
 | crossbar progress, four ports | granted within a stated bound | unbounded k-induction proofs pass: unicast, group-adaptive and direct-lane requests granted within 22 cycles without distribution traffic and 77 with it, distribution requests within 35 | `make formal` | `formal/progress` |
 | line coverage per unit | at least 90% | lowest 98.7% (tunnel receiver), 99.3% over all units | `make coverage` | verification plan, Coverage |
-| branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.6% over all units | `make coverage` | verification plan, Coverage |
-| cover points of the test plan | every one hit | 27 of 27 hit | `make coverage` | verification plan, Cover points |
+| branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.7% over all units | `make coverage` | verification plan, Coverage |
+| cover points of the test plan | every one hit | 42 of 43 hit, the read engine's `c_every_stage_busy` missed (known issue) | `make coverage` | verification plan, Cover points |
 | mutants | every one killed or proved equivalent, at most two waived | of 35, 29 killed, 5 proved equivalent (M009, M010, M017 and M029 at `N_LINKS` = 24, M030 at 4), 1 waived (M016, its writer half proved at 4 and its reader half not proved, known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
 | full-size random test, every feature on | every seed passes | 32 of 32 seeds pass (1, 2 and 101 to 130) | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
 | setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
