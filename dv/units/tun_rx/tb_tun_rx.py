@@ -1,16 +1,27 @@
-import os
 import random
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+from rx_drive import (
+    MAC_BURST,
+    N_LINKS,
+    N_Q,
+    Lookups,
+    beats_of,
+    check_delivered,
+    count_events,
+    drive_beat,
+    idle_beat,
+    lane_outputs,
+    refill,
+    reset,
+)
 from tunrx_model import (
     EEP,
     EOP,
     EV_BAD,
     EV_EEP_END,
-    EV_FRAME,
     EV_GAP,
     EV_IGNORED,
     EV_NO_CELL,
@@ -25,10 +36,6 @@ from tunrx_model import (
     frame,
     tc_record,
 )
-
-N_LINKS = int(os.environ.get("SYW_N_LINKS", "4"))
-N_Q = N_LINKS + 2
-CHAR_W = 9
 
 
 class Bench:
@@ -53,38 +60,7 @@ class Bench:
         self.flood = []
 
     async def start(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        dut.rst_n.value = 0
-        dut.s_mac_tvalid.value = 0
-        dut.s_mac_tdata.value = 0
-        dut.s_mac_tkeep.value = 0
-        dut.s_mac_tlast.value = 0
-        dut.s_mac_tuser.value = 0
-        dut.cfg_tunnel_en.value = 1
-        dut.cfg_mac_local.value = MAC_LOCAL
-        dut.cfg_vlan_en.value = 0
-        dut.cfg_vlan_vid.value = 0
-        dut.cfg_ethertype.value = 0x88B5
-        limit = 0
-        for q, value in enumerate(self.limits):
-            limit |= value << (11 * q)
-        dut.cfg_queue_limit.value = limit
-        dut.cfg_hol_timeout.value = self.hol
-        dut.cfg_allowed.value = self.allowed
-        dut.lookup_ready.value = 0
-        dut.resp_valid.value = 0
-        dut.resp_mask.value = 0
-        dut.resp_delete.value = 0
-        dut.resp_multi.value = 0
-        dut.resp_status.value = 0
-        dut.dir_grant.value = 0
-        dut.m_dir_ready.value = 0
-        dut.out_running.value = (1 << (N_LINKS + 1)) - 1
-        dut.grant.value = 0
-        dut.m_in_ready.value = 0
-        await ClockCycles(dut.clk, 5)
-        dut.rst_n.value = 1
+        await reset(self.dut, self.limits, self.hol, self.allowed, lookup_ready=0)
         cocotb.start_soon(self.mac())
         cocotb.start_soon(self.environment())
 
@@ -95,39 +71,24 @@ class Bench:
 
     async def mac(self):
         dut = self.dut
-        tokens = 8.0
+        tokens = float(MAC_BURST)
         beats = []
         while True:
             await RisingEdge(dut.clk)
-            tokens = min(8.0, tokens + 1 / 2.72)
+            tokens = refill(tokens)
 
             # beats beyond the contract, one a cycle
             if self.flood and not beats:
-                chunk, last, bad = self.flood.pop(0)
-                dut.s_mac_tdata.value = int.from_bytes(chunk.ljust(8, b"\0"), "little")
-                dut.s_mac_tkeep.value = (1 << len(chunk)) - 1
-                dut.s_mac_tlast.value = int(last)
-                dut.s_mac_tuser.value = int(last and bad)
-                dut.s_mac_tvalid.value = 1
+                drive_beat(dut, *self.flood.pop(0))
                 continue
 
             if not beats and self.frames:
-                raw, bad = self.frames.pop(0)
-                chunks = [raw[i : i + 8] for i in range(0, len(raw), 8)]
-                beats = [(c, i == len(chunks) - 1, bad) for i, c in enumerate(chunks)]
-            send = beats and tokens >= 1 and (self.burst or self.rng.random() < 0.8)
-            if send:
-                chunk, last, bad = beats.pop(0)
+                beats = beats_of(*self.frames.pop(0))
+            if beats and tokens >= 1 and (self.burst or self.rng.random() < 0.8):
                 tokens -= 1
-                dut.s_mac_tdata.value = int.from_bytes(chunk.ljust(8, b"\0"), "little")
-                dut.s_mac_tkeep.value = (1 << len(chunk)) - 1
-                dut.s_mac_tlast.value = int(last)
-                dut.s_mac_tuser.value = int(last and bad)
-                dut.s_mac_tvalid.value = 1
+                drive_beat(dut, *beats.pop(0))
             else:
-                dut.s_mac_tvalid.value = 0
-                dut.s_mac_tlast.value = 0
-                dut.s_mac_tuser.value = 0
+                idle_beat(dut)
 
     def idle(self):
         return not self.frames and not self.flood
@@ -135,35 +96,15 @@ class Bench:
     # route lookups, lanes and events, sampled once a cycle
     async def environment(self):
         dut = self.dut
-        responses = []
+        lookups = Lookups(dut, self.table, self.allowed)
         owner = {q: False for q in range(1, N_Q + 1)}
         current = {q: [] for q in range(1, N_Q + 1)}
         grant_next = 0
         in_grant_next = 0
-        running = (1 << (N_LINKS + 1)) - 1
         while True:
             await RisingEdge(dut.clk)
             self.cycle += 1
-            if responses and responses[0][0] <= self.cycle:
-                _, address = responses.pop(0)
-                entry = self.table.get(address)
-                status, mask, delete, multi = 1, 0, 0, 0
-                if entry is not None and entry.valid and entry.mask != 0:
-                    status, mask, delete, multi = 0, entry.mask, int(entry.delete), int(entry.multi)
-                    ports = bin(entry.mask).count("1")
-                    if entry.mask & ~self.allowed:
-                        status, mask = 2, 0
-                    elif not entry.multi and ports > 1:
-                        mask = entry.mask & (running | (1 << (N_Q - 1)))
-                        if mask == 0:
-                            status = 3
-                dut.resp_valid.value = 1
-                dut.resp_status.value = status
-                dut.resp_mask.value = mask
-                dut.resp_delete.value = delete
-                dut.resp_multi.value = multi
-            else:
-                dut.resp_valid.value = 0
+            lookups.drive(self.cycle)
             lookup_ready = int(self.fast or self.rng.random() < 0.7)
             dut.lookup_ready.value = 0 if self.lookup_hold else lookup_ready
             dut.dir_grant.value = grant_next
@@ -176,31 +117,15 @@ class Bench:
             dut.m_in_ready.value = int(self.fast or self.rng.random() < 0.6)
 
             await ReadOnly()
-            if int(dut.lookup_valid.value) and int(dut.lookup_ready.value):
-                responses.append((self.cycle + 2, int(dut.lookup_addr.value)))
-            evt = int(dut.evt.value)
-            for i in range(10):
-                if evt >> i & 1:
-                    self.events[i] += 1
+            lookups.sample(self.cycle)
+            count_events(dut, self.events)
             if int(dut.tc_valid.value):
                 self.tc.append((int(dut.tc_value.value), int(dut.tc_flags.value)))
 
             grant_next = 0
             in_grant_next = 0
-            req = int(dut.dir_req_valid.value)
-            valid = int(dut.m_dir_valid.value)
-            data = int(dut.m_dir_data.value)
-            for q in range(1, N_Q + 1):
-                if q < N_Q:
-                    lane_req = req >> (q - 1) & 1
-                    lane_valid = valid >> (q - 1) & 1
-                    lane_ready = ready >> (q - 1) & 1
-                    char = data >> (CHAR_W * (q - 1)) & 0x1FF
-                else:
-                    lane_req = int(dut.req_valid.value)
-                    lane_valid = int(dut.m_in_valid.value)
-                    lane_ready = int(dut.m_in_ready.value)
-                    char = int(dut.m_in_data.value)
+            for q, lane_req, lane_valid, char, route in lane_outputs(dut):
+                lane_ready = ready >> (q - 1) & 1 if q < N_Q else int(dut.m_in_ready.value)
                 if not owner[q]:
                     assert not lane_valid, f"lane {q} valid without a grant"
                     if lane_req and q not in self.hold and (self.fast or self.rng.random() < 0.5):
@@ -209,7 +134,7 @@ class Bench:
                             grant_next |= 1 << (q - 1)
                         else:
                             in_grant_next = 1
-                            self.masks.append((int(dut.req_mask.value), int(dut.req_multi.value)))
+                            self.masks.append(route)
                 elif lane_valid and lane_ready:
                     if char & 0x100:
                         self.out[q].append((bytes(current[q]), char))
@@ -235,15 +160,7 @@ class Bench:
         await ClockCycles(self.dut.clk, 500)
 
     def check(self, queues=None, events=True):
-        for q in queues or range(1, N_Q + 1):
-            expected = self.model.delivered(q)
-            seen = self.out[q]
-            for i, (got, want) in enumerate(zip(seen, expected)):
-                assert got == want, (
-                    f"queue {q} packet {i}: seen {len(got[0])} bytes end {got[1]:#x} {got[0][:12].hex()}, "
-                    f"expected {len(want[0])} bytes end {want[1]:#x} {want[0][:12].hex()}"
-                )
-            assert len(seen) == len(expected), f"queue {q}: {len(seen)} of {len(expected)} packets delivered"
+        check_delivered(self.model, self.out.get, queues)
         if events:
             for i in range(10):
                 if i == EV_TIMEOUT:
@@ -812,8 +729,7 @@ async def mac_overrun(dut):
     # 100 beats back to back, the last 10 after the fifo has drained
     raw = frame(1, [data_record(2, True, True, payload(rng, 2, 256)) for _ in range(3)])
     bench.model.receive(raw, bad=True)
-    chunks = [raw[i : i + 8] for i in range(0, len(raw), 8)]
-    beats = [(c, i == len(chunks) - 1, False) for i, c in enumerate(chunks)]
+    beats = beats_of(raw)
     assert len(beats) > 100
     bench.flood = beats[:-10]
     while bench.flood:
