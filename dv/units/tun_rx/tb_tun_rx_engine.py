@@ -1,10 +1,30 @@
-import os
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+import rx_drive
+from rx_drive import (
+    GROUP_DELETED,
+    GROUP_KEPT,
+    KEPT_BASE,
+    LOCAL,
+    MAC_BURST,
+    N_LINKS,
+    N_Q,
+    ROUTED,
+    Lookups,
+    beats_of,
+    check_routes,
+    count_events,
+    drive_beat,
+    drive_lanes,
+    idle_beat,
+    lane_outputs,
+    refill,
+    reset,
+    route_table,
+)
 from tb_tun_rx import Bench, payload
 from tunrx_model import (
     CELL_BYTES,
@@ -14,24 +34,9 @@ from tunrx_model import (
     EV_GAP,
     EV_SPILL,
     EV_TIMEOUT,
-    Route,
     data_record,
     frame,
 )
-
-N_LINKS = int(os.environ.get("SYW_N_LINKS", "4"))
-N_Q = N_LINKS + 2
-LOCAL = N_LINKS + 1
-ROUTED = N_LINKS + 2
-CHAR_W = 9
-
-# 400 Mbit/s link at 425 MHz, ten bits a data character and four an end marker
-DATA_CYCLES = 425.0 * 10 / 400.0
-END_CYCLES = 425.0 * 4 / 400.0
-
-# at most 8 + n / 2.72 MAC beats in any n cycles
-MAC_BEAT_CYCLES = 2.72
-MAC_BURST = 8
 
 # A chunk asked for while the lane still holds 8 characters is in its ring
 # within 61 cycles. This is the bound of the queue readers, and the engine's
@@ -41,21 +46,6 @@ MAC_BURST = 8
 FETCH_CYCLES = 58 + 3
 FETCH_GAP = FETCH_CYCLES - 8
 FETCH_FLOOR = 8 / FETCH_CYCLES
-
-# logical addresses
-KEPT_BASE = 32
-DELETED_BASE = 64
-GROUP_KEPT, GROUP_DELETED = 120, 121
-
-
-def route_table():
-    table = {}
-    for port in range(1, LOCAL + 1):
-        table[KEPT_BASE + port - 1] = Route(1 << (port - 1))
-        table[DELETED_BASE + port - 1] = Route(1 << (port - 1), delete=True)
-    table[GROUP_KEPT] = Route(0b11)
-    table[GROUP_DELETED] = Route(0b1100, delete=True)
-    return table
 
 
 def address_of(queue, deleted):
@@ -89,22 +79,13 @@ def cut(length, size=256):
     return [min(size, length - i) for i in range(0, length, size)] or [0]
 
 
-class Lane:
+class Lane(rx_drive.Lane):
     def __init__(self, queue):
-        self.queue = queue
-        self.paced = False
-        self.next_time = 0.0
-        self.ready = 0
-        self.owned = False
-        self.offer = None
-        self.grant_at = None
-        self.free_from = 0
+        super().__init__(queue)
         self.requesting = False
         self.request_start = None
         self.request_cycles = []
-        self.chars = []
         self.packet = None
-        self.packets = []
 
     def sink_ready(self, cycle):
         if not self.paced:
@@ -128,45 +109,13 @@ class EngineBench(Bench):
         self.first_accept = None
         self.frames_queued = 0
         self.beat_cycles = []
-        self.lookups = deque()
+        self.lookups = Lookups(dut, self.table, self.allowed)
         self.timeouts = []
         self.task = None
 
     # reset and the cycle loop
     async def start(self, clock=True):
-        dut = self.dut
-        if clock:
-            cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        dut.rst_n.value = 0
-        dut.s_mac_tvalid.value = 0
-        dut.s_mac_tdata.value = 0
-        dut.s_mac_tkeep.value = 0
-        dut.s_mac_tlast.value = 0
-        dut.s_mac_tuser.value = 0
-        dut.cfg_tunnel_en.value = 1
-        dut.cfg_mac_local.value = 0x020000000001
-        dut.cfg_vlan_en.value = 0
-        dut.cfg_vlan_vid.value = 0
-        dut.cfg_ethertype.value = 0x88B5
-        limit = 0
-        for q, value in enumerate(self.limits):
-            limit |= value << (11 * q)
-        dut.cfg_queue_limit.value = limit
-        dut.cfg_hol_timeout.value = self.hol
-        dut.cfg_allowed.value = self.allowed
-        dut.lookup_ready.value = 1
-        dut.resp_valid.value = 0
-        dut.resp_mask.value = 0
-        dut.resp_delete.value = 0
-        dut.resp_multi.value = 0
-        dut.resp_status.value = 0
-        dut.dir_grant.value = 0
-        dut.m_dir_ready.value = 0
-        dut.out_running.value = (1 << (N_LINKS + 1)) - 1
-        dut.grant.value = 0
-        dut.m_in_ready.value = 0
-        await ClockCycles(dut.clk, 5)
-        dut.rst_n.value = 1
+        await reset(self.dut, self.limits, self.hol, self.allowed, lookup_ready=1, clock=clock)
         self.task = cocotb.start_soon(self.loop())
 
     def stop(self):
@@ -176,8 +125,8 @@ class EngineBench(Bench):
         # cycle 0 is the first cycle with rst_n high
         while True:
             self.drive_mac()
-            self.drive_lookup()
-            self.drive_lanes()
+            self.lookups.drive(self.cycle)
+            drive_lanes(self.dut, self.lanes, self.cycle, lambda lane: lane.sink_ready(self.cycle))
             await ReadOnly()
             self.sample()
             await RisingEdge(self.dut.clk)
@@ -197,8 +146,7 @@ class EngineBench(Bench):
         return not self.queue_frames and not self.beats and self.beat is None
 
     def drive_mac(self):
-        dut = self.dut
-        self.tokens = min(float(MAC_BURST), self.tokens + 1 / MAC_BEAT_CYCLES)
+        self.tokens = refill(self.tokens)
         if self.beat is not None:
             return
         if not self.beats and self.queue_frames:
@@ -206,53 +154,12 @@ class EngineBench(Bench):
             after = self.frame_ends[-1] + pause if self.frame_ends else 0
             if self.cycle >= max(at, after):
                 self.queue_frames.popleft()
-                chunks = [raw[i : i + 8] for i in range(0, len(raw), 8)]
-                self.beats.extend((c, i == len(chunks) - 1, bad) for i, c in enumerate(chunks))
+                self.beats.extend(beats_of(raw, bad))
         if self.beats and self.tokens >= 1 and self.cycle - self.last_beat >= self.interval:
             self.beat = self.beats.popleft()
-            chunk, last, bad = self.beat
-            dut.s_mac_tdata.value = int.from_bytes(chunk.ljust(8, b"\0"), "little")
-            dut.s_mac_tkeep.value = (1 << len(chunk)) - 1
-            dut.s_mac_tlast.value = int(last)
-            dut.s_mac_tuser.value = int(last and bad)
-            dut.s_mac_tvalid.value = 1
+            drive_beat(self.dut, *self.beat)
         else:
-            dut.s_mac_tvalid.value = 0
-            dut.s_mac_tlast.value = 0
-            dut.s_mac_tuser.value = 0
-
-    def drive_lookup(self):
-        dut = self.dut
-        if self.lookups and self.lookups[0][0] <= self.cycle:
-            _, address = self.lookups.popleft()
-            entry = self.table.get(address)
-            status, mask, delete, multi = 1, 0, 0, 0
-            if entry is not None:
-                status, mask, delete, multi = 0, entry.mask, int(entry.delete), int(entry.multi)
-            dut.resp_valid.value = 1
-            dut.resp_status.value = status
-            dut.resp_mask.value = mask
-            dut.resp_delete.value = delete
-            dut.resp_multi.value = multi
-        else:
-            dut.resp_valid.value = 0
-
-    def drive_lanes(self):
-        dut = self.dut
-        grants = 0
-        ready = 0
-        for q in range(1, N_Q):
-            lane = self.lanes[q]
-            lane.ready = lane.sink_ready(self.cycle)
-            ready |= lane.ready << (q - 1)
-            if lane.grant_at == self.cycle:
-                grants |= 1 << (q - 1)
-        dut.dir_grant.value = grants
-        dut.m_dir_ready.value = ready
-        lane = self.lanes[ROUTED]
-        lane.ready = lane.sink_ready(self.cycle)
-        dut.m_in_ready.value = lane.ready
-        dut.grant.value = int(lane.grant_at == self.cycle)
+            idle_beat(self.dut)
 
     def sample(self):
         dut = self.dut
@@ -269,21 +176,12 @@ class EngineBench(Bench):
             if self.beat[1]:
                 self.frame_ends.append(cycle)
             self.beat = None
-        if int(dut.lookup_valid.value):
-            self.lookups.append((cycle + 2, int(dut.lookup_addr.value)))
-        evt = int(dut.evt.value)
-        for i in range(10):
-            if evt >> i & 1:
-                self.events[i] += 1
+        self.lookups.sample(cycle)
+        evt = count_events(dut, self.events)
         if evt >> EV_TIMEOUT & 1:
             self.timeouts.append(cycle)
-        req = int(dut.dir_req_valid.value)
-        valid = int(dut.m_dir_valid.value)
-        data = int(dut.m_dir_data.value)
-        for q in range(1, N_Q):
-            self.step(self.lanes[q], req >> (q - 1) & 1, valid >> (q - 1) & 1, data >> (CHAR_W * (q - 1)) & 0x1FF)
-        route = (int(dut.req_mask.value), int(dut.req_multi.value))
-        self.step(self.lanes[ROUTED], int(dut.req_valid.value), int(dut.m_in_valid.value), int(dut.m_in_data.value), route)
+        for q, req, valid, char, route in lane_outputs(dut):
+            self.step(self.lanes[q], req, valid, char, route)
 
     def step(self, lane, req, valid, char, route=None):
         cycle = self.cycle
@@ -300,30 +198,17 @@ class EngineBench(Bench):
             lane.request_cycles.append((lane.request_start, cycle))
         lane.requesting = bool(req) and not lane.owned and lane.grant_at is None
 
-        # offer, keep and grant as the crossbar does
         if not lane.owned:
             assert not valid, f"cycle {cycle}: lane {q} valid without a grant"
-            if q in self.hold or lane.grant_at is not None or cycle < lane.free_from:
-                lane.offer = None
-                return
-            if lane.offer == cycle - 1:
-                lane.offer = None
-                if req:
-                    lane.grant_at = cycle + 1
-                    if route is not None:
-                        self.masks.append(route)
-            elif req:
-                if route is not None and route[1]:
-                    lane.grant_at = cycle + 1
-                    self.masks.append(route)
-                else:
-                    lane.offer = cycle
+            granted = lane.arbitrate(cycle, req, route, blocked=q in self.hold)
+            if granted is not None:
+                self.masks.append(granted)
             return
 
         packet = lane.packet
         if valid and lane.ready:
             packet["cycles"].append(cycle)
-            base = lane.next_time if cycle - lane.next_time < 1 else float(cycle)
+            lane.pace(cycle, char)
             if char & 0x100:
                 packet["end"] = cycle
                 self.out[q].append((bytes(lane.chars), char))
@@ -331,10 +216,8 @@ class EngineBench(Bench):
                 lane.chars = []
                 lane.owned = False
                 lane.free_from = cycle + 1
-                lane.next_time = base + END_CYCLES
             else:
                 lane.chars.append(char)
-                lane.next_time = base + DATA_CYCLES
         elif lane.ready and cycle > packet["grant"]:
             if lane.chars:
                 packet["idle_body"] += 1
@@ -372,8 +255,7 @@ class EngineBench(Bench):
             assert not lane.owned and not lane.requesting, f"{what}: lane {q} still busy with no packet queued"
 
     def check_masks(self):
-        routed = [(p["mask"], int(p["multi"])) for p in self.model.queues[ROUTED] if p["end"] is not None]
-        assert self.masks == routed, "input 26 request masks differ from the model's routes"
+        check_routes(self.model, self.masks)
 
     def forget(self, queue):
         """Take the spilled packet, the next one the lane has not sent, from the model."""
