@@ -1,12 +1,37 @@
-import os
 import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+import rx_drive
+from rx_drive import (
+    DATA_CYCLES,
+    DELETED_BASE,
+    GROUP_DELETED,
+    GROUP_KEPT,
+    KEPT_BASE,
+    LOCAL,
+    MAC_BEAT_CYCLES,
+    MAC_BURST,
+    N_LINKS,
+    N_Q,
+    ROUTED,
+    Lookups,
+    beats_of,
+    check_delivered,
+    check_routes,
+    count_events,
+    drive_beat,
+    drive_lanes,
+    idle_beat,
+    lane_outputs,
+    refill,
+    reset,
+)
 from tunrx_model import (
+    CELL_BYTES,
+    CELLS,
     EEP,
     EOP,
     EV_EEP_END,
@@ -15,7 +40,6 @@ from tunrx_model import (
     EV_QUEUE_DROP,
     EV_SPILL,
     EV_TIMEOUT,
-    MAC_LOCAL,
     Route,
     RxModel,
     cells_of,
@@ -23,23 +47,6 @@ from tunrx_model import (
     frame,
 )
 
-N_LINKS = int(os.environ.get("SYW_N_LINKS", "24"))
-N_Q = N_LINKS + 2
-LOCAL = N_LINKS + 1
-ROUTED = N_LINKS + 2
-CHAR_W = 9
-CELLS = 1024
-CELL_BYTES = 64
-
-# 400 Mbit/s link at 425 MHz, ten bits a data character and four an end marker
-CLOCK_MHZ = 425.0
-LINK_MBPS = 400.0
-DATA_CYCLES = CLOCK_MHZ * 10 / LINK_MBPS
-END_CYCLES = CLOCK_MHZ * 4 / LINK_MBPS
-
-# at most 8 + n / 2.72 MAC beats in any n cycles
-MAC_BEAT_CYCLES = 2.72
-MAC_BURST = 8
 MAX_FRAME = 1514
 FRAME_HEAD = 14 + 8
 
@@ -57,19 +64,12 @@ MIN_CELL = 16
 LIMIT = 1024
 HOL = 1024
 
-# logical addresses of the route table
-KEPT_BASE = 32
-DELETED_BASE = 64
-GROUP_KEPT, GROUP_DELETED, MULTI_DELETED, MULTI_KEPT = 120, 121, 122, 123
+# multicast routes on top of the shared table
+MULTI_DELETED, MULTI_KEPT = 122, 123
 
 
 def route_table():
-    table = {}
-    for port in range(1, LOCAL + 1):
-        table[KEPT_BASE + port - 1] = Route(1 << (port - 1))
-        table[DELETED_BASE + port - 1] = Route(1 << (port - 1), delete=True)
-    table[GROUP_KEPT] = Route(0b11)
-    table[GROUP_DELETED] = Route(0b1100, delete=True)
+    table = rx_drive.route_table()
     table[MULTI_DELETED] = Route(0b1110000, delete=True, multi=True)
     table[MULTI_KEPT] = Route((1 << (LOCAL - 1)) | 1, multi=True)
     return table
@@ -116,21 +116,12 @@ class Plan:
         self.chars = offset - skip
 
 
-class Lane:
+class Lane(rx_drive.Lane):
     def __init__(self, queue, paced):
-        self.queue = queue
-        self.paced = paced
-        self.next_time = 0.0
+        super().__init__(queue, paced)
         self.stall = None
-        self.ready = 0
-        self.owned = False
-        self.free_from = 0
-        self.offer = None
-        self.grant_at = None
         self.grant_cycle = None
         self.plan = None
-        self.chars = []
-        self.packets = []
         self.masks = []
         self.cell_waited = set()
         self.run_inside = 0
@@ -185,7 +176,7 @@ class RateBench:
         self.window_start = None
         self.window_end = None
         self.events = [0] * 10
-        self.responses = deque()
+        self.lookups = Lookups(dut, self.table)
 
     # packets and frames
     def address(self, queue):
@@ -266,9 +257,8 @@ class RateBench:
         assert self.model.receive(raw) == "good"
         self.cells_held += cells
         self.open_packets += opened
-        chunks = [raw[i : i + 8] for i in range(0, len(raw), 8)]
-        for i, chunk in enumerate(chunks):
-            self.beats.append((chunk, plans if i == len(chunks) - 1 else None))
+        for chunk, last, _ in beats_of(raw):
+            self.beats.append((chunk, plans if last else None))
         return True
 
     def mac_idle(self):
@@ -276,53 +266,17 @@ class RateBench:
 
     # cycle loop
     async def start(self):
-        dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
-        dut.rst_n.value = 0
-        dut.s_mac_tvalid.value = 0
-        dut.s_mac_tdata.value = 0
-        dut.s_mac_tkeep.value = 0
-        dut.s_mac_tlast.value = 0
-        dut.s_mac_tuser.value = 0
-        dut.cfg_tunnel_en.value = 1
-        dut.cfg_mac_local.value = MAC_LOCAL
-        dut.cfg_vlan_en.value = 0
-        dut.cfg_vlan_vid.value = 0
-        dut.cfg_ethertype.value = 0x88B5
-        limits = 0
-        for q in range(N_Q):
-            limits |= LIMIT << (11 * q)
-        dut.cfg_queue_limit.value = limits
-        dut.cfg_hol_timeout.value = HOL
-        dut.cfg_allowed.value = (1 << N_Q) - 1
-        dut.lookup_ready.value = 1
-        dut.resp_valid.value = 0
-        dut.resp_mask.value = 0
-        dut.resp_delete.value = 0
-        dut.resp_multi.value = 0
-        dut.resp_status.value = 0
-        dut.dir_grant.value = 0
-        dut.m_dir_ready.value = 0
-        dut.out_running.value = (1 << (N_LINKS + 1)) - 1
-        dut.grant.value = 0
-        dut.m_in_ready.value = 0
-        for _ in range(5):
-            await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
+        await reset(self.dut, [LIMIT] * N_Q, HOL, (1 << N_Q) - 1, lookup_ready=1)
         cocotb.start_soon(self.loop())
 
     def drive_mac(self):
-        dut = self.dut
-        self.tokens = min(float(MAC_BURST), self.tokens + 1 / MAC_BEAT_CYCLES)
+        self.tokens = refill(self.tokens)
         if not self.beats:
             self.next_frame()
         if self.beats and self.tokens >= 1:
             self.tokens -= 1
             chunk, plans = self.beats.popleft()
-            dut.s_mac_tdata.value = int.from_bytes(chunk.ljust(8, b"\0"), "little")
-            dut.s_mac_tkeep.value = (1 << len(chunk)) - 1
-            dut.s_mac_tlast.value = int(plans is not None)
-            dut.s_mac_tvalid.value = 1
+            drive_beat(self.dut, chunk, plans is not None, False)
             if self.window_start is not None and self.window_start <= self.cycle < self.window_end:
                 self.window_beats += 1
             if plans is not None:
@@ -330,42 +284,7 @@ class RateBench:
                 for plan in plans:
                     plan.sent = self.cycle
         else:
-            dut.s_mac_tvalid.value = 0
-            dut.s_mac_tlast.value = 0
-
-    def drive_lookup(self):
-        dut = self.dut
-        if self.responses and self.responses[0][0] <= self.cycle:
-            _, address = self.responses.popleft()
-            entry = self.table.get(address)
-            if entry is None:
-                status, mask, delete, multi = 1, 0, 0, 0
-            else:
-                status, mask, delete, multi = 0, entry.mask, int(entry.delete), int(entry.multi)
-            dut.resp_valid.value = 1
-            dut.resp_status.value = status
-            dut.resp_mask.value = mask
-            dut.resp_delete.value = delete
-            dut.resp_multi.value = multi
-        else:
-            dut.resp_valid.value = 0
-
-    def drive_lanes(self):
-        dut = self.dut
-        grants = 0
-        ready = 0
-        for q in range(1, N_Q):
-            lane = self.lanes[q]
-            lane.ready = self.sink_ready(lane)
-            ready |= lane.ready << (q - 1)
-            if lane.grant_at == self.cycle:
-                grants |= 1 << (q - 1)
-        dut.dir_grant.value = grants
-        dut.m_dir_ready.value = ready
-        lane = self.lanes[ROUTED]
-        lane.ready = self.sink_ready(lane)
-        dut.m_in_ready.value = lane.ready
-        dut.grant.value = int(lane.grant_at == self.cycle)
+            idle_beat(self.dut)
 
     def sink_ready(self, lane):
         if lane.stall is not None and lane.stall[0] <= self.cycle < lane.stall[1]:
@@ -380,31 +299,16 @@ class RateBench:
             await RisingEdge(dut.clk)
             self.cycle += 1
             self.drive_mac()
-            self.drive_lookup()
-            self.drive_lanes()
+            self.lookups.drive(self.cycle)
+            drive_lanes(dut, self.lanes, self.cycle, self.sink_ready)
 
             await ReadOnly()
             assert int(dut.s_mac_tready.value) == 1, f"cycle {self.cycle}: s_mac_tready low"
-            if int(dut.lookup_valid.value):
-                self.responses.append((self.cycle + 2, int(dut.lookup_addr.value)))
-            evt = int(dut.evt.value)
-            for i in range(10):
-                if evt >> i & 1:
-                    self.events[i] += 1
+            self.lookups.sample(self.cycle)
+            count_events(dut, self.events)
             measuring = self.window_start is not None and self.window_start <= self.cycle < self.window_end
-            req = int(dut.dir_req_valid.value)
-            valid = int(dut.m_dir_valid.value)
-            data = int(dut.m_dir_data.value)
-            for q in range(1, N_Q):
-                self.step(self.lanes[q], req >> (q - 1) & 1, valid >> (q - 1) & 1, data >> (CHAR_W * (q - 1)) & 0x1FF, measuring)
-            self.step(
-                self.lanes[ROUTED],
-                int(dut.req_valid.value),
-                int(dut.m_in_valid.value),
-                int(dut.m_in_data.value),
-                measuring,
-                (int(dut.req_mask.value), int(dut.req_multi.value)),
-            )
+            for q, req, valid, char, route in lane_outputs(dut):
+                self.step(self.lanes[q], req, valid, char, measuring, route)
 
     def step(self, lane, req, valid, char, measuring, route=None):
         cycle = self.cycle
@@ -418,22 +322,11 @@ class RateBench:
                 if lane.plan.sent is None or lane.plan.sent + COMMIT_CYCLES > cycle:
                     lane.short.append(cycle)
 
-        # crossbar offer, keep and grant two cycles after the request
         if not lane.owned:
             assert not valid, f"cycle {cycle}: lane {lane.queue} valid without a grant"
-            if self.granting and lane.grant_at is None and cycle >= lane.free_from:
-                if lane.offer == cycle - 1:
-                    lane.offer = None
-                    if req:
-                        lane.grant_at = cycle + 1
-                        if route is not None:
-                            lane.masks.append(route)
-                elif req:
-                    if route is not None and route[1]:
-                        lane.grant_at = cycle + 1
-                        lane.masks.append(route)
-                    else:
-                        lane.offer = cycle
+            granted = lane.arbitrate(cycle, req, route, blocked=not self.granting)
+            if granted is not None:
+                lane.masks.append(granted)
             if measuring and lane.ready:
                 lane.idle_between += 1
                 lane.run_any += 1
@@ -449,7 +342,7 @@ class RateBench:
                     lane.cells_reached += 1
             lane.run_inside = 0
             lane.run_any = 0
-            base = lane.next_time if cycle - lane.next_time < 1 else float(cycle)
+            lane.pace(cycle, char)
             if char & 0x100:
                 lane.packets.append((bytes(lane.chars), char))
                 lane.chars = []
@@ -458,10 +351,8 @@ class RateBench:
                 lane.free_from = cycle + 1
                 lane.since_end = cycle if measuring else None
                 self.cells_held -= lane.plan.cells
-                lane.next_time = base + END_CYCLES
             else:
                 lane.chars.append(char)
-                lane.next_time = base + DATA_CYCLES
             return
 
         if measuring and lane.ready:
@@ -519,18 +410,11 @@ class RateBench:
 
     # checks and figures
     def check_packets(self):
+        check_delivered(self.model, lambda q: self.lanes[q].packets)
         for q in range(1, N_Q + 1):
-            lane = self.lanes[q]
-            expected = self.model.delivered(q)
-            for i, (seen, want) in enumerate(zip(lane.packets, expected)):
-                assert seen == want, (
-                    f"queue {q} packet {i}: seen {len(seen[0])} bytes end {seen[1]:#x} {seen[0][:12].hex()}, "
-                    f"expected {len(want[0])} bytes end {want[1]:#x} {want[0][:12].hex()}"
-                )
+            for i, want in enumerate(self.model.delivered(q)):
                 assert len(want[0]) == self.plans[q][i].chars
-            assert len(lane.packets) == len(expected), f"queue {q}: {len(lane.packets)} of {len(expected)} packets delivered"
-        routed = [(p["mask"], int(p["multi"])) for p in self.model.queues[ROUTED] if p["end"] is not None]
-        assert self.lanes[ROUTED].masks == routed, "input 26 request masks differ from the model's routes"
+        check_routes(self.model, self.lanes[ROUTED].masks)
         for i in (EV_QUEUE_DROP, EV_NO_CELL, EV_SPILL, EV_TIMEOUT, EV_EEP_END):
             assert self.events[i] == 0, f"event {i} seen {self.events[i]} times"
         assert self.events[EV_FRAME] == self.frames_sent == self.model.events[EV_FRAME]
