@@ -26,56 +26,34 @@ SOURCES = [
 ]
 
 
-@pytest.mark.parametrize("n_links", [4])
-def test_tun_rx(n_links):
+def run_unit(test_module, n_links, **kwargs):
     run(
-        name=f"tun_rx_n{n_links}",
+        name=f"{test_module.removeprefix('tb_')}_n{n_links}",
         toplevel="syw_tun_rx",
         sources=SOURCES,
-        test_module="tb_tun_rx",
+        test_module=test_module,
         test_dir=HERE,
         parameters={"N_LINKS": n_links},
         extra_env={"SYW_N_LINKS": str(n_links)},
+        **kwargs,
     )
+
+
+@pytest.mark.parametrize("n_links", [4])
+def test_tun_rx(n_links):
+    run_unit("tb_tun_rx", n_links)
 
 
 @pytest.mark.parametrize("n_links", [4])
 def test_tun_rx_parse(n_links):
-    run(
-        name=f"tun_rx_parse_n{n_links}",
-        toplevel="syw_tun_rx",
-        sources=SOURCES,
-        test_module="tb_tun_rx_parse",
-        test_dir=HERE,
-        parameters={"N_LINKS": n_links},
-        extra_args=[str(HERE / "tb_tun_rx_parse.vlt")],
-        extra_env={"SYW_N_LINKS": str(n_links)},
-    )
+    run_unit("tb_tun_rx_parse", n_links, extra_args=[str(HERE / "tb_tun_rx_parse.vlt")])
 
 
 def test_tun_rx_rate():
-    n_links = 24
-    run(
-        name=f"tun_rx_rate_n{n_links}",
-        toplevel="syw_tun_rx",
-        sources=SOURCES,
-        test_module="tb_tun_rx_rate",
-        test_dir=HERE,
-        parameters={"N_LINKS": n_links},
-        extra_env={"SYW_N_LINKS": str(n_links)},
-    )
+    run_unit("tb_tun_rx_rate", 24)
 
 
 # the full-size build runs only the cases whose fault needs 26 queues
 @pytest.mark.parametrize("n_links, cases", [(4, None), (24, ["frame_at_reset", "head_burst", "waiting_lanes"])])
 def test_tun_rx_engine(n_links, cases):
-    run(
-        name=f"tun_rx_engine_n{n_links}",
-        toplevel="syw_tun_rx",
-        sources=SOURCES,
-        test_module="tb_tun_rx_engine",
-        test_dir=HERE,
-        parameters={"N_LINKS": n_links},
-        testcase=cases,
-        extra_env={"SYW_N_LINKS": str(n_links)},
-    )
+    run_unit("tb_tun_rx_engine", n_links, testcase=cases)
