@@ -1062,7 +1062,15 @@ earlier one fails, and both checks run even when one of them fails.
 Results
 ~~~~~~~
 
-The results are from the netlist of the released RTL (commit c3bfea5,
+The netlist of the RTL with the tunnel receiver's read engine (121,749
+cells) passes every check of ``make gate`` with seed 1: the harness (54
+tests), the cocotb test (9 of 9 packets, 5,983.49 ns simulated) and the
+reset bench from the unknown state and from seeds 1 and 2 (21 control
+outputs known in each of the 200 cycles, 7,786 flop checks per run, two
+flops with one known value from every start that is not the RTL value, and
+no flop unknown from the unknown state alone). ``make -C syn synth
+N_LINKS=4`` now passes its margin check. The rest of this section gives the
+results of the earlier netlist of the released RTL (commit c3bfea5,
 122,418 cells, 17,486 flops), simulated with seed 1 (and 2 for the reset
 bench). ``make -C syn synth N_LINKS=4`` writes this netlist and then exits
 nonzero on its margin check of the tunnel receiver (329.5 ps, a known

@@ -126,7 +126,7 @@ limits (see `syn/README.md`).
 | layout of `syw_csr`, `N_LINKS` = 24 | as above | 43,306 cells, every net routed, no router violation, WC 72.7 / 40.6 ps, BC setup 576.0 ps, BC hold -0.4 ps, so the hold target is missed by 0.4 ps (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
 | layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 23,621 cells and 10 macros, WC 291.5 / 66.5 ps, BC 647.7 / 12.1 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start, 9 of 9 packets delivered, 5.98 us simulated | `make gate` | `dv/gate/test_gate.py` |
-| reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset. From two random starts as well, and there 7,450 flop checks per run hold the RTL value except two waived for RTL X-optimism (known issue). One flop is X-pessimistic from the unknown state | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
+| reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts. 7,786 flop checks per run hold the RTL value except two listed as RTL X-optimism (known issue), and no flop is X-pessimistic in this netlist | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
 `syw_xbar` and `syw_tun_rx` have no finished layout, `syw_csr` misses BC hold by 0.4 ps, and the verification plan lists how far each run came.
 The whole block is too large for one layout on this flow, so `make pnr` lays
