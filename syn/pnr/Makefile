@@ -16,9 +16,19 @@ ORFS = $(MAKE) --no-print-directory -C $(WORK_HOME) -f $(FLOW_HOME)/Makefile \
 
 export TMPDIR := /tmp
 
-.PHONY: pnr table clean
+.PHONY: pnr latency start table clean
 
-pnr:
+pnr: start
+	$(ORFS) finish
+	$(ORFS) run RUN_SCRIPT=$(PNR_DIR)/unit_report.tcl RUN_LOG_NAME_STEM=7_unit_report
+	python3 $(PNR_DIR)/table.py $(REPORTS) | tee $(REPORTS)/table.txt
+
+latency: start
+	$(ORFS) cts
+	$(ORFS) run RUN_SCRIPT=$(PNR_DIR)/latency.tcl RUN_LOG_NAME_STEM=4_latency
+	cat $(REPORTS)/4_latency.txt
+
+start:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
 	  { echo "FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1; }
 	@command -v openroad > /dev/null || { echo "openroad not found"; exit 1; }
@@ -29,13 +39,15 @@ pnr:
 	     $(PNR_DIR)/constraint.sdc -nt $(RESULTS)/1_synth.odb ]; then \
 	  $(ORFS) clean_all; fi
 	$(ORFS) print-CORE_UTILIZATION print-PLACE_DENSITY print-CORE_ASPECT_RATIO \
-	  print-MACRO_PLACE_HALO \
+	  print-MACRO_PLACE_HALO print-CLOCK_LATENCY print-HOLD_SLACK_MARGIN \
 	  > $(RESULTS)/floorplan.new
+	@grep -q '^CLOCK_LATENCY: [0-9]' $(RESULTS)/floorplan.new || \
+	  { echo "no clock latency for $(NICKNAME) in floorplan.mk, give LATENCY=<ps>"; exit 1; }
+	@# The SDC is evaluated when the netlist is read into the first database,
+	@# so a new latency redoes that step as well as the floorplan.
 	if ! cmp -s $(RESULTS)/floorplan.new $(RESULTS)/floorplan.txt; then \
+	  rm -f $(RESULTS)/1_synth.odb $(RESULTS)/1_synth.sdc; \
 	  $(ORFS) clean_floorplan; mv $(RESULTS)/floorplan.new $(RESULTS)/floorplan.txt; fi
-	$(ORFS) finish
-	$(ORFS) run RUN_SCRIPT=$(PNR_DIR)/unit_report.tcl RUN_LOG_NAME_STEM=7_unit_report
-	python3 $(PNR_DIR)/table.py $(REPORTS) | tee $(REPORTS)/table.txt
 
 # every unit started so far, or the ones named (UNITS="syw_route_n24 ...")
 UNITS ?= $(notdir $(patsubst %/base,%,$(wildcard $(WORK_HOME)/reports/asap7/*/base)))

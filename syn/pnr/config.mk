@@ -33,7 +33,10 @@ export PLACE_DENSITY = $(DENSITY)
 export CORE_ASPECT_RATIO = $(ASPECT)
 export CORE_MARGIN = 2
 
-# repair aims a little past zero to cover the gap between the global
-# route estimate and the extracted wires
-export HOLD_SLACK_MARGIN = 5
+# Repair aims past zero because the estimates make the long clock and port
+# wires slower than the extraction does. A launching flop's clock and data
+# then arrive earlier in the final timing, and a path captured by the ideal
+# port clock loses the whole difference. The hold margin is set per unit in
+# floorplan.mk.
+export HOLD_SLACK_MARGIN = $(HOLD_MARGIN)
 export SETUP_SLACK_MARGIN = 5

@@ -11,6 +11,9 @@ PATTERNS = {
     "timing": re.compile(r"timing (WC|BC) (setup|hold) wns " + NUMBER + r" tns " + NUMBER + r"$"),
     "unrouted": re.compile(r"unrouted (\S+)$"),
     "nets": re.compile(r"nets (\d+) unrouted (\d+)$"),
+    "latency": re.compile(r"latency " + NUMBER + r" applied ((?:-?[0-9.]+ ?)+)$"),
+    "insertion": re.compile(r"insertion WC sinks (\d+) min " + NUMBER + r" median " + NUMBER + r" max " +
+                            NUMBER + r"$"),
 }
 CHECKS = [(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")]
 
@@ -39,11 +42,20 @@ def read_unit(directory):
             unit["cell_area"], unit["macro_area"], unit["core_area"] = map(float, match.groups()[2:])
         elif key == "timing":
             unit["timing"][match.group(1), match.group(2)] = (float(match.group(3)), float(match.group(4)))
+        elif key == "latency":
+            unit["latency"] = float(match.group(1))
+            applied = [float(value) for value in match.group(2).split()]
+            if any(abs(value - unit["latency"]) > 0.05 for value in applied):
+                fail(f"{path}: the output checks see a clock latency of {match.group(2)} ps, "
+                     f"not the configured {match.group(1)} ps")
+        elif key == "insertion":
+            unit["sinks"] = int(match.group(1))
+            unit["insertion"] = tuple(map(float, match.groups()[1:]))
         elif key == "unrouted":
             unit["unrouted_names"].append(match.group(1))
         else:
             unit["nets"], unit["unrouted"] = int(match.group(1)), int(match.group(2))
-    for key in ("name", "cells", "nets"):
+    for key in ("name", "cells", "nets", "latency", "insertion"):
         if key not in unit:
             fail(f"{path}: no {key} line")
     for check in CHECKS:
@@ -67,7 +79,7 @@ def main():
 
     header = ["unit", "cells", "macros", "area um2", "util %"]
     header += [f"{corner} {check} wns/tns ps" for corner, check in CHECKS]
-    header += ["drc", "unrouted", "result"]
+    header += ["latency ps", "insertion min/median/max ps", "drc", "unrouted", "result"]
     rows = []
     misses = 0
     for unit in units:
@@ -79,6 +91,7 @@ def main():
             wns, tns = unit["timing"][check]
             row.append(f"{wns:.1f} / {tns:.1f}")
             met = met and wns >= 0
+        row += [f"{unit['latency']:.0f}", " / ".join(f"{delay:.1f}" for delay in unit["insertion"])]
         row += [str(unit["drc"]), str(unit["unrouted"]), "met" if met else "MISSED"]
         misses += not met
         rows.append(row)

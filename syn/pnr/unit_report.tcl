@@ -8,6 +8,7 @@ if { ![file exists $spef] } {
   error "unit report: $spef is missing"
 }
 read_spef $spef
+source [file join [file dirname [info script]] insertion.tcl]
 
 set block [ord::get_db_block]
 set out [open $::env(REPORTS_DIR)/7_unit_report.txt w]
@@ -46,6 +47,23 @@ foreach scene {WC BC} {
       [sta::time_sta_ui $wns] [sta::time_sta_ui $tns]]
   }
 }
+
+# port clock latency as configured and as the timer applies it to the
+# output checks, and the unit's own insertion delays
+set applied {}
+foreach scene {WC BC} {
+  foreach min_max {min max} {
+    foreach end [find_timing_paths -to [all_outputs] -path_delay $min_max \
+                   -scenes [sta::find_scene $scene]] {
+      lappend applied [format "%.1f" [sta::time_sta_ui [$end target_clk_delay]]]
+    }
+  }
+}
+if { $applied == {} } {
+  error "unit report: no timed output"
+}
+puts $out "latency $::env(CLOCK_LATENCY) applied [lsort -unique -real $applied]"
+puts $out [insertion_line [clock_insertion_delays]]
 
 # unrouted nets, any signal net with two or more pins and no wire
 set unrouted 0

@@ -1,0 +1,11 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 4_cts.odb 4_cts.sdc
+source [file join [file dirname [info script]] insertion.tcl]
+
+log_cmd estimate_parasitics -placement
+set delays [clock_insertion_delays]
+set out [open $::env(REPORTS_DIR)/4_latency.txt w]
+puts $out "latency $::env(CLOCK_LATENCY)"
+puts $out [insertion_line $delays]
+puts $out [format "median %.0f" [median $delays]]
+close $out

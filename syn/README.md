@@ -64,34 +64,37 @@ the margin. The period is read from `constraint.sdc`.
 
 Every unit of `syw_top` that holds logic should stay under about 45,000
 cells, so that it can be laid out on its own (the flow routes about 60,000
-cells in 18 GB). Three stores are held in register file macros to that end.
+cells in 18 GB). Four stores are held in register file macros to that end.
 
 | Unit | Store | Macro |
 | --- | --- | --- |
 | `u_csr` | 137 counters of 32 bits, two to a word, fed by pre-counters of 8 to 12 bits in flops | one `fakeregfile_128x64` (70 words used) |
 | `u_slot` | both schedule banks, one row of each bank to a word | one `fakeregfile_64x64` (56 bits used) |
 | `u_tun_rx` | the free list of the 1,024 receive cells, four cell numbers of 10 bits to a word | two `fakeregfile_128x64` (40 bits used) |
+| `u_tun_rx` | the read contexts of the 26 receive queues, 71 bits each | two `fakeregfile_32x46` (26 words used) |
 
-The schedule banks hold 3,584 bits, below the 4,096-bit limit under which a
-wrapper uses flops, so their wrapper instance sets `FLOP_LIMIT` to 0. The
-tunnel receiver and the tunnel transmitter stay above the limit and are laid
-out at `N_LINKS` = 4 (see the known issues of the verification plan).
+The schedule banks hold 3,584 bits and the read contexts 2,272, below the
+4,096-bit limit under which a wrapper uses flops, so their wrapper instances
+set `FLOP_LIMIT` to 0. The tunnel receiver and the tunnel transmitter stay
+above the limit and are laid out at `N_LINKS` = 4 (see the known issues of
+the verification plan).
 
 ## Results
 
-Full size, `make synth`: 289,828 cells and 42 RAM macros, area 69,231 um2.
-Setup and hold are met (worst hold slack 2.6 ps). The setup margin check
-fails on the tunnel receiver only, so `make synth` exits with an error.
+Full size, `make synth`: 276,995 cells and 38 RAM macros, area 66,228 um2.
+Setup and hold are met (worst hold slack 2.6 ps), and every unit keeps the
+353 ps margin. The run took 18 minutes on a machine that was running a
+layout and simulations beside it.
 
 | Unit | Cells | Endpoints | Near critical | Worst setup slack (ps) | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `u_tun_rx` | 84,680 | 13,343 | 0 | 316.5 | `u_cells/write_pos_reg` to the cell data RAM address |
-| `u_tun_tx` | 56,391 | 10,340 | 0 | 1,073.3 | a lane's release count to `u_plan/staged_sum_reg` |
+| `u_tun_rx` | 72,189 | 12,153 | 0 | 407.8 | `u_parse/item_head_reg` to a queue count register of `u_state` |
+| `u_tun_tx` | 56,161 | 10,340 | 0 | 1,047.5 | a lane's write position to `u_plan/staged_sum_reg` |
 | `u_xbar` | 39,858 | 4,257 | 0 | 735.2 | `link_running` to an output's owner register |
 | `u_csr` | 34,278 | 4,736 | 0 | 892.4 | `s_apb_psel` to a counter's pending events |
-| `u_port_in` (24) | 34,172 | 4,920 | 0 | 729.1 | `s_apb_pwrite` to `hol_expired_reg` |
+| `u_port_in` (24) | 34,177 | 4,920 | 0 | 729.1 | `s_apb_pwrite` to `hol_expired_reg` |
 | `u_guard` (24) | 17,352 | 1,728 | 0 | 1,031.6 | `link_error` to `tokens_reg` |
-| `u_lnode` | 7,650 | 909 | 0 | 1,092.3 | `u_tx/index_reg` to `u_tx/cand_reg` |
+| `u_lnode` | 7,533 | 909 | 0 | 1,092.3 | `u_tx/index_reg` to `u_tx/cand_reg` |
 | `u_slot` | 7,083 | 995 | 0 | 1,104.9 | `s_apb_psel` to a held schedule row |
 | `u_route` | 5,928 | 619 | 0 | 934.5 | `s_apb_pwrite` to a lookup index register |
 | `u_tcode` | 1,736 | 269 | 0 | 1,490.0 | `tc_rx_tick` to `pending_reg` |
@@ -102,11 +105,11 @@ The crossbar's request path no longer starts at the slot engine. The schedule
 is published from registers, each guard registers its start window, and the
 output arbitration is split into an offer and a keep stage. The tunnel
 receiver's item and route queues present their head entries from registers,
-and its writer checks the limit of every queue before the route picks one,
-which moved its worst slack from 59.2 ps to 316.5 ps. It still misses the
-353 ps margin by 36.5 ps, on the path from the free list's write position
-through the free cell count and the writer's write enable to the address
-pins of the eight cell data RAM macros.
+its writer checks the limit of every queue before the route picks one, its
+free cell count is held in a register, and its writer raises the cell RAM
+write enable only for a consumed item. Its worst path before these last two
+changes ran from the free list's write position through the free cell count
+and the writer's write enable to the cell data RAM address, with 316.5 ps.
 
 ## Limits
 
@@ -131,30 +134,91 @@ from synthesis to the final report, with `syn/pnr/config.mk` and
 `syn/pnr/constraint.sdc`, and writes only below `build/pnr`. `N_LINKS` and
 `NUM_CORES` (default 4) can be given on the command line. The RAM macros and
 the corners come from `syn/platform.mk`, which synthesis reads too, and the
-slang front end is that of synthesis, except that each unit is flattened. A change to the configuration or the constraints starts
-the unit over, and a change to its floorplan settings starts it over from
+slang front end is that of synthesis, except that each unit is flattened.
+A change to the configuration or the constraints starts the unit over, and
+a change to its floorplan settings or its clock latency starts it over from
 the floorplan.
 
 After the flow, `syn/pnr/unit_report.tcl` reads the final design and its
 extracted parasitics and reports the cells, the area, the setup and hold
-slack at both corners and the unrouted nets. `syn/pnr/table.py` adds the
-router's violation count and prints one row per unit. `make -C syn/pnr
-table` prints the rows of every unit started so far, or of the units named
-in `UNITS` (for example `UNITS="syw_route_n24 syw_tcode_n24"`), and fails on
-a unit whose layout has not finished. The target fails when
-a report or a line of it is missing or cannot be parsed, and when a unit has
-negative slack, a router violation or an unrouted net.
+slack at both corners, the clock latency at the ports, the spread of the
+unit's own clock insertion delays and the unrouted nets. `syn/pnr/table.py`
+adds the router's violation count and prints one row per unit. `make -C
+syn/pnr table` prints the rows of every unit started so far, or of the units
+named in `UNITS` (for example `UNITS="syw_route_n24 syw_tcode_n24"`), and
+fails on a unit whose layout has not finished. The target fails when a
+report or a line of it is missing or cannot be parsed, when the output
+checks are timed with another clock latency than the configured one, and
+when a unit has negative slack, a router violation or an unrouted net.
 
 ### Constraints for layout
 
-The clock and the port budgets are those of synthesis (see Constraints above), applied to every port of the unit except `clk`. The reset `rst_n`
+The clock and the port budgets are those of synthesis (see Constraints
+above), applied to every port of the unit except `clk`. The reset `rst_n`
 is timed like any other input. The flow buffers its fanout during
 placement, before the clock tree is built, and every figure below is taken
 after routing. There is no timing exception.
 
+In the block, the flops that drive and capture a unit's ports sit on the
+same clock tree as the unit's own flops. The port delays are therefore
+measured from a virtual clock `clk_virtual` of the same period, whose
+source latency is the unit's own insertion delay, and not from the ideal
+edge at the `clk` port. Measured from the ideal edge, every flop loaded from
+a port needed a chain of hold buffers as long as the insertion delay (17,040
+hold buffers in the crossbar, 979 in `syw_tcode` and 4,523 in the tunnel
+receiver).
+
+| Setting | Value |
+| --- | --- |
+| `clk_virtual` source latency | `LATENCY_<unit>_n<N_LINKS>` in `syn/pnr/floorplan.mk`, passed to the SDC as `CLOCK_LATENCY` |
+| used for | the minimum and maximum delays of every port, at both corners |
+| figure | the median insertion delay over the unit's clock sinks (flop and macro clock pins) after clock tree synthesis, at WC, rounded to 1 ps |
+
+The latency is given with `set_clock_latency -source`, because OpenROAD
+drops the network latency of a virtual clock once the clock tree is built.
+The SDC is evaluated only once, when the netlist is read into the first
+database (`1_synth.odb`), and the later steps read the constraints written
+by that step. A new figure therefore removes `1_synth.odb` and
+`1_synth.sdc` together with the floorplan, so that the netlist is read
+again without a new synthesis. A unit that has no figure stops before the
+flow starts, and a first guess can be given on the command line
+(`LATENCY=<ps>`).
+
+Each figure is found in two runs. `make -C syn/pnr latency UNIT=<unit>
+LATENCY=<guess>` runs the flow to clock tree synthesis with a first guess,
+reads `4_cts.odb` with placement parasitics and writes `4_latency.txt`
+with the spread and the median of the rising clock arrival at every clock
+sink, in the late analysis at WC. The median is entered in `floorplan.mk`,
+and `make pnr` then starts the unit over from the floorplan. The guess
+moves only the port timing before the tree is built. Repeated runs to
+clock tree synthesis gave medians 1 to 4 ps apart, well inside the spread
+of the sinks.
+
+The unit report checks that the figure reaches the timing: it takes the
+clock latency that OpenSTA applies to every output check at both corners,
+minimum and maximum, and `table.py` fails when any of them differs from the
+configured figure. The written constraints (`2_floorplan.sdc`,
+`4_cts.sdc` and `6_final.sdc`) each hold the `set_clock_latency -source`
+line, and the input paths of `7_unit_paths.txt` start at the figure plus
+the input delay.
+
 Timing is repaired for setup and hold at both corners, slow (WC, 0.63 V,
-100 C) and fast (BC, 0.77 V, 25 C), with a margin of 5 ps. The final figures
-use the wires extracted by OpenRCX.
+100 C) and fast (BC, 0.77 V, 25 C). Setup repair aims 5 ps past zero, and
+hold repair aims past zero by a margin that is set per unit in
+`syn/pnr/floorplan.mk` (`HOLD_MARGIN_<unit>`, 20 ps unless listed there).
+The final figures use the wires extracted by OpenRCX, and the estimates
+that repair works with make the long clock and port wires slower than the
+extraction does. A launching flop's clock and its data therefore arrive
+earlier in the final timing than during repair, and a hold check captured
+by the virtual clock loses the whole difference.
+
+| Unit | Hold margin | Slack lost on the worst output at BC from the global route estimate to the extraction |
+| --- | --- | --- |
+| `syw_port_in` | 20 ps | 10.9 ps (missed BC hold by 3.2 ps with a 5 ps margin) |
+| `syw_route` | 40 ps | 23.2 ps (missed BC hold by 2.7 ps with a 20 ps margin) |
+
+`syw_slot`, `syw_lnode` and the larger units, whose clock trees and port
+wires are as long or longer, get 40 ps as well, without a run at 20 ps.
 
 ### Floorplan
 
@@ -164,64 +228,90 @@ not close with these values gets its own values in `syn/pnr/floorplan.mk`,
 and they can also be given on the command line (`UTILIZATION`, `DENSITY`,
 `ASPECT`).
 
-The resizer inserts hold buffers for at most 20 % of a unit's instances.
-Most flops of `syw_tcode` are loaded straight from its ports, and the input
-minimum delay is measured from the ideal clock while the flops see the
-propagated one, so each of them needs a chain of hold buffers. Its first
-layout stopped in clock tree synthesis at that limit (432 buffers, hold WNS
--57 ps at that point), and the second inserted 979 hold buffers, which
-raised the utilization from 40 % to 56.8 %. For such a unit `HOLD_BUFFER_PERCENT` in
-`syn/pnr/floorplan.mk` raises the limit, through
-`syn/pnr/hold_buffers.tcl`, and `syw_tcode` is given 100 %. The crossbar
-is in the same position, because its offer registers load the requests of
-all 26 inputs from its ports. Its first layout stopped in clock tree
-synthesis after 7,931 hold buffers with a hold WNS of -165 ps, so `syw_xbar`
-is given 100 % as well.
+The resizer inserts hold buffers for at most 20 % of a unit's instances,
+its default, and every unit laid out under the present constraints stays
+within that limit. The crossbar, which stopped at the limit while its ports
+were timed from the ideal clock, holds 7,292 hold buffers among 46,964
+instances after global routing, most of them on its outputs (see Layout
+limits). These and the other counts of hold buffers below are taken from
+the design databases, because the resizer's own count in the log is lower.
 
 The macros are placed with a halo of 2 um on every side. The tunnel
-receiver holds 26 macros at `N_LINKS` = 4, and with that halo its first layout stopped in
-power grid generation, which could not repair a channel of about 1.1 um
-between macros for the M2 rails (PDN-0179). `syw_tun_rx` is therefore given
-a halo of 4 um (`HALO_syw_tun_rx` in `syn/pnr/floorplan.mk`).
+receiver holds 26 macros at `N_LINKS` = 4, and with that halo its first
+layout stopped in power grid generation, which could not repair a channel
+of about 1.1 um between macros for the M2 rails (PDN-0179). `syw_tun_rx` is
+therefore given a halo of 4 um (`HALO_syw_tun_rx` in
+`syn/pnr/floorplan.mk`).
 
 ### Layout reports
 
 | File in `build/pnr/reports/asap7/<unit>_n<N_LINKS>/base` | Contents |
 | --- | --- |
-| `7_unit_report.txt` | cells, area, setup and hold slack per corner, unrouted nets |
+| `7_unit_report.txt` | cells, area, setup and hold slack per corner, clock latency as configured and as applied, insertion delay spread at WC, unrouted nets |
 | `7_unit_paths.txt` | the worst setup and hold path at each corner |
 | `5_route_drc.rpt` | the detailed router's violations |
+| `4_latency.txt` | insertion delay spread and median after clock tree synthesis, written by `make -C syn/pnr latency` |
 | `table.txt` | the row printed by `make pnr` |
 | `6_finish.rpt` and the other flow reports | the flow's own reports of each step |
 
+The insertion delays of `7_unit_report.txt` are taken like those of
+`4_latency.txt`, but from the routed design with extracted parasitics.
+
 ### Layout results
 
-Each row was produced by `make pnr UNIT=<unit>` and printed by
-`syn/pnr/table.py`. Slack and TNS are in ps. Area includes the RAM macros,
-and utilization is that area over the core area.
+Each row was produced by `make pnr UNIT=<unit>` with the latency figure
+of `syn/pnr/floorplan.mk` and printed by `syn/pnr/table.py`. Slack and TNS
+are in ps. Area includes the RAM macros, and utilization is that area over
+the core area. The latency is the figure of the SDC, and the insertion
+delays are those of the routed unit at WC.
+
+| Unit | `N_LINKS` | Cells | Macros | Area (um2) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Latency (ps) | Insertion min / median / max (ps) | Router violations | Unrouted nets |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `syw_guard` (link 1) | 24 | 802 | 0 | 97 | 43.5 % | 473.9 / 0 | 47.9 / 0 | 724.2 / 0 | 14.5 / 0 | 97 | 91.2 / 92.2 / 93.3 | 0 | 0 |
+| `syw_port_in` (link 1) | 24 | 1,621 | 0 | 208 | 43.9 % | 546.5 / 0 | 46.0 / 0 | 758.2 / 0 | 11.4 / 0 | 120 | 113.4 / 114.7 / 116.0 | 0 | 0 |
+| `syw_tcode` | 24 | 2,065 | 0 | 260 | 45.5 % | 426.8 / 0 | 47.9 / 0 | 714.3 / 0 | 11.7 / 0 | 127 | 119.8 / 121.3 / 123.1 | 0 | 0 |
+| `syw_route` | 24 | 7,679 | 4 | 2,228 | 43.0 % | 489.8 / 0 | 59.4 / 0 | 738.3 / 0 | 20.2 / 0 | 184 | 155.9 / 161.2 / 169.5 | 0 | 0 |
+| `syw_slot` | 24 | 7,345 | 1 | 1,195 | 42.5 % | 495.0 / 0 | 55.2 / 0 | 1,053.8 / 0 | 19.6 / 0 | 177 | 146.3 / 156.2 / 160.9 | 0 | 0 |
+| `syw_lnode` | 24 | 8,161 | 0 | 987 | 42.5 % | 175.9 / 0 | 79.6 / 0 | 557.7 / 0 | 19.6 / 0 | 155 | 129.4 / 133.8 / 137.5 | 0 | 0 |
+
+The hold buffers of these layouts, counted in the final netlists, number
+17 in `syw_guard`, 137 in `syw_port_in`, 85 in `syw_tcode` (979 with the
+ports timed from the ideal clock), 1,064 in `syw_route`, 706 in `syw_slot`
+and 434 in `syw_lnode`. Of these, 16, 132, 38, 1,003, 692 and 193 feed an
+output port through nothing but buffers, where they hold the output back
+at BC (see Layout limits). The worst BC hold path of every unit ends at an
+output.
+
+The units that are not listed have no finished layout under these
+constraints. The layout of `syw_xbar` (latency 302 ps) has reached detailed
+routing, with 46.2 % utilization and, on the global route estimate, a worst
+setup slack of 388.1 ps and a worst hold slack of 40.3 ps. 6,866 of its
+7,292 hold buffers feed an output. `syw_csr`, `syw_tun_tx` and
+`syw_tun_rx` were not laid out again and have no latency figure yet. The last layouts of `syw_csr`
+and `syw_tun_tx` timed the ports from the ideal clock, with a hold margin
+of 5 ps, and are kept here for reference only.
 
 | Unit | `N_LINKS` | Cells | Macros | Area (um2) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Router violations | Unrouted nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `syw_route` | 24 | 7,515 | 4 | 2,215 | 42.8 % | 367.7 / 0 | 50.0 / 0 | 678.6 / 0 | 11.6 / 0 | 0 | 0 |
-| `syw_tcode` | 24 | 2,960 | 0 | 324 | 56.8 % | 410.2 / 0 | 13.2 / 0 | 708.1 / 0 | 9.3 / 0 | 0 | 0 |
-| `syw_port_in` (link 1) | 24 | 1,585 | 0 | 206 | 43.6 % | 518.1 / 0 | 10.3 / 0 | 746.1 / 0 | 10.2 / 0 | 0 | 0 |
-| `syw_guard` (link 1) | 24 | 824 | 0 | 99 | 44.2 % | 475.0 / 0 | 12.3 / 0 | 724.7 / 0 | 14.3 / 0 | 0 | 0 |
-| `syw_slot` | 24 | 7,439 | 1 | 1,202 | 42.8 % | 657.6 / 0 | 54.7 / 0 | 1,153.3 / 0 | 20.1 / 0 | 0 | 0 |
-| `syw_lnode` | 24 | 8,035 | 0 | 980 | 42.2 % | 189.1 / 0 | 41.1 / 0 | 571.5 / 0 | 20.0 / 0 | 0 | 0 |
 | `syw_csr` | 24 | 43,306 | 1 | 5,550 | 46.7 % | 72.7 / 0 | 40.6 / 0 | 576.0 / 0 | -0.4 / -0.4 | 0 | 0 |
 | `syw_tun_tx` | 4 | 23,621 | 10 | 5,974 | 42.5 % | 291.5 / 0 | 66.5 / 0 | 647.7 / 0 | 12.1 / 0 | 0 | 0 |
 
-The rows of `syw_route` and `syw_tcode` come from the RTL before the
-tiling functions of the RAM wrappers moved into a shared include, and those
-two units were not laid out again after that change of the wrappers'
-source. The other rows come from the released RTL of their unit.
-The row of `syw_csr` misses the BC hold target by 0.4 ps (a known issue).
-The units that are not listed (`syw_xbar` and `syw_tun_rx`) have no
-finished layout, and the known issues of the
-verification plan say how far each run came.
-
-In `syw_route` the worst path that starts at `rst_n` has 1,226 ps of setup
-slack at WC and 21 ps of hold slack at BC.
+The BC hold miss of `syw_csr` is on the path from
+`u_count.update_word_reg[6]` straight to the write address of the counter
+RAM macro (`fakeregfile_128x64`). The Liberty models of the platform's
+macros give a hold time of 50 ps at both corners, about the clock-to-output
+delay of a flop at BC, so a flop that drives a macro input directly has
+almost no hold slack of its own at BC, and hold repair delays the path by
+just enough to reach its margin on the global route estimate. The
+extraction then takes more than that margin away, because the launching
+flop's clock and data speed up more than the macro's clock pin. On the
+same kind of path in `syw_slot` (`u_bank.prefetch_slot_reg` to a read
+address of its `fakeregfile_64x64`), the BC hold slack is 50.3 ps on the
+global route estimate and 41.2 ps extracted, a loss of 9.1 ps, more than
+the 5 ps margin of the last `syw_csr` layout. `syw_csr` therefore gets the 40 ps hold
+margin, which has not been shown on `syw_csr` itself, because it was not
+laid out again. The virtual port clock alone does not change this path,
+because the flop and the macro are both clocked by the unit's own tree.
 
 The following units are laid out at `N_LINKS` = 4, because their
 synthesized size at `N_LINKS` = 24 is above about 45,000 cells, more than a
@@ -235,15 +325,25 @@ layout on this machine can route in memory and time.
 ### Layout limits
 
 Each unit is timed on its own, against budgets at its ports, so the paths
-between units are only as good as the budgets. The clock is ideal at the
-ports and propagated inside the unit, so a clock tree for the whole block
-still has to match the insertion delay that the budgets leave room for.
+between units are only as good as the budgets. The ports are timed against
+the unit's own median insertion delay, so a clock tree for the whole block
+has to bring the clock to each unit's neighbours at that delay, and every
+flop of a unit whose insertion delay differs from the median gains or loses
+the difference at its ports. The figure is that of WC after clock tree
+synthesis and serves BC as well, where the delay of the unit's own tree is
+about half as long. Every output is therefore held back at BC by the
+difference, with hold buffers that a tree shared with the neighbours would
+not need (1,003 in `syw_route` and 6,866 in `syw_xbar`). The figure is also taken from placement parasitics, and the routed tree is
+faster by 5 to 23 ps at WC (compare the latency with the median insertion
+delay of each row), so the ports of a routed unit are timed against a
+clock that is a little late.
+
 The parasitics come from one extraction corner and serve both timing
-corners, and the macros are timed by the platform's example Liberty models.
-When the fast corner is read, OpenSTA warns that some arcs of the XOR, XNOR
-and half-adder cells in the fast library have no match in the slow library
-(STA-1111), and the effect of this on the fast-corner figures has not been
-examined.
+corners, and the macros are timed by the platform's example Liberty models,
+which are the same at both corners. When the fast corner is read, OpenSTA
+warns that some arcs of the XOR, XNOR and half-adder cells in the fast
+library have no match in the slow library (STA-1111), and the effect of
+this on the fast-corner figures has not been examined.
 
 ## Gate-level checks
 
