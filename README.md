@@ -117,18 +117,18 @@ limits (see `syn/README.md`).
 | setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
 | setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 407.8 ps (tunnel receiver) | `make synth` | `syn/README.md`, Results |
 | cells per unit, full size | under about 45,000, to lay out a unit alone | 276,995 cells and 38 RAM macros in all, every unit under the limit but the tunnel receiver (72,189) and transmitter (56,161) (known issue) | `make synth` | `syn/README.md`, Results |
-| layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,515 cells, WC setup / hold 367.7 / 50.0 ps, BC 678.6 / 11.6 ps, no violation or unrouted net | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
-| layout of `syw_tcode`, `N_LINKS` = 24 | as above | 2,960 cells, WC 410.2 / 13.2 ps, BC 708.1 / 9.3 ps, no violation or unrouted net | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
-| layout of `syw_slot`, `N_LINKS` = 24 | as above | 7,439 cells, WC 657.6 / 54.7 ps, BC 1,153.3 / 20.1 ps, no violation or unrouted net | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
-| layout of `syw_lnode`, `N_LINKS` = 24 | as above | 8,035 cells, WC 189.1 / 41.1 ps, BC 571.5 / 20.0 ps, no violation or unrouted net | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
-| layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,585 cells, WC 518.1 / 10.3 ps, BC 746.1 / 10.2 ps, no violation or unrouted net | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
-| layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 824 cells, WC 475.0 / 12.3 ps, BC 724.7 / 14.3 ps, no violation or unrouted net | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
-| layout of `syw_csr`, `N_LINKS` = 24 | as above | 43,306 cells, every net routed, no router violation, WC 72.7 / 40.6 ps, BC setup 576.0 ps, BC hold -0.4 ps, so the hold target is missed by 0.4 ps (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
-| layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 23,621 cells and 10 macros, WC 291.5 / 66.5 ps, BC 647.7 / 12.1 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
+| layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,679 cells and 4 macros, WC setup / hold 489.8 / 59.4 ps, BC 738.3 / 20.2 ps, no violation or unrouted net, port clock latency 184 ps (routed insertion 155.9 to 169.5 ps) | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
+| layout of `syw_tcode`, `N_LINKS` = 24 | as above | 2,065 cells, WC 426.8 / 47.9 ps, BC 714.3 / 11.7 ps, no violation or unrouted net, latency 127 ps | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
+| layout of `syw_slot`, `N_LINKS` = 24 | as above | 7,345 cells and 1 macro, WC 495.0 / 55.2 ps, BC 1,053.8 / 19.6 ps, no violation or unrouted net, latency 177 ps | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
+| layout of `syw_lnode`, `N_LINKS` = 24 | as above | 8,161 cells, WC 175.9 / 79.6 ps, BC 557.7 / 19.6 ps, no violation or unrouted net, latency 155 ps | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
+| layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,621 cells, WC 546.5 / 46.0 ps, BC 758.2 / 11.4 ps, no violation or unrouted net, latency 120 ps | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
+| layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 802 cells, WC 473.9 / 47.9 ps, BC 724.2 / 14.5 ps, no violation or unrouted net, latency 97 ps | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
+| layout of `syw_csr`, `N_LINKS` = 24 | as above | not laid out with the port clock model; its last layout, with the ports timed from the ideal clock, misses BC hold by 0.4 ps (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
+| layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | not laid out with the port clock model; its last layout, with the ports timed from the ideal clock, met every check (23,621 cells and 10 macros) | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start, 9 of 9 packets delivered, 5.98 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts. 7,786 flop checks per run hold the RTL value except two listed as RTL X-optimism (known issue), and no flop is X-pessimistic in this netlist | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
-`syw_xbar` and `syw_tun_rx` have no finished layout, `syw_csr` misses BC hold by 0.4 ps, and the verification plan lists how far each run came.
+The unit layouts time every port from a virtual clock whose latency is the unit's own median clock insertion delay. `syw_xbar` and `syw_tun_rx` have no finished layout, `syw_csr` and `syw_tun_tx` were not laid out again with this clock model, and the verification plan lists how far each run came.
 The whole block is too large for one layout on this flow, so `make pnr` lays
 out each unit of `syw_top` on its own, at full size where the unit holds
 under about 45,000 cells and at `N_LINKS` = 4 otherwise. `syn/README.md`
@@ -138,16 +138,16 @@ gives the constraints, the floorplan and the full layout table.
 
 The release is marked 1.0 with every feature of the requirements built, but
 it does not yet pass every check of a release. Two units (`syw_xbar` and
-`syw_tun_rx`) have no finished layout, `syw_csr` misses its fast-corner
-hold slack by 0.4 ps, the
-tunnel receiver keeps 316.5 ps of the 353 ps synthesis margin, mutant M016
-of the tunnel receiver is waived with only the writer half of its
-equivalence proved, and the latency with a deleted logical address is
-exactly at its limit. The gate-level checks pass from random starts, but
-from the unknown state one reset flop of the local node receiver stays
-unknown in a four-state simulation, although it resets in silicon.
-These and every other known issue, each with its reason, are listed in the
-verification plan (`doc/verification.rst`), section Known issues.
+`syw_tun_rx`) have no finished layout, and `syw_csr` and `syw_tun_tx` have
+not been laid out again with the port clock model (the last `syw_csr` layout
+missed its fast-corner hold slack by 0.4 ps). The tunnel receiver holds
+72,189 cells and the tunnel transmitter 56,161, above the 45,000 that a unit
+layout at full size can take. Mutant M016 of the tunnel receiver is waived
+with only the writer half of its equivalence proved, one cover point of the
+tunnel read engine is missed, and the latency with a deleted logical address
+is exactly at its limit. These and every other known issue, each with its
+reason, are listed in the verification plan (`doc/verification.rst`),
+section Known issues.
 
 ## Documents
 

@@ -319,8 +319,8 @@ layout on this machine can route in memory and time.
 
 | Unit | Cells at `N_LINKS` = 24 after synthesis (`make synth`) |
 | --- | --- |
-| `syw_tun_rx` | 84,680 |
-| `syw_tun_tx` | 56,391 |
+| `syw_tun_rx` | 72,189 |
+| `syw_tun_tx` | 56,161 |
 
 ### Layout limits
 
