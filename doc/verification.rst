@@ -1203,51 +1203,54 @@ weakness found by probing or reasoning, with its reason.
        minimum-record case of ``test_tunnel.py`` measures line rate at the
        inputs, but no test runs every queue busy at one byte a cycle against
        minimum records for other queues.
-   * - ``make pnr`` has finished for ``syw_route``, ``syw_tcode``, ``syw_slot``,
-       ``syw_lnode``, ``syw_port_in``, ``syw_guard``, ``syw_csr`` and, at
-       ``N_LINKS`` = 4, ``syw_tun_tx``. ``syw_xbar`` has no layout result
-       after two runs. The first stopped in clock tree synthesis at the hold
-       buffer limit, and the second, with the limit raised, reached detailed
-       routing (17,040 hold buffers, 52 % utilization, worst WC setup slack
-       366.2 ps after global routing, no setup or hold violation at that
-       step) and was stopped.
-     - Detailed routing of the crossbar needs about two hours and more memory
-       than the machine had free beside another layout or the regression.
-       The miss is left at the figures above.
-   * - The layout of ``syw_csr`` misses the BC hold target by 0.4 ps (TNS
-       -0.4 ps). The path runs from ``u_count.update_word_reg[6]`` straight
-       to the write address of the counter RAM macro, whose library hold
-       time is 50 ps, and its clock pin is reached 10.6 ps later than the
-       flop's. Every net is routed with no router violation, and the other
-       corners are met (WC setup 72.7 ps, WC hold 40.6 ps, BC setup 576.0
-       ps).
-     - Hold repair aims 5 ps past zero on the global route estimate, and the
-       extracted wires took the rest. It took three runs to finish the
-       layout (the first stopped in detailed routing, the second ran out of
-       memory), so no further run was made. A hold buffer on that address, or
-       a larger hold margin for the unit, would be the next step.
-   * - ``syw_tun_rx`` at ``N_LINKS`` = 4 has no layout result after three
-       runs. The first stopped in power grid generation, and the second, with
-       a wider macro halo, reached global routing from the RTL before the
-       parser's head registers and was stopped. The third, from the released
-       RTL, kept 6.0 ps of WC setup slack after clock tree synthesis (4,523
-       hold buffers) and 5.4 ps after global routing. Its detailed routing
-       grew to 17.1 GB in the first pass (30 % done, 2,199 violations) and
-       was stopped to free the memory for the regression.
-     - The worst path runs from a parser head register (``item_head_reg``)
-       through the writer's control to a descriptor RAM macro, and the clock
-       reaches the launching flop about 600 ps after the port. The tunnel
-       receiver also misses the synthesis margin (above), so its layout keeps
-       almost no setup slack.
-   * - The layout of ``syw_tcode`` needs more hold buffers than the flow allows by
-       default, so its limit is raised by ``syn/pnr/hold_buffers.tcl``, which
-       replaces an internal procedure of OpenROAD-flow-scripts.
-     - Most of its flops load straight from its ports. The override may break
-       with another version of the flow.
-   * - Each unit is timed in layout against its own port budgets with an ideal
-       clock at its ports, and one parasitic extraction is used at both corners.
-       OpenSTA warns (STA-1111) that some XOR, XNOR and half-adder arcs of the fast
-       library have no match in the slow library, and the effect on the BC figures
+   * - ``make pnr`` with the port clock model (every port timed from a
+       virtual clock at the unit's own median insertion delay) has finished
+       and met every check for ``syw_guard``, ``syw_port_in``, ``syw_tcode``,
+       ``syw_route``, ``syw_slot`` and ``syw_lnode``. ``syw_xbar`` (latency
+       302 ps) was still in detailed routing at the end of the runs: after
+       global routing it kept 388.1 ps of WC setup slack and 40.3 ps of hold
+       slack on the estimate, and at 60 % of the first detailed routing pass
+       it had 11,880 violations open in 10.9 GB. This was its third run.
+       ``syw_csr``, ``syw_tun_tx`` (at ``N_LINKS`` = 4) and ``syw_tun_rx``
+       were not laid out with the new model, so the layout table does not
+       come from one SDC.
+     - Every unit took two runs (one to clock tree synthesis for its latency
+       figure, one whole), and the layouts ran one at a time beside the
+       regression. The crossbar alone needs about two hours.
+   * - The last layout of ``syw_csr`` (ports timed from the ideal clock)
+       misses the BC hold target by 0.4 ps, on the path from
+       ``u_count.update_word_reg[6]`` to the write address of the counter
+       RAM macro.
+     - The platform macros' Liberty files have a 50 ps hold time, read
+       unchanged at BC, which is about a flop's BC clock-to-output delay, so
+       such a path starts with almost no hold slack and repair pads it only
+       to its margin over the global route estimate. The extracted wires
+       then take about 9 ps of it (measured on the same macro family in
+       ``syw_slot``), and the old margin was 5 ps. ``syw_csr`` now gets a
+       40 ps hold margin, which has not been shown on ``syw_csr`` itself
+       because it was not laid out again. The port clock model does not
+       touch this path.
+   * - ``syw_tun_rx`` has no layout result. At ``N_LINKS`` = 4 the released
+       RTL was tried three times (the third kept 6.0 ps of WC setup slack
+       after clock tree synthesis with 4,523 hold buffers and was stopped in
+       detailed routing at 17.1 GB). The RTL with the read engine holds
+       29,972 cells and 22 macros at ``N_LINKS`` = 4 and keeps 711.2 ps in
+       ``make -C syn synth N_LINKS=4``, but it was not laid out.
+     - No machine time was left after the other units.
+   * - The port clock latency of a unit is its WC median, and it serves the
+       BC scene as well. At BC the unit's own tree has about half that delay,
+       so every output's BC hold check is short by the difference and gets
+       hold buffers: 1,003 of ``syw_route``'s 1,064 and 6,866 of
+       ``syw_xbar``'s 7,292. The figure is taken after clock tree synthesis
+       with placement parasitics and lies 5 to 23 ps above the routed
+       median.
+     - A BC figure for the BC scene would remove those buffers. Each
+       layout row prints the spread of the routed insertion delays beside
+       the figure.
+   * - Each unit is timed in layout against its own port budgets, and one
+       parasitic extraction is used at both corners. OpenSTA warns
+       (STA-1111) that some XOR, XNOR and half-adder arcs of the fast library
+       have no match in the slow library, and the effect on the BC figures
        was not examined.
      - No timing across unit boundaries was run.
    * - The stimulus of a top-level test is drawn from cocotb's seed for that
