@@ -52,10 +52,10 @@ module syw_tun_rx_engine #(
   localparam N_Q = N_LINKS + 2;
   localparam CW = `SYW_TUN_CELL_W;
 
-  localparam [2:0] L_REQ = 3'd1;
-  localparam [2:0] L_LAST = 3'd2;
-  localparam [2:0] L_SEND = 3'd3;
-  localparam [2:0] L_DISCARD = 3'd4;
+  localparam [2:0] L_REQ = `SYW_LANE_REQ;
+  localparam [2:0] L_LAST = `SYW_LANE_LAST;
+  localparam [2:0] L_SEND = `SYW_LANE_SEND;
+  localparam [2:0] L_DISCARD = `SYW_LANE_DISCARD;
 
   // context word fields
   localparam C_CELL = 0;

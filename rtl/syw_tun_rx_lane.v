@@ -47,11 +47,11 @@ module syw_tun_rx_lane #(
   localparam N_Q = N_LINKS + 2;
   localparam POS_W = (DEPTH > 16) ? 5 : 4;
 
-  localparam [2:0] L_IDLE = 3'd0;
-  localparam [2:0] L_REQ = 3'd1;
-  localparam [2:0] L_LAST = 3'd2;
-  localparam [2:0] L_SEND = 3'd3;
-  localparam [2:0] L_DISCARD = 3'd4;
+  localparam [2:0] L_IDLE = `SYW_LANE_IDLE;
+  localparam [2:0] L_REQ = `SYW_LANE_REQ;
+  localparam [2:0] L_LAST = `SYW_LANE_LAST;
+  localparam [2:0] L_SEND = `SYW_LANE_SEND;
+  localparam [2:0] L_DISCARD = `SYW_LANE_DISCARD;
 
   reg [2:0] state_reg;
   reg [2:0] state_next;

@@ -1,3 +1,5 @@
+`include "syw_defs.vh"
+
 module syw_tun_rx_engine_check #(
     parameter N_LINKS = 24
 ) (
@@ -50,8 +52,8 @@ module syw_tun_rx_engine_check #(
   `include "syw_check_reset.svh"
 
   localparam int N_Q = N_LINKS + 2;
-  localparam [2:0] L_IDLE = 3'd0;
-  localparam [2:0] L_SEND = 3'd3;
+  localparam [2:0] L_IDLE = `SYW_LANE_IDLE;
+  localparam [2:0] L_SEND = `SYW_LANE_SEND;
 
   // one visit per queue in flight, and busy says which
   logic [N_Q-1:0] in_flight;

@@ -1,3 +1,5 @@
+`include "syw_defs.vh"
+
 module syw_tun_rx_lane_check #(
     parameter N_LINKS = 24,
     parameter DEPTH   = 16,
@@ -28,10 +30,10 @@ module syw_tun_rx_lane_check #(
 
   `include "syw_check_reset.svh"
 
-  localparam [2:0] L_IDLE = 3'd0;
-  localparam [2:0] L_LAST = 3'd2;
-  localparam [2:0] L_SEND = 3'd3;
-  localparam [2:0] L_DISCARD = 3'd4;
+  localparam [2:0] L_IDLE = `SYW_LANE_IDLE;
+  localparam [2:0] L_LAST = `SYW_LANE_LAST;
+  localparam [2:0] L_SEND = `SYW_LANE_SEND;
+  localparam [2:0] L_DISCARD = `SYW_LANE_DISCARD;
 
   initial begin
     if (DEPTH != 16 && DEPTH != 32) $fatal(1, "lane depth must be 16 or 32");

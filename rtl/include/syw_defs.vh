@@ -82,6 +82,13 @@
 `define SYW_REC_DATA 2'b01
 `define SYW_REC_TCODE 2'b10
 
+// tunnel receive lane states, seen by the read engine
+`define SYW_LANE_IDLE 3'd0
+`define SYW_LANE_REQ 3'd1
+`define SYW_LANE_LAST 3'd2
+`define SYW_LANE_SEND 3'd3
+`define SYW_LANE_DISCARD 3'd4
+
 // port_in events
 `define SYW_EV_IN_W 7
 `define SYW_EV_IN_SPILL_ADDR 0
