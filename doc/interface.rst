@@ -143,6 +143,8 @@ following results, checked in this order.
 
    * - Condition
      - Result
+   * - entry read with an uncorrectable error (see Table protection)
+     - table error: spilled
    * - entry not valid, or mask zero
      - unmapped: spilled
    * - mask has a port outside the source's allowed mask
@@ -530,14 +532,16 @@ Schedule tables
 
 The schedule has 64 rows in two banks. A row holds the allowed mask of ports
 1 to 25 and the local node's whole-slot protocol field (valid bit and stream
-number). APB reads and writes the shadow bank. A swap request takes effect at
+number). APB reads and writes the shadow bank. The physical bank that is
+active reads in STATUS, and the banks are numbered 0 and 1 in the ECC
+registers and counters; bank 0 is active after reset. A swap request takes effect at
 the next internal epoch start, whatever its cause, and the current row is
 reloaded from the new active bank for slot 0. A request made in the epoch's
 last slot therefore swaps at the end of that slot. A swap request is made in
 the cycle after its APB write completes. A request made in the cycle
 of an internal epoch start waits for the next one. SWAP_PENDING clears at the
 internal epoch start, three cycles before the published row changes. Both banks
-reset to zero.
+are cleared after reset by the initialization sweep (see Table protection).
 
 Scheduling off
 ~~~~~~~~~~~~~~
@@ -858,7 +862,8 @@ Global registers
      - STATUS
      - RO
      - [0] SYNCED, [1] TUNNEL_RUNNING, [2] SWAP_PENDING, [3] EARLY,
-       [4] LATE, [13:8] SLOT_INDEX, [21:16] TIME_VALUE, [23:22] TIME_FLAGS
+       [4] LATE, [5] ACTIVE_BANK, [6] TABLES_READY, [13:8] SLOT_INDEX,
+       [21:16] TIME_VALUE, [23:22] TIME_FLAGS
    * - 0x010
      - LINK_STATUS
      - RO
@@ -908,6 +913,30 @@ Global registers
      - LN_PRIO
      - RW
      - [2s+1:2s] priority of local stream *s*, higher wins (0)
+   * - 0x060
+     - SCRUB
+     - RW
+     - [15:0] INTERVAL, cycles from the start of one scrub step to the
+       start of the next (0: scrubber off)
+   * - 0x064
+     - SCRUB_PASS
+     - RO
+     - [31:0] scrub passes completed since reset, wraps
+   * - 0x068
+     - ECC_LOG
+     - RW
+     - first table error since the last clear: [0] VALID, [1] UNCORRECTABLE,
+       [2] STORE (0 routing table, 1 schedule), [4:3] COPY (routing) or BANK
+       (schedule), [5] FIELD (schedule: 0 allowed mask, 1 protocol field),
+       [7:6] FOUND (0 lookup or row use, 1 window read, 2 scrubber),
+       [15:8] INDEX (routing: logical address; schedule: row); writing 1 to
+       bit 0 clears the log (0)
+   * - 0x06C
+     - ECC_INJECT
+     - RW
+     - [0] ARM, [1] DOUBLE, [2] STORE (0 routing, 1 schedule), [5:4] COPY
+       (routing), [13:8] BIT_A, [21:16] BIT_B (0); ARM clears when the error
+       is planted
 
 A write to DTS_INT loads the configured D_TS from DTS_INT and DTS_FRAC, so
 DTS_FRAC is written first. A configured D_TS outside its range is clamped,
@@ -1036,10 +1065,126 @@ Table windows
      - protocol map entry for identifier *i*
      - [1:0] stream, [2] VALID
 
-Mask fields are as wide as the port count. Routing entries reset to not
-valid. Schedule and protocol map accesses take exactly one wait state.
-Routing table reads and writes wait for a free cycle of the table and
-complete in the cycle after its acknowledge.
+Mask fields are as wide as the port count. Routing entries are not valid
+after the initialization sweep. Schedule and protocol map accesses take
+exactly one wait state. Routing table reads and writes wait for a free cycle
+of the table and complete in the cycle after its acknowledge. Routing and
+schedule window accesses also wait until the initialization sweep after reset
+has finished (TABLES_READY), 224 cycles after reset. A routing or schedule
+window read of a word with an uncorrectable error completes with ``pslverr``
+high and reads zero.
+
+Table protection
+~~~~~~~~~~~~~~~~
+
+Every word of the four routing table copies and of both schedule banks is
+stored with a SECDED code: a Hamming code with an overall parity bit. For
+*k* data bits the code adds *r* + 1 check bits, where *r* is the smallest
+number with 2\ :sup:`r` >= *k* + *r* + 1. The code word is, from bit 0 up,
+the *k* data bits, the *r* Hamming check bits and the overall parity bit,
+which makes the word's parity even. Data bit *i* sits at the *i*-th Hamming
+position, counting from 3, that is not a power of two; Hamming check bit *j*
+is the parity of the data bits whose position has bit *j* set. The all-zero
+data word is the all-zero code word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - Code words
+     - Data (bit 0 first)
+     - Width at 24 links
+   * - routing table, copies 0 to 3
+     - one per logical address 32 to 255
+     - port mask, DELETE, DISTRIBUTION, VALID (the window's fields, packed)
+     - 29 + 7 = 36
+   * - schedule banks 0 and 1, allowed mask
+     - one per row
+     - allowed ports 1 to 25
+     - 25 + 6 = 31
+   * - schedule banks 0 and 1, protocol field
+     - one per row
+     - stream, VALID
+     - 3 + 4 = 7
+
+Routing copy *c* serves the lookups of links 8\ *c* + 1 to 8\ *c* + 8 for
+*c* = 0 to 2, and copy 3 those of the local node and the tunnel and the
+window's reads. A copy that serves no link does not exist (copies 1 and 2 at
+four links). A window write writes every copy. A single flipped bit is
+corrected wherever a word is decoded, and the corrected value is used; the
+stored word is not changed by the read. A word with two flipped bits, or
+with a syndrome that names no bit of the word, is uncorrectable and its data
+is never used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where an uncorrectable word is found
+     - Action
+   * - routing lookup
+     - the packet is spilled with reason table error and counted; the entry
+       is not used
+   * - schedule row use (the row of a starting slot, the row held for the
+       next slot and row 0 held for the epoch start, decoded where used)
+     - the slot allows no port and no protocol: guards refuse leading
+       characters and the local node starts nothing in it
+   * - routing or schedule window read
+     - ``pslverr``, reads zero
+   * - scrubber
+     - counted, the word is not written
+
+Each error found is counted: corrected and uncorrectable, per routing copy
+and per schedule bank (global counters 37 to 48). A row use decodes both
+fields of the row and counts at most one event on its bank, uncorrectable if
+either field is. Counts are exact: each read of a bad word counts once, and
+a lookup, row use, window read or scrub read that finds no error counts
+nothing. The first error after the log was cleared is recorded in ECC_LOG;
+an uncorrectable error replaces a logged corrected one, and nothing else
+replaces a logged error. When several are found in one cycle the log takes
+the routing table before the schedule, the lower copy or bank first. The
+corrected and uncorrectable interrupts (bits 16 and 17) are set by every
+error of their kind.
+
+Initialization sweep. RAM contents are unknown after reset, so the sweep
+writes the code word of zero into every word of every copy and bank in the
+cycles after reset: one entry of every routing copy and one row of both
+banks a cycle, 224 cycles in all. A lookup made before the sweep has
+finished is answered as unmapped without a read, which is the reset state of
+the table. Schedule rows are fetched only after the sweep. TABLES_READY in
+STATUS rises when the sweep is done, and routing and schedule window accesses
+wait for it. A word is reported only when a read finds an error in it.
+
+Scrubber. With INTERVAL nonzero, the scrubber starts a step every INTERVAL
+cycles. A step reads one code word: each routing entry of copy 0 in address
+order, then copies 1, 2 and 3 (copies that exist), then for rows 0 to 63 of
+bank 0 the allowed mask and then the protocol field, then bank 1. A pass is
+224 steps per routing copy and 256 for the schedule, 1,152 at 24 links and
+704 at four, and SCRUB_PASS counts completed passes. A step reads its word in
+the first cycle that no lookup of that copy, window access, row fetch or
+write to that store uses, and a step that is still waiting delays the next.
+A word with one flipped bit is written back corrected in a later free cycle,
+and a copy of that row held for the slot engine (row 0 or the next row) is
+reloaded with it. The write-back is dropped if a window write to the same
+word (the same entry, or the same field of the same row and bank) came after
+the scrub read, because the new word already carries its own check bits. An
+uncorrectable word is counted and left alone. A change of INTERVAL takes
+effect from the next step; setting it to 0 lets a started step finish.
+
+Error injection. With ARM set, the next routing window write (STORE 0) or
+schedule window write (STORE 1) stores its code word with bit BIT_A flipped
+in routing copy COPY (the other copies are written correct) or in the
+shadow bank, and also bit BIT_B if DOUBLE is set. A bit number outside the
+code word flips nothing; DOUBLE with BIT_B equal to BIT_A flips nothing.
+ARM clears when the write is made, also when COPY does not exist. The
+injection register is for tests and a driver's self-test.
+
+Repair. Software repairs a bad word by writing it again. A routing entry is
+written through the window, which writes every copy. A bad row of the shadow
+bank is written again. A bad row of the active bank cannot be written
+through the window, which writes the shadow bank: software writes its whole
+schedule into the shadow bank from its own copy, requests a swap, waits for
+SWAP_PENDING to fall, and then writes the bad row again in the new shadow
+bank, which is the old active one.
 
 Counters
 ~~~~~~~~
@@ -1083,7 +1228,7 @@ Global counters sit at 0xA00 + 4 *n*.
      - Counts
    * - 0 to 6
      - input spills by reason: address, unmapped, not allowed, no running
-       member, timeout, window missed; EEPs appended
+       member, timeout, window missed (table errors: 35); EEPs appended
    * - 7 to 11
      - guard: wrong slot, closed while unsynchronized, no token, maximum
        length, slot overrun
@@ -1101,7 +1246,19 @@ Global counters sit at 0xA00 + 4 *n*.
    * - 25 to 34
      - tunnel receive: good frames, bad or malformed frames, ignored frames,
        gaps, continuation without packet, queue-limit drops, no-cell drops,
-       packets ended with EEP, spills, queue timeouts
+       packets ended with EEP, spills other than table errors, queue
+       timeouts
+   * - 35, 36
+     - table-error spills at inputs 1 to 25, table-error spills in the
+       tunnel receiver
+   * - 37 to 40
+     - corrected errors in routing copies 0 to 3
+   * - 41 to 44
+     - uncorrectable errors in routing copies 0 to 3
+   * - 45, 46
+     - corrected errors in schedule banks 0 and 1
+   * - 47, 48
+     - uncorrectable errors in schedule banks 0 and 1
 
 Interrupts
 ~~~~~~~~~~
@@ -1146,6 +1303,10 @@ cycle of the clear sets it again.
      - schedule swap done (SWAP_PENDING falls)
    * - 15
      - epoch start (published)
+   * - 16
+     - corrected table error
+   * - 17
+     - uncorrectable table error
 
 Reset
 -----

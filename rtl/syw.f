@@ -3,6 +3,8 @@ rtl/syw_fifo.v
 rtl/syw_rr_arb.v
 rtl/syw_ram_1rw.v
 rtl/syw_ram_1r1w.v
+rtl/syw_ecc_enc.v
+rtl/syw_ecc_dec.v
 rtl/syw_port_in.v
 rtl/syw_guard.v
 rtl/syw_route.v

@@ -20,6 +20,8 @@
 #define SYW_STATUS_SWAP_PENDING (1u << 2)
 #define SYW_STATUS_EARLY      (1u << 3)
 #define SYW_STATUS_LATE       (1u << 4)
+#define SYW_STATUS_ACTIVE_BANK (1u << 5)
+#define SYW_STATUS_TABLES_READY (1u << 6)
 #define SYW_STATUS_SLOT_SHIFT 8
 #define SYW_STATUS_TIME_SHIFT 16
 #define SYW_STATUS_TFLAGS_SHIFT 22
@@ -37,6 +39,28 @@
 #define SYW_DTS_CUR_INT       0x054u
 #define SYW_DTS_CUR_FRAC      0x058u
 #define SYW_LN_PRIO           0x05Cu
+
+/* table protection */
+#define SYW_SCRUB             0x060u
+#define SYW_SCRUB_PASS        0x064u
+#define SYW_ECC_LOG           0x068u
+#define SYW_ECC_LOG_VALID     (1u << 0)
+#define SYW_ECC_LOG_UNCORRECTABLE (1u << 1)
+#define SYW_ECC_LOG_SCHEDULE  (1u << 2)
+#define SYW_ECC_LOG_COPY(v)   (((v) >> 3) & 0x3u)
+#define SYW_ECC_LOG_PROTOCOL  (1u << 5)
+#define SYW_ECC_LOG_FOUND(v)  (((v) >> 6) & 0x3u)
+#define SYW_ECC_FOUND_USE     0u
+#define SYW_ECC_FOUND_WINDOW  1u
+#define SYW_ECC_FOUND_SCRUB   2u
+#define SYW_ECC_LOG_INDEX(v)  (((v) >> 8) & 0xFFu)
+#define SYW_ECC_INJECT        0x06Cu
+#define SYW_ECC_INJECT_ARM    (1u << 0)
+#define SYW_ECC_INJECT_DOUBLE (1u << 1)
+#define SYW_ECC_INJECT_SCHEDULE (1u << 2)
+#define SYW_ECC_INJECT_COPY(c) (((c) & 0x3u) << 4)
+#define SYW_ECC_INJECT_BIT_A(b) (((b) & 0x3Fu) << 8)
+#define SYW_ECC_INJECT_BIT_B(b) (((b) & 0x3Fu) << 16)
 
 /* tunnel */
 #define SYW_MAC_LOCAL_LO      0x080u
@@ -110,7 +134,13 @@
 #define SYW_GCNT_RX_EEP_END       32
 #define SYW_GCNT_RX_SPILL         33
 #define SYW_GCNT_RX_TIMEOUT       34
-#define SYW_GCNT_COUNT            35
+#define SYW_GCNT_SPILL_TABLE      35
+#define SYW_GCNT_RX_SPILL_TABLE   36
+#define SYW_GCNT_ECC_ROUTE_CORRECTED(c)     (37 + (c))
+#define SYW_GCNT_ECC_ROUTE_UNCORRECTABLE(c) (41 + (c))
+#define SYW_GCNT_ECC_SCHED_CORRECTED(b)     (45 + (b))
+#define SYW_GCNT_ECC_SCHED_UNCORRECTABLE(b) (47 + (b))
+#define SYW_GCNT_COUNT            49
 
 /* interrupt status bits */
 #define SYW_IRQ_SPILL         (1u << 0)
@@ -129,6 +159,8 @@
 #define SYW_IRQ_TUN_RX_DROP   (1u << 13)
 #define SYW_IRQ_SWAP_DONE     (1u << 14)
 #define SYW_IRQ_EPOCH         (1u << 15)
+#define SYW_IRQ_ECC_CORRECTED (1u << 16)
+#define SYW_IRQ_ECC_UNCORRECTABLE (1u << 17)
 
 /* table windows */
 #define SYW_ROUTE(a)          (0x1000u + 4u * (a))

@@ -18,11 +18,27 @@
 `define SYW_RT_LINKS_PER_COPY 8
 
 // lookup status
-`define SYW_LK_STATUS_W 2
-`define SYW_LK_OK 2'd0
-`define SYW_LK_UNMAPPED 2'd1
-`define SYW_LK_DENIED 2'd2
-`define SYW_LK_NO_MEMBER 2'd3
+`define SYW_LK_STATUS_W 3
+`define SYW_LK_OK 3'd0
+`define SYW_LK_UNMAPPED 3'd1
+`define SYW_LK_DENIED 3'd2
+`define SYW_LK_NO_MEMBER 3'd3
+`define SYW_LK_TABLE 3'd4
+
+// table code: SECDED, a Hamming code with an overall parity bit; the code
+// word is {overall parity, Hamming check bits, data}. Check bits (Hamming
+// and parity) for k data bits: the smallest r with 2^r >= k + r + 1, plus 1
+`define SYW_ECC_CHECK_W(k) ((k) <= 1 ? 3 : (k) <= 4 ? 4 : (k) <= 11 ? 5 : (k) <= 26 ? 6 : (k) <= 57 ? 7 : 8)
+`define SYW_ECC_BIT_W 6
+
+// error injection target and what found an error, as in ECC_INJECT and ECC_LOG
+`define SYW_ECC_STORE_ROUTE 1'b0
+`define SYW_ECC_STORE_SCHED 1'b1
+`define SYW_ECC_FOUND_W 2
+`define SYW_ECC_FOUND_USE 2'd0
+`define SYW_ECC_FOUND_WINDOW 2'd1
+`define SYW_ECC_FOUND_SCRUB 2'd2
+`define SYW_SCRUB_W 16
 
 // guard verdict on a leading character
 `define SYW_VERDICT_W 2
@@ -90,7 +106,7 @@
 `define SYW_LANE_DISCARD 3'd4
 
 // port_in events
-`define SYW_EV_IN_W 7
+`define SYW_EV_IN_W 8
 `define SYW_EV_IN_SPILL_ADDR 0
 `define SYW_EV_IN_SPILL_UNMAPPED 1
 `define SYW_EV_IN_SPILL_DENIED 2
@@ -98,6 +114,7 @@
 `define SYW_EV_IN_SPILL_TIMEOUT 4
 `define SYW_EV_IN_SPILL_WINDOW 5
 `define SYW_EV_IN_EEP_LINK 6
+`define SYW_EV_IN_SPILL_TABLE 7
 
 // guard events
 `define SYW_EV_GUARD_W 5
@@ -136,7 +153,7 @@
 `define SYW_EV_TX_SPILL 1
 
 // tunnel receive events
-`define SYW_EV_RX_W 10
+`define SYW_EV_RX_W 11
 `define SYW_EV_RX_FRAME 0
 `define SYW_EV_RX_BAD 1
 `define SYW_EV_RX_IGNORED 2
@@ -147,5 +164,6 @@
 `define SYW_EV_RX_EEP_END 7
 `define SYW_EV_RX_SPILL 8
 `define SYW_EV_RX_TIMEOUT 9
+`define SYW_EV_RX_SPILL_TABLE 10
 
 `endif
