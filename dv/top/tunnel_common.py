@@ -22,6 +22,7 @@ RX_COUNTERS = {
     "RX_ORPHAN": "orphan",
     "RX_EEP_END": "eep_end",
     "RX_SPILL": "spill",
+    "RX_SPILL_TABLE": "spill_table",
 }
 
 
@@ -156,16 +157,18 @@ async def rx_counter_errors(tb, model_counts):
 
 
 async def port26_errors(tb, counters):
-    """SPILL of port 26 counts the receive spills and timeouts and the
-    transmit spills, and its EEP counter the packets ended with EEP."""
+    """SPILL of port 26 counts the receive spills (table errors included) and
+    timeouts and the transmit spills, and its EEP counter the packets ended with EEP."""
     errors = []
     port = tb.tunnel_port
     spill = await tb.read(REGS.PCNT_SPILL(port))
     eep = await tb.read(REGS.PCNT_EEP(port))
-    want_spill = counters["RX_SPILL"] + counters["RX_TIMEOUT"] + counters["TX_SPILL"]
+    want_spill = (counters["RX_SPILL"] + counters["RX_SPILL_TABLE"] + counters["RX_TIMEOUT"]
+                  + counters["TX_SPILL"])
     if spill != want_spill:
         errors.append(
-            f"port {port} SPILL {spill}, expected RX_SPILL + RX_TIMEOUT + TX_SPILL = {want_spill}"
+            f"port {port} SPILL {spill}, expected RX_SPILL + RX_SPILL_TABLE + RX_TIMEOUT + TX_SPILL"
+            f" = {want_spill}"
         )
     if eep != counters["RX_EEP_END"]:
         errors.append(f"port {port} EEP {eep}, expected RX_EEP_END {counters['RX_EEP_END']}")

@@ -1,3 +1,4 @@
+from .ecc import TableProtection, WordKey
 from .guard import Guard, GuardConfig
 from .lnode import ProtocolMap, TransportScheduler, pack_beats
 from .regs import REGS, RegisterMap

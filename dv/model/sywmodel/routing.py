@@ -56,6 +56,7 @@ class Router:
     n_links: int
     table: dict = field(default_factory=dict)
     allowed: dict = field(default_factory=dict)
+    protection: object = None
 
     @property
     def ports(self):
@@ -103,6 +104,13 @@ class Router:
             if not allowed >> (address - 1) & 1:
                 return RouteResult("spill", reason="denied")
             return RouteResult("unicast", (address,), True)
+        if self.protection is not None:
+            status = self.protection.lookup(source, address)
+            if status == "unready":
+                return RouteResult("spill", reason="unmapped")
+            if status == "uncorrectable":
+                self.protection.table_spill(source)
+                return RouteResult("spill", reason="table")
         entry = self.entry(address)
         if not entry.valid or entry.mask == 0:
             return RouteResult("spill", reason="unmapped")
@@ -129,4 +137,5 @@ SPILL_COUNTERS = {
     "no_member": "SPILL_NO_MEMBER",
     "timeout": "SPILL_TIMEOUT",
     "window": "SPILL_WINDOW",
+    "table": "SPILL_TABLE",
 }

@@ -413,7 +413,7 @@ class TunnelReceiver:
                 result = type(result)("spill", reason="tunnel")
             context = RxContext(data, result, discard=result.spilled)
             if result.spilled:
-                self._count("spill")
+                self._count("spill_table" if result.reason == "table" else "spill")
             if record.last:
                 if not context.discard:
                     self._emit(context, EEP if record.eep else EOP)

@@ -7,7 +7,8 @@ from cocotb.triggers import ClockCycles, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
-from sywmodel import REGS, Router, TimeCodeUnit, TunnelConfig
+from sywmodel import REGS, Router, TableProtection, TimeCodeUnit, TunnelConfig
+from sywmodel.ecc import COUNTER_NAMES, SWEEP_CYCLES
 from sywmodel.lnode import ProtocolMap
 from sywmodel.routing import EEP, EOP
 
@@ -15,6 +16,20 @@ from .links import CLOCK_PS, LinkBank
 from .mac import MacReceiveModel, MacTransmitModel
 
 STREAMS = 4
+
+
+def counter_names():
+    names = {}
+    for name in REGS.names():
+        value = getattr(REGS, name)
+        if name.startswith("GCNT_") and name != "GCNT_COUNT" and isinstance(value, int):
+            names[value] = name[5:]
+    for number, name in COUNTER_NAMES.items():
+        names.setdefault(number, name)
+    missing = sorted(set(range(REGS.GCNT_COUNT)) - set(names))
+    if missing:
+        raise ValueError(f"global counters {missing} have no name")
+    return names
 
 
 def n_links_of(dut):
@@ -55,7 +70,8 @@ class Testbench:
         self.mac_tx.monitor.log.setLevel("WARNING")
         self.mac_rx = MacReceiveModel(dut, dut.clk)
         self.mac_rx.source.log.setLevel("WARNING")
-        self.router = Router(self.n)
+        self.protection = TableProtection(self.n)
+        self.router = Router(self.n, protection=self.protection)
         self.tcode = TimeCodeUnit(self.n)
         self.pid_map = ProtocolMap()
         self.tunnel = TunnelConfig()
@@ -79,15 +95,23 @@ class Testbench:
         block resets returns to its reset values."""
         self.dut.rst_n.value = 0
         await ClockCycles(self.dut.clk, cycles)
-        self.router = Router(self.n)
+        self.protection.reset()
+        self.router = Router(self.n, protection=self.protection)
         self.tcode = TimeCodeUnit(self.n)
         self.pid_map = ProtocolMap()
         self.tunnel = TunnelConfig()
         self.ctrl = 0
         self.dut.rst_n.value = 1
         self.resets += 1
+        cocotb.start_soon(self._sweep())
         await RisingEdge(self.dut.clk)
         await RisingEdge(self.dut.clk)
+
+    async def _sweep(self):
+        resets = self.resets
+        await ClockCycles(self.dut.clk, SWEEP_CYCLES)
+        if resets == self.resets:
+            self.protection.sweep()
 
     async def clocks(self, n):
         await ClockCycles(self.dut.clk, n)
@@ -142,6 +166,11 @@ class Testbench:
         word = mask | delete << 28 | distribution << 29 | valid << 31
         await self.write(REGS.ROUTE(address), word)
         self.router.set_entry(address, mask, delete, distribution, valid)
+        self.protection.route_write(address)
+
+    async def inject(self, value):
+        await self.write(REGS.ECC_INJECT, value)
+        self.protection.write_inject(value)
 
     async def set_allowed(self, port, ports):
         mask = 0
@@ -170,11 +199,15 @@ class Testbench:
 
     # counters
     async def global_counter(self, name):
-        return await self.read(REGS.GCNT(getattr(REGS, "GCNT_" + name)))
+        numbers = {v: k for k, v in counter_names().items()}
+        return await self.read(REGS.GCNT(numbers[name]))
 
     async def global_counters(self):
-        names = [n[5:] for n in REGS.names() if n.startswith("GCNT_") and n != "GCNT_COUNT"]
-        return {name: await self.global_counter(name) for name in names}
+        """Every global counter by name. The per-copy and per-bank table error
+        counters are function-like macros, so they are named from the model
+        with the copy or bank as a suffix."""
+        names = counter_names()
+        return {name: await self.read(REGS.GCNT(number)) for number, name in sorted(names.items())}
 
     async def port_counters(self, port):
         return {
