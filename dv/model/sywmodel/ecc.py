@@ -210,7 +210,8 @@ class Finding:
     found: int
 
     def priority(self):
-        return (self.key.store, self.key.unit, self.key.field)
+        key = self.key
+        return (self.status != "uncorrectable", key.store, key.unit, self.found, key.field)
 
     def log_value(self):
         key = self.key
@@ -314,8 +315,9 @@ class TableProtection:
 
     # reads
     def record(self, findings):
-        """Counts, interrupt bits and log of the errors found in one cycle."""
-        for finding in sorted(findings, key=Finding.priority):
+        """Counts, interrupt bits and log of the errors found in one cycle.
+        The log considers only the first of them by priority."""
+        for finding in findings:
             key = finding.key
             uncorrectable = finding.status == "uncorrectable"
             if key.store == ROUTING:
@@ -324,9 +326,11 @@ class TableProtection:
                 number = sched_uncorrectable(key.unit) if uncorrectable else sched_corrected(key.unit)
             self.count(number)
             self.irq |= IRQ_UNCORRECTABLE if uncorrectable else IRQ_CORRECTED
-            logged = self.log & 1
-            if not logged or (uncorrectable and not self.log >> 1 & 1):
-                self.log = finding.log_value()
+        if not findings:
+            return
+        first = min(findings, key=Finding.priority)
+        if not self.log & 1 or (first.status == "uncorrectable" and not self.log >> 1 & 1):
+            self.log = first.log_value()
 
     def read(self, key, found):
         status = self.status(key)

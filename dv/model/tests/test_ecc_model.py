@@ -236,6 +236,13 @@ def test_log_priority_and_replacement():
     protection.record([Finding(k1, "corrected", 0), Finding(k2, "uncorrectable", 0)])
     assert protection.log >> 2 & 1 == 1 and protection.log >> 1 & 1 == 1
 
+    # a row use before a read of the same bank
+    row = WordKey(SCHEDULE, 0, 9, MASK)
+    protection.clear_log()
+    protection.record([Finding(k2, "uncorrectable", FOUND_WINDOW), Finding(row, "uncorrectable", FOUND_USE)])
+    assert protection.log >> 8 == 9 and protection.log >> 6 & 3 == FOUND_USE
+    assert protection.counters[47] == 4
+
 
 def test_row_use_counts_one_event():
     protection = TableProtection(4)

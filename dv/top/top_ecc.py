@@ -1,0 +1,1054 @@
+import cocotb
+from cocotb.triggers import FallingEdge, RisingEdge
+
+from common import finish, setup, spill_checks
+from sched_common import SlotWatch, configure_slots
+from sywmodel import REGS, DataRecord, Router, build_frame
+from sywmodel.ecc import (
+    COUNTER_NAMES,
+    IRQ_CORRECTED,
+    IRQ_SPILL,
+    IRQ_UNCORRECTABLE,
+    MASK,
+    PROTOCOL,
+    ROUTE_FIRST,
+    SWEEP_CYCLES,
+    code_width,
+    inject_value,
+    mask_data_bits,
+    routing_copies,
+    routing_data_bits,
+    scrub_race,
+)
+from sywtb import EOP
+from tunnel_common import tunnel_on, watch_outputs
+
+ECC_IRQ = IRQ_CORRECTED | IRQ_UNCORRECTABLE
+DTS = 1024
+# grant to output: the latency bound and two characters waiting in the
+# output stage for the codec
+LEAVE_SLACK = 10 + 2 * 11 + 4
+# a guarded packet waits behind the one before it, of at most 26 characters
+# at about 11 cycles each, before its request is ready
+WINDOW_REACH = 26 * 11 + LEAVE_SLACK
+
+
+def mask(*ports):
+    value = 0
+    for port in ports:
+        value |= 1 << (port - 1)
+    return value
+
+
+def copy_sources(tb):
+    """One source port served by each routing copy."""
+    sources = {copy: [8 * copy + 1] for copy in routing_copies(tb.n) if copy < 3}
+    sources[3] = [tb.local_port, tb.tunnel_port]
+    return sources
+
+
+# raw bus access
+
+async def apb_access(tb, address, value=None):
+    """One APB access driven here, so that a pslverr completion is seen and
+    the setup phase falls in a chosen cycle. Returns (prdata, pslverr, the
+    cycle in which the access completed)."""
+    dut = tb.dut
+    dut.s_apb_paddr.value = address
+    dut.s_apb_pwrite.value = value is not None
+    dut.s_apb_pwdata.value = 0 if value is None else value & 0xFFFFFFFF
+    dut.s_apb_pstrb.value = 0xF
+    dut.s_apb_pprot.value = 0
+    dut.s_apb_psel.value = 1
+    dut.s_apb_penable.value = 0
+    await RisingEdge(dut.clk)
+    dut.s_apb_penable.value = 1
+    for _ in range(2000):
+        await FallingEdge(dut.clk)
+        if int(dut.s_apb_pready.value):
+            break
+    else:
+        raise AssertionError(f"APB access to {address:#06x} never completed")
+    data = int(dut.s_apb_prdata.value)
+    error = bool(int(dut.s_apb_pslverr.value))
+    await RisingEdge(dut.clk)
+    done = tb.cycle
+    dut.s_apb_psel.value = 0
+    dut.s_apb_penable.value = 0
+    return data, error, done
+
+
+# checks against the model
+
+async def counter_errors(tb, label):
+    errors = []
+    want = tb.protection.counter_values()
+    for number, name in COUNTER_NAMES.items():
+        seen = await tb.read(REGS.GCNT(number))
+        if seen != want[name]:
+            errors.append(f"{label}: counter {name} {seen}, model {want[name]}")
+    return errors
+
+
+async def log_irq_errors(tb, label, irq_bits=ECC_IRQ):
+    errors = []
+    log = await tb.read(REGS.ECC_LOG)
+    if log & 0xFFFF != tb.protection.log:
+        errors.append(f"{label}: ECC_LOG {log:#06x}, model {tb.protection.log:#06x}")
+    irq = await tb.read(REGS.IRQ_STATUS)
+    if irq & irq_bits != tb.protection.irq & irq_bits:
+        errors.append(f"{label}: IRQ_STATUS {irq:#x} under {irq_bits:#x}, model {tb.protection.irq & irq_bits:#x}")
+    return errors
+
+
+async def clear_log_irq(tb):
+    await tb.write(REGS.ECC_LOG, 1)
+    await tb.write(REGS.IRQ_STATUS, 0xFFFFFFFF)
+    tb.protection.clear_log()
+    tb.protection.irq = 0
+
+
+async def clear_ecc(tb):
+    """Only the table error counters, the log and the interrupt bits, which
+    takes a few cycles where clearing every counter takes hundreds."""
+    for number in COUNTER_NAMES:
+        await tb.write(REGS.GCNT(number), 0)
+        tb.protection.counters.pop(number, None)
+    await clear_log_irq(tb)
+
+
+async def clear_all(tb):
+    await tb.clear_counters()
+    tb.protection.counters = {}
+    tb.protection.port_spills = {}
+    await clear_log_irq(tb)
+
+
+async def route_read_errors(tb, address, label):
+    """Window read through copy 3 against the model: the word, or pslverr
+    and zero for an uncorrectable word."""
+    data, error, _ = await apb_access(tb, REGS.ROUTE(address))
+    failed = tb.protection.window_read_route(address)
+    entry = tb.router.entry(address)
+    want = 0 if failed else entry.word()
+    if error != failed or data != want:
+        return [f"{label}: read of entry {address}: {data:#010x} pslverr {int(error)},"
+                f" model {want:#010x} pslverr {int(failed)}"]
+    return []
+
+
+async def sched_read_errors(tb, banks, row, which, label):
+    address = REGS.SCHED_MASK(row) if which == MASK else REGS.SCHED_PROTO(row)
+    data, error, _ = await apb_access(tb, address)
+    failed = tb.protection.window_read_sched(row, which)
+    want = 0 if failed else banks.field(banks.shadow, row, which)
+    if error != failed or data != want:
+        return [f"{label}: read of row {row} field {which}: {data:#x} pslverr {int(error)},"
+                f" model {want:#x} pslverr {int(failed)}"]
+    return []
+
+
+async def inject_errors(tb, label):
+    value = await tb.read(REGS.ECC_INJECT)
+    if value != tb.protection.injection.value:
+        return [f"{label}: ECC_INJECT reads {value:#x}, model {tb.protection.injection.value:#x}"]
+    return []
+
+
+# schedule banks
+
+class Banks:
+    """Row contents of both physical banks as the test wrote them."""
+
+    def __init__(self, tb):
+        self.tb = tb
+        self.rows = {0: [(0, 0)] * 64, 1: [(0, 0)] * 64}
+
+    @property
+    def shadow(self):
+        return 1 - self.tb.protection.active_bank
+
+    @property
+    def active(self):
+        return self.tb.protection.active_bank
+
+    def field(self, bank, row, which):
+        return self.rows[bank][row][which]
+
+    def value(self, bank, row):
+        allowed, protocol = self.rows[bank][row]
+        return allowed | protocol << self.tb.local_port
+
+    def effective(self, bank, row):
+        return self.tb.protection.effective_row(bank, row, self.value(bank, row))
+
+    async def write(self, row, which, value, inject=None):
+        tb = self.tb
+        if inject is not None:
+            await tb.inject(inject)
+        address = REGS.SCHED_MASK(row) if which == MASK else REGS.SCHED_PROTO(row)
+        await tb.write(address, value)
+        fields = list(self.rows[self.shadow][row])
+        fields[which] = value
+        self.rows[self.shadow][row] = tuple(fields)
+        tb.protection.sched_write(row, which)
+
+    async def write_all(self, rows):
+        for row, (allowed, protocol) in enumerate(rows):
+            await self.write(row, MASK, allowed)
+            await self.write(row, PROTOCOL, protocol)
+
+    async def swap(self, limit=40000):
+        """Swap request, then SWAP_PENDING polled until it falls."""
+        tb = self.tb
+        await tb.write(REGS.SWAP, 1)
+        start = tb.cycle
+        while tb.cycle - start < limit:
+            if not await tb.read(REGS.STATUS) & REGS.STATUS_SWAP_PENDING:
+                tb.protection.swap()
+                return True
+            await tb.clocks(50)
+        return False
+
+
+async def status_bank_errors(tb, label):
+    status = await tb.read(REGS.STATUS)
+    bank = int(bool(status & REGS.STATUS_ACTIVE_BANK))
+    if bank != tb.protection.active_bank:
+        return [f"{label}: STATUS.ACTIVE_BANK {bank}, model {tb.protection.active_bank}"]
+    return []
+
+
+# routing copies
+
+@cocotb.test()
+async def test_routing_copies(dut):
+    """Single and double errors planted in each routing copy, looked up from
+    a source of every copy and read through the window."""
+    tb, sb, rng = await setup(dut, seed=201)
+    errors = []
+    await clear_all(tb)
+    sources = copy_sources(tb)
+    tunnel_ok = await tunnel_on(tb)
+    if not tunnel_ok:
+        errors.append("STATUS.TUNNEL_RUNNING not set")
+    sequence = 0
+    width = code_width(routing_data_bits(tb.n))
+
+    async def lookups(address):
+        nonlocal sequence
+        for copy, ports in sources.items():
+            for source in ports:
+                if source <= tb.n:
+                    sb.send_link(source, address, 12, rng)
+                elif source == tb.local_port:
+                    seq, chars = sb.payload(source, address, 12, rng)
+                    sb.add(source, seq, chars)
+                    await tb.ln_send(0, chars)
+                else:
+                    seq, chars = sb.payload(source, address, 12, rng)
+                    sb.add(source, seq, chars)
+                    frame = build_frame(tb.tunnel, sequence, [DataRecord(1, bytes(chars))],
+                                        dst=tb.tunnel.local, src=tb.tunnel.remote)
+                    sequence += 1
+                    await tb.mac_rx.send(frame)
+        await tb.mac_rx.wait()
+        await tb.idle(timeout=100000)
+
+    for copy in routing_copies(tb.n):
+        for double in (False, True):
+            label = f"copy {copy} {'double' if double else 'single'}"
+            address = ROUTE_FIRST + 8 + 2 * copy + double
+            bit_a = rng.randrange(width)
+            bit_b = (bit_a + rng.randrange(1, width)) % width if double else None
+            await clear_log_irq(tb)
+            await tb.inject(inject_value(bit_a, bit_b, copy=copy))
+            await tb.set_route(address, [2])
+            errors += await inject_errors(tb, label)
+            await lookups(address)
+            errors += await route_read_errors(tb, address, label)
+            errors += await counter_errors(tb, label)
+            errors += await log_irq_errors(tb, label, ECC_IRQ | IRQ_SPILL)
+            tb.log.info(f"{label}: bits {bit_a} {bit_b}, log {tb.protection.log:#06x}")
+
+    # rewriting the entry repairs every copy
+    for copy in routing_copies(tb.n):
+        await tb.set_route(ROUTE_FIRST + 8 + 2 * copy + 1, [3])
+        await lookups(ROUTE_FIRST + 8 + 2 * copy + 1)
+    errors += await counter_errors(tb, "after the rewrite")
+
+    summary = sb.check()
+    errors += sb.errors
+    errors += await spill_checks(tb, summary)
+    tunnel_spills = await tb.read(REGS.PCNT_SPILL(tb.tunnel_port))
+    if tunnel_spills != tb.protection.port_spills.get(tb.tunnel_port, 0):
+        errors.append(f"port {tb.tunnel_port} SPILL {tunnel_spills}, model {tb.protection.port_spills.get(tb.tunnel_port, 0)}")
+    tb.log.info(f"spill reasons {summary['reasons']}, counters {tb.protection.counter_values()}")
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def test_injection_register(dut):
+    """ARM, DOUBLE, STORE and COPY rules: bits outside the word, equal bits,
+    a copy that does not exist and the store that clears ARM."""
+    tb, sb, rng = await setup(dut, seed=202)
+    errors = []
+    banks = Banks(tb)
+    await clear_all(tb)
+    width = code_width(routing_data_bits(tb.n))
+    absent = [c for c in range(3) if c not in routing_copies(tb.n)]
+    cases = [
+        ("bit outside the word", inject_value(width, copy=0)),
+        ("last bit of the word", inject_value(width - 1, copy=0)),
+        ("equal bits", inject_value(5, 5, copy=0)),
+        ("second bit outside", inject_value(2, 63, copy=0)),
+        ("overall parity bit and a data bit", inject_value(width - 1, 0, copy=3)),
+    ]
+    if absent:
+        cases.append(("absent copy", inject_value(1, 2, copy=absent[0])))
+    for index, (label, value) in enumerate(cases):
+        address = 100 + index
+        await tb.inject(value)
+        errors += await inject_errors(tb, f"{label} before the write")
+        # a schedule write leaves a routing arm in place
+        await banks.write(10 + index, MASK, mask(1))
+        errors += await inject_errors(tb, f"{label} after a schedule write")
+        await tb.set_route(address, [3])
+        errors += await inject_errors(tb, f"{label} after the write")
+        sb.send_link(1, address, 10, rng)
+        seq, chars = sb.payload(tb.local_port, address, 10, rng)
+        sb.add(tb.local_port, seq, chars)
+        await tb.ln_send(0, chars)
+        await tb.idle(timeout=50000)
+        errors += await route_read_errors(tb, address, label)
+        errors += await counter_errors(tb, label)
+
+    # a schedule arm is not taken by a routing write
+    await tb.inject(inject_value(3, schedule=True))
+    await tb.set_route(120, [2])
+    errors += await inject_errors(tb, "schedule arm after a routing write")
+    await banks.write(20, PROTOCOL, 5)
+    errors += await inject_errors(tb, "schedule arm after a schedule write")
+    errors += await sched_read_errors(tb, banks, 20, PROTOCOL, "schedule arm")
+    errors += await counter_errors(tb, "schedule arm")
+    summary = sb.check()
+    errors += sb.errors
+    errors += await spill_checks(tb, summary)
+    finish(tb, errors)
+
+
+# schedule banks, window side
+
+@cocotb.test()
+async def test_schedule_banks(dut):
+    """Single and double errors in both fields of a row of each bank, read
+    through the window, with the log and interrupts, and repaired by a write."""
+    tb, sb, rng = await setup(dut, seed=203)
+    errors = []
+    banks = Banks(tb)
+    await clear_all(tb)
+    await configure_slots(tb, DTS, 4)
+    await tb.set_ctrl(master=True)
+    widths = {MASK: code_width(mask_data_bits(tb.n)), PROTOCOL: code_width(3)}
+    values = {MASK: mask(1, 3, tb.local_port), PROTOCOL: 0b110}
+    for round_ in range(2):
+        errors += await status_bank_errors(tb, f"round {round_}")
+        bank = banks.shadow
+        for which in (MASK, PROTOCOL):
+            for double in (False, True):
+                row = 8 + 4 * which + 2 * double + round_ * 16
+                label = f"bank {bank} row {row} field {which} {'double' if double else 'single'}"
+                bit_a = rng.randrange(widths[which])
+                bit_b = (bit_a + rng.randrange(1, widths[which])) % widths[which] if double else None
+                await clear_log_irq(tb)
+                await banks.write(row, which, values[which], inject_value(bit_a, bit_b, schedule=True))
+                errors += await inject_errors(tb, label)
+                for _ in range(2):
+                    errors += await sched_read_errors(tb, banks, row, which, label)
+                errors += await sched_read_errors(tb, banks, row, 1 - which, label + ", other field")
+                errors += await counter_errors(tb, label)
+                errors += await log_irq_errors(tb, label)
+                await banks.write(row, which, values[which])
+                errors += await sched_read_errors(tb, banks, row, which, label + ", rewritten")
+                errors += await counter_errors(tb, label + ", rewritten")
+        if not await banks.swap():
+            errors.append("SWAP_PENDING did not fall")
+    errors += await status_bank_errors(tb, "end")
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def test_half_row_write(dut):
+    """Double errors in both fields of a row. Writing the mask alone repairs
+    only the mask, the protocol field still reports its error on the next
+    read, and writing it repairs the row."""
+    tb, sb, rng = await setup(dut, seed=204)
+    errors = []
+    banks = Banks(tb)
+    await clear_all(tb)
+    row = 21
+    await banks.write(row, MASK, mask(2), inject_value(0, 4, schedule=True))
+    await banks.write(row, PROTOCOL, 0b101, inject_value(1, 6, schedule=True))
+    for which in (MASK, PROTOCOL):
+        errors += await sched_read_errors(tb, banks, row, which, "both fields bad")
+    await banks.write(row, MASK, mask(2, 3))
+    errors += await sched_read_errors(tb, banks, row, MASK, "mask written")
+    errors += await sched_read_errors(tb, banks, row, PROTOCOL, "mask written, protocol field")
+    await clear_log_irq(tb)
+    errors += await sched_read_errors(tb, banks, row, PROTOCOL, "protocol field read again")
+    errors += await log_irq_errors(tb, "protocol field read again")
+    await banks.write(row, PROTOCOL, 0b110)
+    for which in (MASK, PROTOCOL):
+        errors += await sched_read_errors(tb, banks, row, which, "both written")
+    errors += await counter_errors(tb, "end")
+    if tb.protection.counters.get(47 + banks.shadow) != 3:
+        errors.append(f"model counts {tb.protection.counters}, expected three uncorrectable reads")
+    finish(tb, errors)
+
+
+# table error spills by reason
+
+@cocotb.test()
+async def test_table_error_spills(dut):
+    """Table-error spills from a link, the local node and the tunnel, each
+    counted by reason and at its input, next to an unmapped spill."""
+    tb, sb, rng = await setup(dut, seed=205)
+    errors = []
+    await clear_all(tb)
+    if not await tunnel_on(tb):
+        errors.append("STATUS.TUNNEL_RUNNING not set")
+    link_bad, local_bad = 50, 51
+    await tb.inject(inject_value(2, 9, copy=0))
+    await tb.set_route(link_bad, [3])
+    await tb.inject(inject_value(0, 11, copy=3))
+    await tb.set_route(local_bad, [3])
+    sequence = 0
+    for address in (link_bad, local_bad, 52):
+        sb.send_link(1, address, 9, rng)
+        sb.send_link(2, address, 9, rng)
+        seq, chars = sb.payload(tb.local_port, address, 9, rng)
+        sb.add(tb.local_port, seq, chars)
+        await tb.ln_send(0, chars)
+        seq, chars = sb.payload(tb.tunnel_port, address, 9, rng)
+        sb.add(tb.tunnel_port, seq, chars)
+        frame = build_frame(tb.tunnel, sequence, [DataRecord(2, bytes(chars))],
+                            dst=tb.tunnel.local, src=tb.tunnel.remote)
+        sequence += 1
+        await tb.mac_rx.send(frame)
+    await tb.mac_rx.wait()
+    await tb.idle(timeout=100000)
+    summary = sb.check()
+    errors += sb.errors
+    errors += await spill_checks(tb, summary)
+    reasons = summary["reasons"]
+    tb.log.info(f"spill reasons {reasons}, model counters {tb.protection.counter_values()}")
+    if reasons.get("table") != 4 or tb.protection.counters.get(35) != 3 or tb.protection.counters.get(36) != 1:
+        errors.append(f"model: reasons {reasons}, counters {tb.protection.counters}, expected 4 table spills")
+    errors += await counter_errors(tb, "spills")
+    counters = await tb.global_counters()
+    for name, key in (("SPILL_UNMAPPED", "unmapped"),):
+        want = sum(1 for e in sb.expected.values() if e.source <= tb.local_port and e.result.reason == key)
+        if counters[name] != want:
+            errors.append(f"counter {name} {counters[name]}, model {want}")
+    rx_unmapped = sum(1 for e in sb.expected.values() if e.source == tb.tunnel_port and e.result.reason == "unmapped")
+    if counters["RX_SPILL"] != rx_unmapped:
+        errors.append(f"counter RX_SPILL {counters['RX_SPILL']}, model {rx_unmapped} (table errors apart)")
+    port26 = await tb.read(REGS.PCNT_SPILL(tb.tunnel_port))
+    want26 = tb.protection.port_spills.get(tb.tunnel_port, 0) + rx_unmapped
+    if port26 != want26:
+        errors.append(f"port {tb.tunnel_port} SPILL {port26}, model {want26}")
+    errors += await log_irq_errors(tb, "spills", ECC_IRQ | IRQ_SPILL)
+    finish(tb, errors)
+
+
+# scrubber
+
+async def scrub_passes(tb, passes, interval, limit_factor=3):
+    """Runs the scrubber until SCRUB_PASS has advanced by `passes`. Returns
+    the cycles each pass took."""
+    start = await tb.read(REGS.SCRUB_PASS)
+    steps = tb.protection.pass_steps
+    limit = (passes + 1) * steps * interval * limit_factor
+    begin = tb.cycle
+    marks = []
+    last = start
+    while tb.cycle - begin < limit:
+        await tb.clocks(max(16, interval * 8))
+        value = await tb.read(REGS.SCRUB_PASS)
+        if value != last:
+            marks += [tb.cycle] * ((value - last) & 0xFFFFFFFF)
+            last = value
+        if (value - start) & 0xFFFFFFFF >= passes:
+            break
+    return last, marks
+
+
+@cocotb.test()
+async def test_scrub_repair(dut):
+    """Single errors in every copy and both fields of both banks are found
+    once and repaired within a pass, an uncorrectable word is counted once a
+    pass, and lookups then find nothing."""
+    tb, sb, rng = await setup(dut, seed=206)
+    errors = []
+    banks = Banks(tb)
+    await clear_all(tb)
+    interval = 8
+    bad_route = 150
+    planted = []
+    for copy in routing_copies(tb.n):
+        address = 60 + copy
+        await tb.inject(inject_value(rng.randrange(code_width(routing_data_bits(tb.n))), copy=copy))
+        await tb.set_route(address, [2])
+        planted.append(address)
+    await tb.inject(inject_value(1, 3, copy=0))
+    await tb.set_route(bad_route, [2])
+    for bank_round in range(2):
+        for which, value in ((MASK, mask(1, 2)), (PROTOCOL, 0b100)):
+            row = 30 + which
+            width = code_width(mask_data_bits(tb.n) if which == MASK else 3)
+            await banks.write(row, which, value, inject_value(rng.randrange(width), schedule=True))
+        if bank_round == 0:
+            await configure_slots(tb, DTS, 4)
+            await tb.set_ctrl(master=True)
+            if not await banks.swap():
+                errors.append("SWAP_PENDING did not fall")
+    await tb.set_ctrl(master=False)
+    tb.log.info(f"planted {tb.protection.bad_words()}")
+
+    # two passes: every word is read at least once after the plant
+    await tb.write(REGS.SCRUB, interval)
+    passes, marks = await scrub_passes(tb, 2, interval)
+    await tb.write(REGS.SCRUB, 0)
+    steps = tb.protection.pass_steps
+    if len(marks) < 2:
+        errors.append(f"SCRUB_PASS advanced {len(marks)} times in the time of three passes")
+    else:
+        took = marks[-1] - marks[-2]
+        tb.log.info(f"a pass took about {took} cycles, {steps} steps of {interval}")
+        if not steps * interval - 64 <= took <= steps * interval + 64 + 8 * interval * 2:
+            errors.append(f"a pass took about {took} cycles, expected {steps} steps of {interval} cycles")
+    counters = await tb.global_counters()
+    for copy in routing_copies(tb.n):
+        name = f"ECC_ROUTE_CORRECTED_{copy}"
+        if counters[name] != 1:
+            errors.append(f"{name} {counters[name]} after two passes, one single error planted")
+    for bank in (0, 1):
+        name = f"ECC_SCHED_CORRECTED_{bank}"
+        if counters[name] != 2:
+            errors.append(f"{name} {counters[name]} after two passes, two single errors planted")
+    # where the scrubber starts after reset is not stated, so the bad word is
+    # read once or twice in two passes, and three times if a third began
+    uncorrectable = counters["ECC_ROUTE_UNCORRECTABLE_0"]
+    if not 1 <= uncorrectable <= 3:
+        errors.append(f"ECC_ROUTE_UNCORRECTABLE_0 {uncorrectable} over two passes of one bad word")
+    log = await tb.read(REGS.ECC_LOG)
+    if not log & 1 or log >> 6 & 3 != 2:
+        errors.append(f"ECC_LOG {log:#06x}, expected an error found by the scrubber")
+
+    # one exact pass: counters cleared just after a pass ends, scrubber
+    # stopped just after the next, and no planted word near either end
+    tb.protection.scrub_pass()
+    await tb.write(REGS.SCRUB, interval)
+    await scrub_passes(tb, 1, interval)
+    await clear_ecc(tb)
+    await scrub_passes(tb, 1, interval)
+    await tb.write(REGS.SCRUB, 0)
+    tb.protection.scrub_pass()
+    errors += await counter_errors(tb, "one pass after the repair")
+    errors += await log_irq_errors(tb, "one pass after the repair")
+
+    # lookups find the repaired words
+    await clear_all(tb)
+    for address in planted:
+        sb.send_link(1, address, 10, rng)
+        seq, chars = sb.payload(tb.local_port, address, 10, rng)
+        sb.add(tb.local_port, seq, chars)
+        await tb.ln_send(0, chars)
+    await tb.idle(timeout=50000)
+    for row, which in ((30, MASK), (31, PROTOCOL)):
+        errors += await sched_read_errors(tb, banks, row, which, "after the scrub")
+    errors += await counter_errors(tb, "lookups after the scrub")
+    summary = sb.check()
+    errors += sb.errors
+    errors += await spill_checks(tb, summary)
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def test_scrub_write_back_race(dut):
+    """A window write to a word that holds a single error, at every cycle
+    offset around the scrub step that reads it.
+
+    The scrub read cycle is internal. Steps start every INTERVAL cycles from
+    a fixed point after the SCRUB write, so after a reset the step that
+    reads entry 32 + n of copy 0 starts a constant number of cycles after
+    n x INTERVAL. Each trial resets the block, plants the error, starts the
+    scrubber with a bus access of known completion cycle, and completes the
+    window write a chosen number of cycles later, one cycle further each
+    trial. The offsets span several cycles before the step to well past any
+    write-back. Writes before the read must leave nothing to count, writes
+    after it must count one corrected error, and every trial must end with
+    the window's word in copy 0, which a lookup from link 1 shows."""
+    tb, sb, rng = await setup(dut, seed=207)
+    errors = []
+    interval = 16
+    step = 2
+    address = ROUTE_FIRST + step
+    nominal = step * interval
+    results = []
+    for offset in range(nominal - 6, nominal + 3 * interval):
+        await tb.reset()
+        await tb.flush_links()
+        sb = type(sb)(tb)
+        await tb.inject(inject_value(4, copy=0))
+        await tb.set_route(address, [2])
+        _, _, started = await apb_access(tb, REGS.SCRUB, interval)
+        target = started + offset
+        # the setup phase takes one cycle, a routing write waits one more
+        while tb.cycle < target - 3:
+            await RisingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        _, _, written = await apb_access(tb, REGS.ROUTE(address), REGS.ROUTE_VALID | mask(3))
+        tb.router.set_entry(address, mask(3))
+        await tb.clocks(4 * interval)
+        await apb_access(tb, REGS.SCRUB, 0)
+        corrected = await tb.read(REGS.GCNT(37))
+        sb.send_link(1, address, 10, rng)
+        await tb.idle(timeout=20000)
+        after = await tb.read(REGS.GCNT(37))
+        summary = sb.check()
+        delivered = [p for e in sb.expected.values() for p in e.deliveries]
+        results.append((written - started, corrected, delivered, after - corrected))
+        if sb.errors or delivered != [3]:
+            errors.append(f"write {written - started} cycles after the SCRUB write: packet left at {delivered},"
+                          f" the window wrote port 3 ({sb.errors[:1]})")
+        if after != corrected:
+            errors.append(f"write {written - started} cycles after the SCRUB write: the lookup found an error")
+    tb.log.info(f"(write offset, corrected count, outputs, lookup count) {results}")
+
+    # the model gives 0 before the read and 1 after it: one step, both sides seen
+    counts = [c for _, c, _, _ in sorted(results)]
+    first = counts.index(1) if 1 in counts else None
+    if first is None or first == 0 or any(c != 0 for c in counts[:first]) or any(c != 1 for c in counts[first:]):
+        errors.append(f"corrected counts by write offset {counts}, expected 0 before one offset and 1 from it")
+    else:
+        read_cycle = sorted(results)[first][0]
+        for offset, count, _, _ in results:
+            if scrub_race(offset, read_cycle)[0] != count:
+                errors.append(f"offset {offset}: count {count}, model {scrub_race(offset, read_cycle)[0]}")
+        tb.log.info(f"scrub read of entry {address} taken at offset {read_cycle} of the SCRUB write")
+    finish(tb, errors)
+
+
+# sweep and reset
+
+@cocotb.test()
+async def test_window_write_after_reset(dut):
+    """Reset in mid-traffic. A routing window write starts in the first cycle
+    after reset, waits for the sweep, and a lookup right behind it uses the
+    written entry. A packet sent during the sweep is unmapped, and a scrub
+    pass afterwards finds every word clean."""
+    tb, sb, rng = await setup(dut, seed=208)
+    errors = []
+    address = 77
+    await tb.set_route(address, [4])
+    for link in range(1, tb.n + 1):
+        sb.send_link(link, address if link != 4 else 2, 200, rng)
+    await tb.clocks(600)
+
+    dut.rst_n.value = 0
+    await tb.clocks(6)
+    for link in range(1, tb.n + 1):
+        tb.links.sources[link - 1].queue.clear()
+        tb.links.abandon(link)
+    tb.protection.reset()
+    tb.router = Router(tb.n, protection=tb.protection)
+    tb.ctrl = 0
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    release = tb.cycle
+    tb.resets += 1
+    sweep = cocotb.start_soon(tb._sweep())
+    writer = cocotb.start_soon(apb_access(tb, REGS.ROUTE(address), REGS.ROUTE_VALID | mask(3)))
+    await tb.clocks(30)
+    for link in range(1, tb.n + 1):
+        tb.links.send(link, [EOP])
+    await tb.clocks(40)
+    sb.collect()
+    sb = type(sb)(tb)
+    for sink in tb.links.sinks:
+        sink.packets.clear()
+    early = sb.send_link(2, address, 8, rng)
+    _, error, written = await writer
+    await sweep
+    tb.router.set_entry(address, mask(3))
+    tb.protection.route_write(address)
+    behind = sb.send_link(1, address, 8, rng)
+    took = written - release
+    tb.log.info(f"write issued in the first cycle after reset completed {took} cycles after the release")
+    if error:
+        errors.append("routing write after reset completed with pslverr")
+    if took < SWEEP_CYCLES:
+        errors.append(f"routing write completed {took} cycles after reset, before the sweep ends ({SWEEP_CYCLES})")
+    if took > SWEEP_CYCLES + 16:
+        errors.append(f"routing write completed {took} cycles after reset, long after the sweep ({SWEEP_CYCLES})")
+    if early.link_packet.lead_cycle is None or early.link_packet.lead_cycle - release >= SWEEP_CYCLES:
+        errors.append(f"the early packet's address was accepted at {early.link_packet.lead_cycle}, not during the sweep")
+    status = await tb.read(REGS.STATUS)
+    if not status & REGS.STATUS_TABLES_READY:
+        errors.append(f"STATUS {status:#x}: TABLES_READY not set after the sweep")
+    await tb.idle(timeout=50000)
+    summary = sb.check()
+    errors += sb.errors
+    if early.result.reason != "unmapped" or behind.result.ports != (3,):
+        errors.append(f"model: early {early.result}, behind {behind.result}")
+    if list(behind.deliveries) != [3]:
+        errors.append(f"lookup right behind the write left at {list(behind.deliveries)}, expected port 3")
+    counters = await tb.global_counters()
+    if counters["SPILL_UNMAPPED"] != 1:
+        errors.append(f"SPILL_UNMAPPED {counters['SPILL_UNMAPPED']}, expected the packet sent during the sweep")
+
+    await tb.write(REGS.SCRUB, 4)
+    await scrub_passes(tb, 2, 4)
+    await tb.write(REGS.SCRUB, 0)
+    tb.protection.scrub_pass()
+    errors += await counter_errors(tb, "scrub after reset")
+    errors += await log_irq_errors(tb, "scrub after reset")
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def test_tables_ready(dut):
+    """TABLES_READY is clear in the sweep and set 224 cycles after reset,
+    and a routing read started in the first cycle after reset waits for it."""
+    tb, sb, rng = await setup(dut, seed=209)
+    errors = []
+    dut.rst_n.value = 0
+    await tb.clocks(6)
+    tb.protection.reset()
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    release = tb.cycle
+    data, error, done = await apb_access(tb, REGS.STATUS)
+    if data & REGS.STATUS_TABLES_READY:
+        errors.append(f"STATUS {data:#x} in the first access after reset: TABLES_READY set")
+    if data & REGS.STATUS_ACTIVE_BANK:
+        errors.append(f"STATUS {data:#x}: ACTIVE_BANK not 0 after reset")
+    data, error, done = await apb_access(tb, REGS.ROUTE(40))
+    tb.protection.sweep()
+    if error or data != 0:
+        errors.append(f"routing read after reset: {data:#x} pslverr {int(error)}, expected zero")
+    if done - release < SWEEP_CYCLES:
+        errors.append(f"routing read completed {done - release} cycles after reset, before the sweep ends")
+    data, _, _ = await apb_access(tb, REGS.STATUS)
+    if not data & REGS.STATUS_TABLES_READY:
+        errors.append(f"STATUS {data:#x} after the sweep: TABLES_READY clear")
+    finish(tb, errors)
+
+
+# schedule rows in use
+
+class RowUse:
+    """Published slot starts from the slot engine instance and the model's
+    effective rows. A row use is counted once per slot start of that row."""
+
+    def __init__(self, tb, banks, watch):
+        self.tb = tb
+        self.banks = banks
+        self.watch = watch
+
+    def slot_at(self, cycle):
+        index = None
+        for start, slot, _ in self.watch.slot_starts:
+            if start > cycle:
+                break
+            index = slot
+        return index
+
+    def starts(self, slot, begin, end):
+        return [c for c, k, _ in self.watch.slot_starts if k == slot and begin <= c < end]
+
+    def boundaries_near(self, cycle, margin):
+        return any(abs(c - cycle) <= margin for c, _, _ in self.watch.slot_starts)
+
+
+async def mid_slot(tb, watch):
+    """Waits for a slot start and then half a slot, so that counter reads and
+    clears fall far from any row use."""
+    count = len(watch.slot_starts)
+    while len(watch.slot_starts) == count:
+        await tb.clocks(16)
+    await tb.clocks(DTS // 2)
+
+
+async def scheduled_master(tb, banks, rows, cts):
+    await configure_slots(tb, DTS, cts)
+    await tb.set_ctrl(master=True)
+    await banks.write_all(rows)
+    if not await banks.swap():
+        return False
+    return True
+
+
+async def guarded_run(tb, sb, rng, banks, watch, bad_row, plant, epochs, label):
+    """Link 1 guarded, every row allowing it. `plant` is written into
+    `bad_row` of the shadow bank before the swap that activates it. Returns
+    the errors found."""
+    errors = []
+    cts = 4
+    local = tb.local_port
+    rows = [(mask(1, 2, 3, 4, local), 0b100)] * cts
+    await tb.port_ctrl(1, guard=True)
+    await tb.set_route(41, [2])
+    await configure_slots(tb, DTS, cts)
+    await tb.set_ctrl(master=True)
+    await banks.write_all(rows)
+    await banks.write(bad_row, MASK, rows[bad_row][0], plant)
+    if not await banks.swap():
+        return [f"{label}: SWAP_PENDING did not fall"]
+    await tb.set_ctrl(sched=True)
+    await mid_slot(tb, watch)
+    await clear_all(tb)
+    begin = tb.cycle
+    bank = banks.active
+    closed = banks.effective(bank, bad_row) >> 0 & 1 == 0
+    until = begin + epochs * cts * DTS
+    while tb.cycle < until:
+        entry = sb.send_link(1, 41, rng.randint(3, 24), rng)
+        for _ in range(2000):
+            if entry.link_packet.lead_cycle is not None:
+                break
+            await tb.clocks(4)
+        await tb.clocks(rng.choice([1, 20, 90, 300]))
+    await mid_slot(tb, watch)
+    end = tb.cycle
+    await tb.idle(timeout=50000)
+    use = RowUse(tb, banks, watch)
+    uses = len(use.starts(bad_row, begin, end))
+    for _ in range(uses):
+        tb.protection.row_use(bad_row, bank)
+
+    summary = sb.check()
+    errors += [f"{label}: {e}" for e in sb.errors]
+    refused = 0
+    window = 0
+    for entry in sb.expected.values():
+        lead = entry.link_packet.lead_cycle
+        if lead is None or lead < begin:
+            continue
+        slot = use.slot_at(lead)
+        delivered = bool(entry.deliveries)
+        if slot == bad_row and closed:
+            refused += 1
+            if delivered:
+                errors.append(f"{label}: packet {entry.key} accepted in {lead}, slot {slot} closed, left")
+        elif not delivered:
+            near = any(0 < c - lead <= WINDOW_REACH for c in use.starts(bad_row, begin, end + DTS))
+            if closed and near:
+                window += 1
+            else:
+                errors.append(f"{label}: packet {entry.key} accepted in {lead} in slot {slot}, never left")
+    counters = await tb.global_counters()
+    tb.log.info(f"{label}: {refused} refused, {window} missed the window, {uses} uses of row {bad_row},"
+                f" GUARD_SLOT {counters['GUARD_SLOT']} SPILL_WINDOW {counters['SPILL_WINDOW']}")
+    if counters["GUARD_SLOT"] != refused:
+        errors.append(f"{label}: GUARD_SLOT {counters['GUARD_SLOT']}, model {refused}")
+    if counters["SPILL_WINDOW"] != window:
+        errors.append(f"{label}: SPILL_WINDOW {counters['SPILL_WINDOW']}, model {window}")
+    if closed and not refused:
+        errors.append(f"{label}: no leading character fell into the closed slot")
+    errors += [f"{label}: {e}" for e in await counter_errors(tb, "row uses")]
+    errors += [f"{label}: {e}" for e in await log_irq_errors(tb, "row uses")]
+    await tb.set_ctrl(sched=False, master=False)
+    return errors
+
+
+@cocotb.test()
+async def test_row0_active_bank(dut):
+    """Row 0 of the active bank with a single error (corrected at every use)
+    and a double error (slot 0 closed to the guard), once in each bank."""
+    tb, sb, rng = await setup(dut, seed=210)
+    watch = SlotWatch(dut)
+    banks = Banks(tb)
+    errors = []
+    width = code_width(mask_data_bits(tb.n))
+    errors += await guarded_run(tb, sb, rng, banks, watch, 0, inject_value(rng.randrange(width), schedule=True),
+                                3, "row 0 single")
+    sb = type(sb)(tb)
+    errors += await guarded_run(tb, sb, rng, banks, watch, 0, inject_value(0, width - 1, schedule=True),
+                                3, "row 0 double")
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def test_closed_slot_guard(dut):
+    """A double error in row 2 of the active bank closes slot 2 to a guarded
+    link, in both banks."""
+    tb, sb, rng = await setup(dut, seed=211)
+    watch = SlotWatch(dut)
+    banks = Banks(tb)
+    errors = []
+    for round_ in range(2):
+        errors += await guarded_run(tb, sb, rng, banks, watch, 2, inject_value(3, 7, schedule=True),
+                                    3, f"row 2 double, round {round_}")
+        sb = type(sb)(tb)
+    finish(tb, errors)
+
+
+async def local_run(tb, sb, rng, banks, watch, share_prio, bad_field, label):
+    """Local stream 0 saturated towards link 2, every row allowing the local
+    node and naming stream 0. Row 1 carries a double error in `bad_field`."""
+    errors = []
+    cts = 4
+    bad_row = 1
+    local = tb.local_port
+    rows = [(mask(1, 2, local), 0b100)] * cts
+    await tb.set_route(43, [2])
+    await configure_slots(tb, DTS, cts)
+    await tb.set_ctrl(master=True, share_prio=share_prio)
+    await banks.write_all(rows)
+    await banks.write(bad_row, bad_field, rows[bad_row][bad_field], inject_value(1, 2, schedule=True))
+    if not await banks.swap():
+        return [f"{label}: SWAP_PENDING did not fall"]
+    log = watch_outputs(tb)
+    await tb.set_ctrl(sched=True)
+    await mid_slot(tb, watch)
+    await clear_all(tb)
+    begin = tb.cycle
+    bank = banks.active
+    running = [True]
+
+    async def feed():
+        source = tb.ln_tx[0]
+        while running[0]:
+            while source.queue_occupancy_frames < 3:
+                seq, chars = sb.payload(local, 43, rng.randint(4, 12), rng)
+                sb.add(local, seq, chars)
+                await tb.ln_send(0, chars)
+            await tb.clocks(8)
+
+    feeder = cocotb.start_soon(feed())
+    await tb.clocks(3 * cts * DTS)
+    await mid_slot(tb, watch)
+    end = tb.cycle
+    running[0] = False
+    await feeder
+    await tb.idle(timeout=50000)
+    use = RowUse(tb, banks, watch)
+    uses = len(use.starts(bad_row, begin, end))
+    for _ in range(uses):
+        tb.protection.row_use(bad_row, bank)
+
+    leads = []
+    in_packet = False
+    for cycle, char in log[2]:
+        if not in_packet and char < 0x100 and cycle >= begin:
+            leads.append(cycle)
+        in_packet = char < 0x100
+    closed_starts = use.starts(bad_row, begin, end)
+    for start in closed_starts:
+        following = [c for c, _, _ in watch.slot_starts if c > start]
+        stop = following[0] if following else start + DTS
+        inside = [c for c in leads if start + LEAVE_SLACK <= c < stop]
+        if inside:
+            errors.append(f"{label}: local packets started in closed slot {bad_row} from {start}: first at {inside[0]}")
+    if len(leads) < 20:
+        errors.append(f"{label}: only {len(leads)} local packets left link 2")
+    summary = sb.check()
+    errors += [f"{label}: {e}" for e in sb.errors]
+    tb.log.info(f"{label}: {len(leads)} local packets, {uses} uses of row {bad_row}, closed starts {closed_starts}")
+    errors += [f"{label}: {e}" for e in await counter_errors(tb, "row uses")]
+    errors += [f"{label}: {e}" for e in await log_irq_errors(tb, "row uses")]
+    await tb.set_ctrl(sched=False, master=False)
+    await tb.idle(timeout=50000)
+    return errors
+
+
+@cocotb.test()
+async def test_closed_slot_local_node(dut):
+    """A closed slot at the local node, whole-slot sharing with a bad mask
+    field and priority sharing with a bad protocol field."""
+    tb, sb, rng = await setup(dut, seed=212)
+    watch = SlotWatch(dut)
+    banks = Banks(tb)
+    errors = []
+    errors += await local_run(tb, sb, rng, banks, watch, False, MASK, "whole-slot, mask field bad")
+    sb = type(sb)(tb)
+    errors += await local_run(tb, sb, rng, banks, watch, True, PROTOCOL, "priority, protocol field bad")
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def test_active_row_repair(dut):
+    """A bad row of the active bank repaired by the sequence of the manual:
+    whole schedule into the shadow bank, swap, wait for SWAP_PENDING to fall,
+    the bad row written again in the new shadow bank. A full scrub pass then
+    finds no error."""
+    tb, sb, rng = await setup(dut, seed=213)
+    banks = Banks(tb)
+    errors = []
+    cts = 4
+    rows = [(mask(1, 2, tb.local_port), 0b100 | r % 4) for r in range(cts)]
+    await configure_slots(tb, DTS, cts)
+    await tb.set_ctrl(master=True)
+    await banks.write_all(rows)
+    await banks.write(3, MASK, rows[3][0], inject_value(2, 5, schedule=True))
+    await banks.write(3, PROTOCOL, rows[3][1], inject_value(0, schedule=True))
+    if not await banks.swap():
+        errors.append("first swap: SWAP_PENDING did not fall")
+    bad_bank = banks.active
+    if tb.protection.row_status(bad_bank, 3) != "uncorrectable":
+        errors.append("model: row 3 of the active bank is not bad")
+
+    # repair
+    await banks.write_all(rows)
+    if not await banks.swap():
+        errors.append("repair swap: SWAP_PENDING did not fall")
+    if banks.shadow != bad_bank:
+        errors.append("the bad bank is not the shadow bank after the swap")
+    await banks.write(3, MASK, rows[3][0])
+    await banks.write(3, PROTOCOL, rows[3][1])
+    errors += await status_bank_errors(tb, "after the repair")
+
+    await tb.set_ctrl(master=False)
+    await clear_all(tb)
+    await tb.write(REGS.SCRUB, 4)
+    passes, marks = await scrub_passes(tb, 2, 4)
+    await tb.write(REGS.SCRUB, 0)
+    if len(marks) < 2:
+        errors.append(f"SCRUB_PASS advanced {len(marks)} times")
+    if tb.protection.bad_words():
+        errors.append(f"model: words still bad after the repair {tb.protection.bad_words()}")
+    tb.protection.scrub_pass()
+    errors += await counter_errors(tb, "scrub after the repair")
+    errors += await log_irq_errors(tb, "scrub after the repair")
+    for row in range(cts):
+        for which in (MASK, PROTOCOL):
+            errors += await sched_read_errors(tb, banks, row, which, "after the repair")
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def test_window_read_errors(dut):
+    """Routing reads come from copy 3: a double error there completes with
+    pslverr and reads zero, one in copy 0 does not show. Schedule reads come
+    from the shadow bank."""
+    tb, sb, rng = await setup(dut, seed=214)
+    banks = Banks(tb)
+    errors = []
+    await clear_all(tb)
+    await tb.inject(inject_value(3, 8, copy=3))
+    await tb.set_route(90, [1, 2])
+    await tb.inject(inject_value(3, 8, copy=0))
+    await tb.set_route(91, [1, 2])
+    await banks.write(12, MASK, mask(2), inject_value(0, 1, schedule=True))
+    for _ in range(2):
+        errors += await route_read_errors(tb, 90, "copy 3 double")
+        errors += await route_read_errors(tb, 91, "copy 0 double")
+        errors += await sched_read_errors(tb, banks, 12, MASK, "shadow double")
+    data, error, _ = await apb_access(tb, REGS.SCHED_MASK(13))
+    if error or data:
+        errors.append(f"clean row 13: {data:#x} pslverr {int(error)}")
+    errors += await counter_errors(tb, "window reads")
+    errors += await log_irq_errors(tb, "window reads")
+    finish(tb, errors)
