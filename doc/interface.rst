@@ -1134,16 +1134,20 @@ is never used.
      - counted, the word is not written
 
 Each error found is counted: corrected and uncorrectable, per routing copy
-and per schedule bank (global counters 37 to 48). A row use decodes both
-fields of the row and counts at most one event on its bank, uncorrectable if
-either field is. Counts are exact: each read of a bad word counts once, and
-a lookup, row use, window read or scrub read that finds no error counts
-nothing. The first error after the log was cleared is recorded in ECC_LOG;
-an uncorrectable error replaces a logged corrected one, and nothing else
-replaces a logged error. When several are found in one cycle the log takes
-the routing table before the schedule, the lower copy or bank first. The
-corrected and uncorrectable interrupts (bits 16 and 17) are set by every
-error of their kind.
+and per schedule bank (global counters 37 to 48). Every lookup, window read
+and scrub read of a bad word counts once. A row use decodes both fields of
+the row and counts one event on its bank, uncorrectable if either field is,
+so a row with a corrected mask and an uncorrectable protocol field counts
+only the uncorrectable event. A read that finds no error counts nothing. A
+bank can count a row use and a read in the same cycle. The first error after
+the log was cleared is recorded in ECC_LOG, and an uncorrectable error
+replaces a logged corrected one; nothing else replaces a logged error. Of
+several errors found in one cycle the log takes an uncorrectable one before
+a corrected one, then the routing table before the schedule, then the lower
+copy or bank, then a row use before a read. An error in the cycle of the
+log's clear is logged after the clear. The corrected and uncorrectable
+interrupts (bits 16 and 17) are set by every error of their kind, and a
+table-error spill also sets the spill interrupt (bit 0).
 
 Initialization sweep. RAM contents are unknown after reset, so the sweep
 writes the code word of zero into every word of every copy and bank in the
@@ -1162,7 +1166,8 @@ bank 0 the allowed mask and then the protocol field, then bank 1. A pass is
 704 at four, and SCRUB_PASS counts completed passes. A step reads its word in
 the first cycle that no lookup of that copy, window access, row fetch or
 write to that store uses, and a step that is still waiting delays the next.
-A word with one flipped bit is written back corrected in a later free cycle,
+A word with one flipped bit is written back corrected in a later cycle that
+no lookup of that copy, window access, row fetch or scrub read uses,
 and a copy of that row held for the slot engine (row 0 or the next row) is
 reloaded with it. The write-back is dropped if a window write to the same
 word (the same entry, or the same field of the same row and bank) came after
