@@ -24,3 +24,10 @@ def test_full_random_seed1():
 @pytest.mark.full_size
 def test_full_random_seed2():
     run_full(2)
+
+
+# scrubber on and single errors planted in the tables during the traffic
+@pytest.mark.full_size
+def test_full_random_scrub_seed3(monkeypatch):
+    monkeypatch.setenv("SYW_FULL_SCRUB", "4")
+    run_full(3)

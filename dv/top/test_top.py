@@ -77,3 +77,65 @@ def test_local_node():
 
 def test_tunnel():
     run_top("top_tunnel", 4)
+
+
+# table protection
+def test_ecc_routing_copies():
+    run_top("top_ecc", 4, testcase="test_routing_copies")
+
+
+@pytest.mark.full_size
+def test_ecc_routing_copies_full_size():
+    run_top("top_ecc", 24, testcase="test_routing_copies")
+
+
+def test_ecc_injection_register():
+    run_top("top_ecc", 4, testcase="test_injection_register")
+
+
+def test_ecc_schedule_banks():
+    run_top("top_ecc", 4, testcase="test_schedule_banks")
+
+
+def test_ecc_window_read_errors():
+    run_top("top_ecc", 4, testcase="test_window_read_errors")
+
+
+def test_ecc_table_error_spills():
+    run_top("top_ecc", 4, testcase="test_table_error_spills")
+
+
+def test_ecc_row0_active_bank():
+    run_top("top_ecc", 4, testcase="test_row0_active_bank")
+
+
+def test_ecc_half_row_write():
+    run_top("top_ecc", 4, testcase="test_half_row_write")
+
+
+def test_ecc_window_write_after_reset():
+    run_top("top_ecc", 4, testcase="test_window_write_after_reset")
+
+
+def test_ecc_tables_ready():
+    run_top("top_ecc", 4, testcase="test_tables_ready")
+
+
+def test_ecc_active_row_repair():
+    run_top("top_ecc", 4, testcase="test_active_row_repair")
+
+
+def test_ecc_closed_slot_guard():
+    run_top("top_ecc", 4, testcase="test_closed_slot_guard")
+
+
+def test_ecc_closed_slot_local_node():
+    run_top("top_ecc", 4, testcase="test_closed_slot_local_node")
+
+
+def test_ecc_scrub_repair():
+    run_top("top_ecc", 4, testcase="test_scrub_repair")
+
+
+def test_ecc_scrub_write_back_race():
+    run_top("top_ecc", 4, testcase="test_scrub_write_back_race")

@@ -6,10 +6,23 @@ from cocotb.triggers import Timer
 from cocotbext.axi import AxiStreamFrame
 
 from common import finish, setup
+from ecc_common import clear_ecc, scrub_passes
 from sched_common import ApbWatch, configure_slots, swap_tables, write_rows
 from sched_guard import wait_accepted
 from sched_timing import send_code
 from sywmodel import REGS, TunnelReceiver
+from sywmodel.ecc import (
+    COUNTER_NAMES,
+    IRQ_UNCORRECTABLE,
+    MASK,
+    ROUTING,
+    SCHEDULE,
+    code_width,
+    inject_value,
+    mask_data_bits,
+    routing_copies,
+    routing_data_bits,
+)
 from sywmodel.slot import FRACTION, SLOT_LEAD, SlotConfig, SlotEngine
 from sywtb import Scoreboard
 from sywtb.links import CLOCK_PS
@@ -33,6 +46,10 @@ GUARD_DELAY = 3
 # simulated cycles of mixed traffic, from the environment so that a soak run
 # can go longer than a CI entry
 CYCLES = int(os.environ.get("SYW_FULL_CYCLES", "30000"))
+
+# scrub INTERVAL for a run with the scrubber on and single errors planted
+# in the tables during the traffic (0: neither)
+SCRUB_INTERVAL = int(os.environ.get("SYW_FULL_SCRUB", "0"))
 
 
 def mask(ports):
@@ -317,6 +334,70 @@ async def mode_changes(tb, modes, fail_open, rng, start, span):
     tb.log.info(f"mode changes done at cycle {tb.cycle}, ports flipped {flipped}")
 
 
+async def plant_errors(tb, rng, until, planted):
+    """Single errors planted by writing a routing entry or a row of the
+    shadow bank again with its own value. Every word is planted at most
+    once, so that no later write can repair a plant before it is read."""
+    addresses = [ROUTE_BASE + dest for dest in range(1, tb.local_port + 1)] + [LOOP_ADDRESS, GROUP_ADDRESS]
+    rng.shuffle(addresses)
+    rows = list(range(64))
+    rng.shuffle(rows)
+    route_width = code_width(routing_data_bits(tb.n))
+    mask_width = code_width(mask_data_bits(tb.n))
+    while tb.cycle < until:
+        await tb.clocks(rng.randint(800, 3000))
+        swapping = await tb.read(REGS.STATUS) & REGS.STATUS_SWAP_PENDING
+        if addresses and (swapping or not rows or rng.random() < 0.6):
+            address = addresses.pop()
+            copy = rng.choice(routing_copies(tb.n))
+            await tb.inject(inject_value(rng.randrange(route_width), copy=copy))
+            await tb.write(REGS.ROUTE(address), tb.router.entry(address).word())
+            tb.protection.route_write(address)
+            planted[(ROUTING, copy)] = planted.get((ROUTING, copy), 0) + 1
+        elif rows and not swapping:
+            # the shadow bank was never written, so its rows hold zero
+            row = rows.pop()
+            bank = 1 - tb.protection.active_bank
+            await tb.inject(inject_value(rng.randrange(mask_width), schedule=True))
+            await tb.write(REGS.SCHED_MASK(row), 0)
+            tb.protection.sched_write(row, MASK)
+            planted[(SCHEDULE, bank)] = planted.get((SCHEDULE, bank), 0) + 1
+
+
+async def scrub_checks(tb, planted):
+    """After the traffic: every planted single error was found at least once
+    (a full pass reads each word), none was uncorrectable, and after a
+    further pass nothing is left to find."""
+    errors = []
+    await scrub_passes(tb, 2, SCRUB_INTERVAL, limit_factor=6)
+    counters = {name: await tb.read(REGS.GCNT(number)) for number, name in COUNTER_NAMES.items()}
+    for copy in routing_copies(tb.n):
+        found = counters[f"ECC_ROUTE_CORRECTED_{copy}"]
+        if found < planted.get((ROUTING, copy), 0):
+            errors.append(f"routing copy {copy}: {found} corrected errors, {planted.get((ROUTING, copy), 0)} planted")
+    for bank in (0, 1):
+        found = counters[f"ECC_SCHED_CORRECTED_{bank}"]
+        if found < planted.get((SCHEDULE, bank), 0):
+            errors.append(f"schedule bank {bank}: {found} corrected errors, {planted.get((SCHEDULE, bank), 0)} planted")
+    for name, value in counters.items():
+        if ("UNCORRECTABLE" in name or "TABLE" in name) and value:
+            errors.append(f"counter {name} {value} with single errors only")
+    log = await tb.read(REGS.ECC_LOG)
+    if planted and (not log & 1 or log & 2):
+        errors.append(f"ECC_LOG {log:#06x}, expected a corrected error")
+    if await tb.read(REGS.IRQ_STATUS) & IRQ_UNCORRECTABLE:
+        errors.append("uncorrectable interrupt set with single errors only")
+    tb.log.info(f"planted {planted}, table error counters {({k: v for k, v in counters.items() if v})}")
+
+    await clear_ecc(tb)
+    await scrub_passes(tb, 2, SCRUB_INTERVAL, limit_factor=6)
+    for number, name in COUNTER_NAMES.items():
+        value = await tb.read(REGS.GCNT(number))
+        if value:
+            errors.append(f"counter {name} {value} in a pass after the repair")
+    return errors
+
+
 def schedule_rows(tb, rng):
     rows = []
     protocols = []
@@ -424,6 +505,7 @@ async def test_full_random(dut):
         engine.write_row(row, value)
     await swap_tables(tb)
     engine.request_swap(apb.last_write(REGS.SWAP) + 1)
+    tb.protection.swap()
     await tb.write(REGS.LN_PRIO, 2 << 0 | 3 << 2 | 1 << 4)
     fail_open = {p: rng.random() < 0.5 for p in range(1, tb.n + 1)}
     fail_open[MASTER_LINK] = False
@@ -453,6 +535,10 @@ async def test_full_random(dut):
     tasks.append(cocotb.start_soon(link_errors(tb, rng, until)))
     tasks.append(cocotb.start_soon(link_stops(tb, rng, until)))
     tasks.append(cocotb.start_soon(mode_changes(tb, modes, fail_open, rng, start, CYCLES)))
+    planted = {}
+    if SCRUB_INTERVAL:
+        await tb.write(REGS.SCRUB, SCRUB_INTERVAL)
+        tasks.append(cocotb.start_soon(plant_errors(tb, rng, until, planted)))
     for task in tasks:
         await task
     await tb.idle(timeout=200000, quiet=600)
@@ -563,4 +649,8 @@ async def test_full_random(dut):
     tb.log.info(f"counters {({k: v for k, v in counters.items() if v})}")
     if not counters["GUARD_SLOT"] or not counters["GUARD_TOKEN"] or not loop.lost or not loop.bad:
         errors.append("the run saw no slot discard, token discard, lost frame or bad frame in one of them")
+    if SCRUB_INTERVAL:
+        if not planted:
+            errors.append("no table error planted")
+        errors += await scrub_checks(tb, planted)
     finish(tb, errors)

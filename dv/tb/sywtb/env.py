@@ -3,7 +3,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.triggers import ClockCycles, Lock, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
@@ -57,6 +57,7 @@ class Testbench:
         self.apb.log.setLevel("WARNING")
         self.apb._run_coroutine_obj.cancel()
         self.apb._run_coroutine_obj = None
+        self.apb_lock = Lock()
         self.ln_tx = []
         self.ln_rx = []
         for s in range(STREAMS):
@@ -119,15 +120,19 @@ class Testbench:
     # APB
     async def _apb(self, access):
         """The host's loop wakes every cycle while it exists, so it runs only
-        around an access and is stopped once the bus is idle again."""
-        if self.apb._run_coroutine_obj is None or self.apb._run_coroutine_obj.done():
-            self.apb._restart()
-        result = await access
-        await RisingEdge(self.dut.clk)
-        await RisingEdge(self.dut.clk)
-        if self.apb.empty_tx:
-            self.apb._run_coroutine_obj.cancel()
-            self.apb._run_coroutine_obj = None
+        around an access and is stopped once the bus is idle again.
+
+        Accesses from several coroutines take turns, because stopping the
+        loop after one access would cut another one short in its access phase."""
+        async with self.apb_lock:
+            if self.apb._run_coroutine_obj is None or self.apb._run_coroutine_obj.done():
+                self.apb._restart()
+            result = await access
+            await RisingEdge(self.dut.clk)
+            await RisingEdge(self.dut.clk)
+            if self.apb.empty_tx:
+                self.apb._run_coroutine_obj.cancel()
+                self.apb._run_coroutine_obj = None
         return result
 
     async def write(self, address, value):
