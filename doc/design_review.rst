@@ -21,7 +21,9 @@ gate-level test on the netlist of the released RTL. Rows L1 to L6 come from
 the review of the plan that packed the tunnel receiver's free list and held
 its count in a register, and rows V1 to V8 from the review of the plan that
 replaced the 26 tunnel queue readers by one read engine shared in time. Row
-V9 was found by the Murphi model of that engine.
+V9 was found by the Murphi model of that engine. Rows E1 to E5 come from the
+review of the plan that protects the routing table copies and the schedule
+banks with a SECDED code.
 
 .. list-table::
    :header-rows: 1
@@ -587,3 +589,52 @@ V9 was found by the Murphi model of that engine.
        which must fail, and tun_rx unit ``timeout_edges`` (short packets
        spilled after their end was read, lane cover point
        ``c_timeout_after_end``).
+   * - E1
+     - Row 0 of each bank, held for the epoch start, bypasses the code, so
+       an error in it is used as data and never reported.
+     - high
+     - Every held copy keeps its check bits and is decoded where it is used.
+       A scrub repair of a held row reloads the copy.
+     - ``test_top.py::test_ecc_row0_active_bank`` (row 0 of the active bank
+       with a single error, corrected at every use, and a double error, which
+       closes slot 0 to a guarded link, in both banks)
+   * - E2
+     - The window writes the allowed mask and the protocol field of a row
+       separately. With one code over the whole row, a write of one field
+       must merge with the other field as stored, so an error in the other
+       field is either encoded as good data or blocks the write.
+     - high
+     - The allowed mask and the protocol field are separate code words.
+     - ``test_top.py::test_ecc_half_row_write`` (double errors in both fields,
+       the mask written alone, the protocol field still reporting its error
+       on the next read, then written and repaired)
+   * - E3
+     - The sweep after reset takes 224 cycles. A window write made in that
+       time to an entry the sweep has not reached is overwritten with zero.
+     - medium
+     - Routing and schedule window accesses wait until the sweep has
+       finished (TABLES_READY).
+     - ``test_top.py::test_ecc_window_write_after_reset`` (reset in mid-traffic,
+       routing write from the first cycle after reset, a lookup of the entry
+       right behind it, a packet sent in the sweep spilled as unmapped) and
+       ``test_top.py::test_ecc_tables_ready``
+   * - E4
+     - A bad row of the active bank cannot be written through the window,
+       which writes only the shadow bank, and the plan gave no way to repair
+       it.
+     - low
+     - The manual states the repair sequence: the whole schedule into the
+       shadow bank, a swap, SWAP_PENDING awaited, the bad row written again
+       in the new shadow bank.
+     - ``test_top.py::test_ecc_active_row_repair`` (the sequence on a row with
+       errors in both fields, then a full scrub pass that finds no error)
+   * - E5
+     - The new spill reason table error is raised in the input ports and the
+       tunnel receiver, so more units change than the lookup alone.
+     - low
+     - port_in and tun_rx are changed units, with the same coverage and the
+       mutant and layout runs repeated for them. The spill is counted by
+       reason at its input (counters 35 and 36).
+     - ``test_top.py::test_ecc_table_error_spills`` (spills from a link, the
+       local node and the tunnel, each counted by reason and per port). The
+       unit coverage, mutant and layout reruns are not covered by this test.
