@@ -33,6 +33,7 @@ from sywmodel.ecc import (
     scrub_race,
 )
 from sywtb import EOP
+from sywtb.env import counter_names
 from tunnel_common import tunnel_on, watch_outputs
 
 DTS = 1024
@@ -336,7 +337,7 @@ async def test_scrub_repair(dut):
 
     # two passes: every word is read at least once after the plant
     await tb.write(REGS.SCRUB, interval)
-    passes, marks = await scrub_passes(tb, 2, interval)
+    _, marks = await scrub_passes(tb, 2, interval)
     await tb.write(REGS.SCRUB, 0)
     steps = tb.protection.pass_steps
     if len(marks) < 2:
@@ -344,7 +345,9 @@ async def test_scrub_repair(dut):
     else:
         took = marks[-1] - marks[-2]
         tb.log.info(f"a pass took about {took} cycles, {steps} steps of {interval}")
-        if not steps * interval - 64 <= took <= steps * interval + 64 + 8 * interval * 2:
+        # SCRUB_PASS is polled every 64 cycles, so each end is seen up to
+        # about 80 cycles late
+        if abs(took - steps * interval) > 160:
             errors.append(f"a pass took about {took} cycles, expected {steps} steps of {interval} cycles")
     counters = await tb.global_counters()
     for copy in routing_copies(tb.n):
@@ -429,13 +432,14 @@ async def test_scrub_write_back_race(dut):
         await FallingEdge(dut.clk)
         _, _, written = await apb_access(tb, REGS.ROUTE(address), REGS.ROUTE_VALID | mask(3))
         tb.router.set_entry(address, mask(3))
+        tb.protection.route_write(address)
         await tb.clocks(4 * interval)
         await apb_access(tb, REGS.SCRUB, 0)
         corrected = await tb.read(REGS.GCNT(37))
         sb.send_link(1, address, 10, rng)
         await tb.idle(timeout=20000)
         after = await tb.read(REGS.GCNT(37))
-        summary = sb.check()
+        sb.check()
         delivered = [p for e in sb.expected.values() for p in e.deliveries]
         results.append((written - started, corrected, delivered, after - corrected))
         if sb.errors or delivered != [3]:
@@ -517,7 +521,7 @@ async def test_window_write_after_reset(dut):
     if not status & REGS.STATUS_TABLES_READY:
         errors.append(f"STATUS {status:#x}: TABLES_READY not set after the sweep")
     await tb.idle(timeout=50000)
-    summary = sb.check()
+    sb.check()
     errors += sb.errors
     if early.result.reason != "unmapped" or behind.result.ports != (3,):
         errors.append(f"model: early {early.result}, behind {behind.result}")
@@ -568,12 +572,10 @@ async def test_tables_ready(dut):
 # schedule rows in use
 
 class RowUse:
-    """Published slot starts from the slot engine instance and the model's
-    effective rows. A row use is counted once per slot start of that row."""
+    """Published slot starts of the slot engine instance. The model counts a
+    row use once per slot start of that row."""
 
-    def __init__(self, tb, banks, watch):
-        self.tb = tb
-        self.banks = banks
+    def __init__(self, watch):
         self.watch = watch
 
     def slot_at(self, cycle):
@@ -587,9 +589,6 @@ class RowUse:
     def starts(self, slot, begin, end):
         return [c for c, k, _ in self.watch.slot_starts if k == slot and begin <= c < end]
 
-    def boundaries_near(self, cycle, margin):
-        return any(abs(c - cycle) <= margin for c, _, _ in self.watch.slot_starts)
-
 
 async def mid_slot(tb, watch):
     """Waits for a slot start and then half a slot, so that counter reads and
@@ -600,13 +599,25 @@ async def mid_slot(tb, watch):
     await tb.clocks(DTS // 2)
 
 
-async def scheduled_master(tb, banks, rows, cts):
-    await configure_slots(tb, DTS, cts)
-    await tb.set_ctrl(master=True)
-    await banks.write_all(rows)
-    if not await banks.swap():
-        return False
-    return True
+async def clear_for_slots(tb, names):
+    """Table error counters, log, interrupts and the named counters, in a
+    few dozen cycles, so that the clear stays inside one slot."""
+    await clear_ecc(tb)
+    numbers = {name: number for number, name in counter_names().items()}
+    for name in names:
+        await tb.write(REGS.GCNT(numbers[name]), 0)
+
+
+async def row_use_errors(tb, watch, bad_row, bank, begin, label):
+    """Row uses of `bad_row` since `begin` into the model, then the table
+    error counters, log and interrupts against it, read in the middle of a
+    slot."""
+    uses = len(RowUse(watch).starts(bad_row, begin, tb.cycle))
+    for _ in range(uses):
+        tb.protection.row_use(bad_row, bank)
+    errors = await counter_errors(tb, "row uses")
+    errors += await log_irq_errors(tb, "row uses")
+    return uses, [f"{label}: {e}" for e in errors]
 
 
 async def guarded_run(tb, sb, rng, banks, watch, bad_row, plant, epochs, label):
@@ -627,10 +638,10 @@ async def guarded_run(tb, sb, rng, banks, watch, bad_row, plant, epochs, label):
         return [f"{label}: SWAP_PENDING did not fall"]
     await tb.set_ctrl(sched=True)
     await mid_slot(tb, watch)
-    await clear_all(tb)
     begin = tb.cycle
+    await clear_for_slots(tb, ["GUARD_SLOT", "SPILL_WINDOW"])
     bank = banks.active
-    closed = banks.effective(bank, bad_row) >> 0 & 1 == 0
+    closed = not banks.effective(bank, bad_row) & 1
     until = begin + epochs * cts * DTS
     while tb.cycle < until:
         entry = sb.send_link(1, 41, rng.randint(3, 24), rng)
@@ -641,13 +652,12 @@ async def guarded_run(tb, sb, rng, banks, watch, bad_row, plant, epochs, label):
         await tb.clocks(rng.choice([1, 20, 90, 300]))
     await mid_slot(tb, watch)
     end = tb.cycle
+    uses, use_errors = await row_use_errors(tb, watch, bad_row, bank, begin, label)
+    errors += use_errors
     await tb.idle(timeout=50000)
-    use = RowUse(tb, banks, watch)
-    uses = len(use.starts(bad_row, begin, end))
-    for _ in range(uses):
-        tb.protection.row_use(bad_row, bank)
+    use = RowUse(watch)
 
-    summary = sb.check()
+    sb.check()
     errors += [f"{label}: {e}" for e in sb.errors]
     refused = 0
     window = 0
@@ -676,8 +686,6 @@ async def guarded_run(tb, sb, rng, banks, watch, bad_row, plant, epochs, label):
         errors.append(f"{label}: SPILL_WINDOW {counters['SPILL_WINDOW']}, model {window}")
     if closed and not refused:
         errors.append(f"{label}: no leading character fell into the closed slot")
-    errors += [f"{label}: {e}" for e in await counter_errors(tb, "row uses")]
-    errors += [f"{label}: {e}" for e in await log_irq_errors(tb, "row uses")]
     await tb.set_ctrl(sched=False, master=False)
     return errors
 
@@ -732,8 +740,8 @@ async def local_run(tb, sb, rng, banks, watch, share_prio, bad_field, label):
     log = watch_outputs(tb)
     await tb.set_ctrl(sched=True)
     await mid_slot(tb, watch)
-    await clear_all(tb)
     begin = tb.cycle
+    await clear_for_slots(tb, [])
     bank = banks.active
     running = [True]
 
@@ -750,13 +758,12 @@ async def local_run(tb, sb, rng, banks, watch, share_prio, bad_field, label):
     await tb.clocks(3 * cts * DTS)
     await mid_slot(tb, watch)
     end = tb.cycle
+    uses, use_errors = await row_use_errors(tb, watch, bad_row, bank, begin, label)
+    errors += use_errors
     running[0] = False
     await feeder
     await tb.idle(timeout=50000)
-    use = RowUse(tb, banks, watch)
-    uses = len(use.starts(bad_row, begin, end))
-    for _ in range(uses):
-        tb.protection.row_use(bad_row, bank)
+    use = RowUse(watch)
 
     leads = []
     in_packet = False
@@ -773,11 +780,9 @@ async def local_run(tb, sb, rng, banks, watch, share_prio, bad_field, label):
             errors.append(f"{label}: local packets started in closed slot {bad_row} from {start}: first at {inside[0]}")
     if len(leads) < 20:
         errors.append(f"{label}: only {len(leads)} local packets left link 2")
-    summary = sb.check()
+    sb.check()
     errors += [f"{label}: {e}" for e in sb.errors]
     tb.log.info(f"{label}: {len(leads)} local packets, {uses} uses of row {bad_row}, closed starts {closed_starts}")
-    errors += [f"{label}: {e}" for e in await counter_errors(tb, "row uses")]
-    errors += [f"{label}: {e}" for e in await log_irq_errors(tb, "row uses")]
     await tb.set_ctrl(sched=False, master=False)
     await tb.idle(timeout=50000)
     return errors
@@ -832,7 +837,7 @@ async def test_active_row_repair(dut):
     await tb.set_ctrl(master=False)
     await clear_all(tb)
     await tb.write(REGS.SCRUB, 4)
-    passes, marks = await scrub_passes(tb, 2, 4)
+    _, marks = await scrub_passes(tb, 2, 4)
     await tb.write(REGS.SCRUB, 0)
     if len(marks) < 2:
         errors.append(f"SCRUB_PASS advanced {len(marks)} times")
