@@ -27,7 +27,9 @@ Environment
      - Contents
    * - ``dv/model/sywmodel``
      - routing, time-codes, slot engine, guards, local node, tunnel frames,
-       records and reassembly; register map parsed from ``sw/syw_regs.h``
+       records and reassembly, table protection (the code words as the bits
+       flipped in each word, injection, copy selection, counters, log and
+       scrubber); register map parsed from ``sw/syw_regs.h``
    * - ``dv/tb/sywtb``
      - codec models pacing characters at the link rate (400 Mbit/s by
        default: 10.6 cycles a data character, 4.25 an end marker), link stop,
@@ -181,10 +183,22 @@ others find up to date.
        local node one stream each way, and packets cut by a link error to
        one data character on their way to the local node, after a kept
        address and after a deleted one; tunnel one packet per frame each way
+   * - ``dv/top/test_top.py::test_ecc_*``
+     - table protection against the model: single and double errors planted
+       through ECC_INJECT in every routing copy (all four at 24 links) and in
+       both fields of rows of both banks, with lookups from a source of
+       every copy, window reads, counters, log and interrupts; the injection
+       rules; table-error spills from a link, the local node and the tunnel;
+       row 0 of the active bank and a closed slot at a guard and at the
+       local node in both sharing modes; a scrub repair within one pass; the
+       write-back race at every write offset around the scrub read; a
+       routing write from the first cycle after reset; the repair of a bad
+       active row; pslverr on window reads
    * - ``dv/top/test_full.py``
      - random traffic at ``N_LINKS`` = 24 with scheduling, guards, slave
        timing, the local node and the tunnel looped back through a lossy MAC
-       all on at once (two seeds), see Full-size random traffic
+       all on at once (two seeds, and a third with the scrubber on and
+       single errors planted in the tables), see Full-size random traffic
    * - ``dv/top/test_sched.py``
      - slot timing target; time-code at the last slot's expiry, loops, swap
        timing, range rule; guard invariant under random guarded traffic,
