@@ -45,7 +45,8 @@ Environment
    * - ``formal``
      - SymbiYosys proofs: crossbar ownership and progress, the guard
        invariant, the input port's character stream, receive cell ownership,
-       the tunnel receive parser's queue heads and queue room
+       the tunnel receive parser's queue heads and queue room, the SECDED
+       encoder and decoder
    * - ``model``
      - Murphi models of the tunnel protocol and the receive buffer
 
@@ -683,6 +684,20 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
        cycles later, as the route unit gives it. The first cycle is a reset,
        and a reset may come in any later cycle.
      - k-induction, length 2, unbounded, passes
+   * - ``ecc-w3``, ``ecc-w5``, ``ecc-w9``, ``ecc-w25``, ``ecc-w29``
+     - the code word of every data word is the one defined under Table
+       protection in the interface specification, and the all-zero data
+       word gives the all-zero code word. A code word decodes to its data
+       with neither flag, with any one bit flipped to its data with
+       ``corrected`` set and ``uncorrectable`` clear, and with any two
+       distinct bits flipped with ``uncorrectable`` set and ``corrected``
+       clear. Any received word gives the flags of the definition and,
+       unless it is uncorrectable, the data of the definition.
+     - ``syw_ecc_enc`` and ``syw_ecc_dec`` at 3 data bits (protocol field),
+       5 and 25 (allowed mask at 4 and 24 links) and 9 and 29 (routing
+       entry at 4 and 24 links). The data word, the flip positions and the
+       received word are free inputs.
+     - BMC, depth 1, bitwuzla, complete, passes (about 25 s at 29 bits)
 
 A bounded proof covers only behaviour that starts close enough to reset. The
 input port proof covers the first 14 cycles after reset. Runs of the input
@@ -736,6 +751,22 @@ on both sides. The checker also carries ``a_item_push_room``,
 pointer, count and route entry invariants that make the proof inductive stay
 in the harness, because one of them counts the harness's own lookups in
 flight.
+
+The SECDED harness holds no state, so the one step of its BMC run takes
+every value of the free inputs, and a pass is a complete proof at that
+width. The expected code word, syndrome and corrected data are computed in
+the harness from the definition in the specification, not from the
+encoder's check masks. These properties are not repeated in a bound
+checker, because the encoder and decoder have none. Broken copies of the
+decoder, kept outside the repository, make the proof fail at 9 and 29 bits.
+They leave an even-parity word with a nonzero syndrome unflagged, never
+correct the highest data bit, or raise ``corrected`` for a syndrome outside
+the word, and the failed assertions reported are ``a_double``, ``a_single``
+and ``a_any_flags``. Data positions counted from 5 instead of 3 in the
+included cover functions, so in both encoder and decoder, make it fail at 9
+bits (``a_any_data``). With yices, a run at 25 bits was stopped
+after 150 s and a run of all five widths in one harness after 10 minutes,
+so the proof uses bitwuzla.
 
 ``make -C formal tun-rx-retime`` proves the tunnel receiver's parser
 (``syw_tun_rx_parse``) cycle-equivalent to the RTL before its item and route

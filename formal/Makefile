@@ -3,7 +3,8 @@ SBY := sby -f
 
 PROOFS := xbar guard port-in cells cells-lanes \
 	progress-posted progress-distribution progress-all \
-	tun-rx-parse-n4 tun-rx-parse-n24
+	tun-rx-parse-n4 tun-rx-parse-n24 \
+	ecc-w3 ecc-w5 ecc-w9 ecc-w25 ecc-w29
 
 # proofs that fail on the current RTL, each a known issue in the
 # verification plan; they stay out of CI until the RTL is fixed
@@ -37,6 +38,9 @@ progress-posted progress-distribution progress-all:
 
 tun-rx-parse-n4 tun-rx-parse-n24:
 	cd tun_rx_parse && $(SBY) tun_rx_parse.sby $(subst tun-rx-parse-,,$@) -d $(BUILD)/formal_$(subst -,_,$@)
+
+ecc-w3 ecc-w5 ecc-w9 ecc-w25 ecc-w29:
+	cd ecc && $(SBY) ecc.sby $(subst ecc-,,$@) -d $(BUILD)/formal_$(subst -,_,$@)
 
 # The tunnel receiver's parser against the RTL before its queue head registers.
 # The target needs the repository history, so it is not part of all.
