@@ -72,7 +72,7 @@ make lint test elab formal mutants coverage
 | `make lint` | Verilator `-Wall` and slang at full size (`N_LINKS` = 24) and reduced size (`N_LINKS` = 4), and the checkers under `--assert` at both sizes, failing on any warning. Waivers are in `rtl/syw_lint.vlt`, each with its reason. |
 | `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in parallel |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
-| `make formal` | SymbiYosys proofs at small sizes (crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership at 4 and 8 cells, the tunnel receive parser's queue heads and queue room), three at a time, about 9 minutes on a loaded machine. `make -C formal known-failing` runs the proofs that fail on the current RTL, none at present. |
+| `make formal` | SymbiYosys proofs at small sizes (crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership at 4 and 8 cells, the tunnel receive parser's queue heads and queue room, the SECDED encoder and decoder at every data width in use), three at a time, about 9 minutes on a loaded machine. `make -C formal known-failing` runs the proofs that fail on the current RTL, none at present. |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy of the RTL and run against its test, or against its proof of equivalence (a Yosys equivalence script or an sby miter) when the row is marked equivalent. A proof that a row names as part of its reason runs too and must pass |
 | `make coverage` | the tests of `make test` again with line, branch and cover-property counters, merged by `verilator_coverage`. The full-size model is built in the background while the other tests run, and a build that fails or exceeds 40 minutes fails the target. It also fails below 90% of the lines or branches of a unit or on a missed cover point that is not a known issue. Exclusions are in `dv/coverage/exclusions.txt`, each with its reason. |
 | `make random-soak SEEDS=20` | the full-size random test of `dv/top/test_full.py`, every feature on at once, on seeds 101 onward, two at a time (`SOAK_JOBS`), not in CI |
@@ -108,6 +108,7 @@ limits (see `syn/README.md`).
 | input port character stream, 4-entry FIFO | proved | bounded, BMC to depth 14 passes | `make formal` | `formal/port_in` |
 | receive cell ownership, 4 and 8 cells in packed list words, two queues | proved | unbounded k-induction proofs pass | `make formal` | `formal/cells` |
 | tunnel receive parser queue heads and queue room, from reset, 4 and 24 links | proved | unbounded k-induction proofs pass | `make formal` | `formal/tun_rx_parse` |
+| SECDED encoder and decoder, data widths 3, 5, 9, 25 and 29 | one flipped bit corrected, two flagged uncorrectable, code of the specification | complete proof (no state, BMC depth 1) passes for every data word and flip | `make formal` | `formal/ecc` |
 | crossbar progress, four ports | granted within a stated bound | unbounded k-induction proofs pass: unicast, group-adaptive and direct-lane requests granted within 22 cycles without distribution traffic and 77 with it, distribution requests within 35 | `make formal` | `formal/progress` |
 | line coverage per unit | at least 90% | lowest 98.7% (tunnel receiver), 99.3% over all units | `make coverage` | verification plan, Coverage |
 | branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.7% over all units | `make coverage` | verification plan, Coverage |
