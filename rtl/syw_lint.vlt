@@ -48,6 +48,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'request_wide'*"
 // pre-counter carries are read by the csr checker only
 lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'pending_wrap'*"
 
+// a lost schedule error event is read by the slot checker only
+lint_off -rule UNUSEDSIGNAL -file "*/syw_slot_bank.v" -match "*'lost'*"
+
 // tunnel lanes of stopped outputs wait for their head-of-line timeout, so
 // the output running status is not read
 lint_off -rule UNUSEDSIGNAL -file "*/syw_tun_rx.v" -match "*'out_running'*"

@@ -25,8 +25,26 @@ module syw_slot #(
     input  wire [    N_LINKS+3:0] sch_wdata,
     input  wire [    N_LINKS+3:0] sch_wmask,
     output wire [    N_LINKS+3:0] sch_rdata,
+    output wire                   sch_err,
+    output wire                   sch_ready,
     input  wire                   swap_req,
     output wire                   swap_pending,
+    output wire                   active_bank,
+
+    // table protection
+    input  wire                          scrub_step,
+    output wire                          scrub_busy,
+    output wire                          scrub_wrap,
+    input  wire                          inj_arm,
+    input  wire                          inj_double,
+    input  wire [    `SYW_ECC_BIT_W-1:0] inj_bit_a,
+    input  wire [    `SYW_ECC_BIT_W-1:0] inj_bit_b,
+    output wire                          inj_taken,
+    output wire [                   1:0] ecc_corrected,
+    output wire [                   1:0] ecc_uncorrectable,
+    output wire [     2*`SYW_SLOT_W-1:0] ecc_row,
+    output wire [                   1:0] ecc_field,
+    output wire [2*`SYW_ECC_FOUND_W-1:0] ecc_found,
 
     // published schedule
     output wire                   synced,
@@ -61,9 +79,6 @@ module syw_slot #(
   wire [`SYW_CTS_W-1:0] div_divisor;
   wire                  div_done;
   wire [     FIX_W-1:0] div_quotient;
-
-  wire [     ROW_W-1:0] row_zero;
-  wire [     ROW_W-1:0] row_prefetch;
 
   syw_slot_timer #(
       .TIME_W(TIME_W),
@@ -108,7 +123,7 @@ module syw_slot #(
   );
 
   syw_slot_bank #(
-      .ROW_W(ROW_W)
+      .N_LINKS(N_LINKS)
   ) u_bank (
       .clk(clk),
       .rst_n(rst_n),
@@ -118,18 +133,29 @@ module syw_slot #(
       .sch_wdata(sch_wdata),
       .sch_wmask(sch_wmask),
       .sch_rdata(sch_rdata),
+      .sch_err(sch_err),
+      .sch_ready(sch_ready),
       .swap_req(swap_req),
       .swap_pending(swap_pending),
+      .active_bank(active_bank),
+      .scrub_step(scrub_step),
+      .scrub_busy(scrub_busy),
+      .scrub_wrap(scrub_wrap),
+      .inj_arm(inj_arm),
+      .inj_double(inj_double),
+      .inj_bit_a(inj_bit_a),
+      .inj_bit_b(inj_bit_b),
+      .inj_taken(inj_taken),
+      .ecc_corrected(ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .ecc_row(ecc_row),
+      .ecc_field(ecc_field),
+      .ecc_found(ecc_found),
+      .slot_start(int_slot_start),
       .epoch_start(int_epoch_start),
-      .prefetch_slot(int_slot + 1'b1),
-      .row_zero(row_zero),
-      .row_prefetch(row_prefetch)
+      .slot(int_slot),
+      .row(int_row)
   );
-
-  // internal row
-  reg [ROW_W-1:0] row_hold_reg;
-
-  assign int_row = int_epoch_start ? row_zero : int_slot_start ? row_prefetch : row_hold_reg;
 
   // published three cycles later
   reg              synced_d1_reg;
@@ -150,7 +176,6 @@ module syw_slot #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      row_hold_reg <= {ROW_W{1'b0}};
       synced_d1_reg <= 1'b0;
       synced_d2_reg <= 1'b0;
       synced_d3_reg <= 1'b0;
@@ -167,7 +192,6 @@ module syw_slot #(
       epoch_start_d2_reg <= 1'b0;
       epoch_start_d3_reg <= 1'b0;
     end else begin
-      row_hold_reg <= int_row;
       synced_d1_reg <= int_synced;
       synced_d2_reg <= synced_d1_reg;
       synced_d3_reg <= synced_d2_reg;

@@ -1,7 +1,7 @@
 `include "syw_defs.vh"
 
 module syw_slot_bank #(
-    parameter ROW_W = 28
+    parameter N_LINKS = 24
 ) (
     input wire clk,
     input wire rst_n,
@@ -10,28 +10,60 @@ module syw_slot_bank #(
     input  wire                   sch_read,
     input  wire                   sch_write,
     input  wire [`SYW_SLOT_W-1:0] sch_row,
-    input  wire [      ROW_W-1:0] sch_wdata,
-    input  wire [      ROW_W-1:0] sch_wmask,
-    output wire [      ROW_W-1:0] sch_rdata,
+    input  wire [    N_LINKS+3:0] sch_wdata,
+    input  wire [    N_LINKS+3:0] sch_wmask,
+    output wire [    N_LINKS+3:0] sch_rdata,
+    output wire                   sch_err,
+    output wire                   sch_ready,
     input  wire                   swap_req,
     output wire                   swap_pending,
+    output wire                   active_bank,
+
+    // scrubber and error injection
+    input  wire                      scrub_step,
+    output wire                      scrub_busy,
+    output wire                      scrub_wrap,
+    input  wire                      inj_arm,
+    input  wire                      inj_double,
+    input  wire [`SYW_ECC_BIT_W-1:0] inj_bit_a,
+    input  wire [`SYW_ECC_BIT_W-1:0] inj_bit_b,
+    output wire                      inj_taken,
+
+    // errors found, per bank
+    output wire [                    1:0] ecc_corrected,
+    output wire [                    1:0] ecc_uncorrectable,
+    output wire [  2*`SYW_SLOT_W-1:0] ecc_row,
+    output wire [                    1:0] ecc_field,
+    output wire [2*`SYW_ECC_FOUND_W-1:0] ecc_found,
 
     // rows for the timeline
+    input  wire                   slot_start,
     input  wire                   epoch_start,
-    input  wire [`SYW_SLOT_W-1:0] prefetch_slot,
-    output wire [      ROW_W-1:0] row_zero,
-    output wire [      ROW_W-1:0] row_prefetch
+    input  wire [`SYW_SLOT_W-1:0] slot,
+    output wire [    N_LINKS+3:0] row
 );
 
   localparam ROWS = `SYW_SLOT_ROWS;
   localparam SLOT_W = `SYW_SLOT_W;
-  localparam WORD_W = 2 * ROW_W;
+  localparam ROW_W = N_LINKS + 4;
+  localparam MASK_W = N_LINKS + 1;
+  localparam PROTO_W = 3;
+  localparam MASK_CODE_W = MASK_W + `SYW_ECC_CHECK_W(MASK_W);
+  localparam PROTO_CODE_W = PROTO_W + `SYW_ECC_CHECK_W(PROTO_W);
+  localparam BANK_W = MASK_CODE_W + PROTO_CODE_W;
+  localparam WORD_W = 2 * BANK_W;
+  localparam FOUND_W = `SYW_ECC_FOUND_W;
+  localparam EVENT_W = 2 + FOUND_W + SLOT_W;
 
-  // a RAM word holds one row of both banks, bank 1 in the upper half
+  // a RAM word holds one row of both banks, bank 1 in the upper half, and a
+  // bank's row is {protocol code word, mask code word}
+  localparam [BANK_W-1:0] MASK_BITS = {{PROTO_CODE_W{1'b0}}, {MASK_CODE_W{1'b1}}};
+  localparam [BANK_W-1:0] PROTO_BITS = {{PROTO_CODE_W{1'b1}}, {MASK_CODE_W{1'b0}}};
+
   reg               active_reg;
   reg               pending_reg;
-  reg  [  ROWS-1:0] valid0_reg;
-  reg  [  ROWS-1:0] valid1_reg;
+  reg               ready_reg;
+  reg  [SLOT_W-1:0] sweep_row_reg;
   reg  [WORD_W-1:0] zero_word_reg;
   reg  [WORD_W-1:0] zero_word_next;
   reg  [SLOT_W-1:0] prefetch_slot_reg;
@@ -39,60 +71,303 @@ module syw_slot_bank #(
   reg  [WORD_W-1:0] ahead_word_reg;
   reg  [WORD_W-1:0] ahead_word_next;
   reg               ahead_busy_reg;
-  reg               shadow_read_reg;
-  reg  [SLOT_W-1:0] read_row_reg;
+  reg  [BANK_W-1:0] row_hold_reg;
 
   wire [WORD_W-1:0] ram_rdata;
-
-  // shadow writes; the first write to a row since reset clears its other field
   wire              shadow = !active_reg;
-  wire              row_valid = shadow ? valid1_reg[sch_row] : valid0_reg[sch_row];
-  wire [ ROW_W-1:0] half_mask = row_valid ? sch_wmask : {ROW_W{1'b1}};
-  wire [ ROW_W-1:0] half_data = sch_wdata & sch_wmask;
-  wire [WORD_W-1:0] write_mask = shadow ? {half_mask, {ROW_W{1'b0}}} : {{ROW_W{1'b0}}, half_mask};
-  wire [WORD_W-1:0] write_data = {half_data, half_data};
+
+  // window accesses before the sweep has finished are ignored
+  wire              window_read = sch_read && ready_reg;
+  wire              window_write = sch_write && ready_reg;
+  wire              write_mask_field = |sch_wmask[MASK_W-1:0];
+  wire              write_proto_field = |sch_wmask[ROW_W-1:MASK_W];
+
+  // window write code words, with the armed error in the written fields
+  wire [ MASK_CODE_W-1:0] window_mask_code;
+  wire [PROTO_CODE_W-1:0] window_proto_code;
+  wire [ MASK_CODE_W-1:0] inject_flip = ({{MASK_CODE_W - 1{1'b0}}, 1'b1} << inj_bit_a) ^
+      ({{MASK_CODE_W - 1{1'b0}}, inj_double} << inj_bit_b);
+  wire [ MASK_CODE_W-1:0] flip_word = inj_arm ? inject_flip : {MASK_CODE_W{1'b0}};
+  wire [      BANK_W-1:0] window_flip = {
+    write_proto_field ? flip_word[PROTO_CODE_W-1:0] : {PROTO_CODE_W{1'b0}},
+    write_mask_field ? flip_word[MASK_CODE_W-1:0] : {MASK_CODE_W{1'b0}}
+  };
+  wire [      BANK_W-1:0] window_code = {window_proto_code, window_mask_code} ^ window_flip;
+  wire [      BANK_W-1:0] window_bits = (write_mask_field ? MASK_BITS : {BANK_W{1'b0}}) |
+      (write_proto_field ? PROTO_BITS : {BANK_W{1'b0}});
+
+  syw_ecc_enc #(
+      .DATA_W(MASK_W)
+  ) u_window_mask_enc (
+      .data(sch_wdata[MASK_W-1:0]),
+      .code(window_mask_code)
+  );
+
+  syw_ecc_enc #(
+      .DATA_W(PROTO_W)
+  ) u_window_proto_enc (
+      .data(sch_wdata[ROW_W-1:MASK_W]),
+      .code(window_proto_code)
+  );
+
+  // scrubber state
+  localparam [1:0] SCRUB_IDLE = 2'd0;
+  localparam [1:0] SCRUB_WAIT = 2'd1;
+  localparam [1:0] SCRUB_DECODE = 2'd2;
+  localparam [1:0] SCRUB_WRITE = 2'd3;
+
+  reg [           1:0] scrub_state_reg;
+  reg [    SLOT_W+1:0] scrub_word_reg;
+  reg                  scrub_wrap_reg;
+  reg [    BANK_W-1:0] scrub_code_reg;
+  wire                 scrub_bank = scrub_word_reg[SLOT_W+1];
+  wire [   SLOT_W-1:0] scrub_row = scrub_word_reg[SLOT_W:1];
+  wire                 scrub_field = scrub_word_reg[0];
+  wire [    BANK_W-1:0] scrub_bits = scrub_field ? PROTO_BITS : MASK_BITS;
+  wire                 scrub_hit = window_write && sch_row == scrub_row && shadow == scrub_bank &&
+      (scrub_field ? write_proto_field : write_mask_field);
+  wire                 scrub_repair;
+  wire                 scrub_write = scrub_state_reg == SCRUB_WRITE && !window_write;
+
+  // write port: sweep, window write, scrub write-back
+  wire                 ram_wen = !ready_reg || window_write || scrub_write;
+  wire [   SLOT_W-1:0] ram_waddr = !ready_reg ? sweep_row_reg : window_write ? sch_row : scrub_row;
+  wire [    BANK_W-1:0] bank_wdata = !ready_reg ? {BANK_W{1'b0}} : window_write ? window_code :
+      scrub_code_reg;
+  wire [    BANK_W-1:0] bank_wmask = !ready_reg ? {BANK_W{1'b1}} : window_write ? window_bits :
+      scrub_bits;
+  wire                 write_bank = window_write ? shadow : scrub_bank;
+  wire [    WORD_W-1:0] ram_wdata = {bank_wdata, bank_wdata};
+  wire [    WORD_W-1:0] ram_wmask = !ready_reg ? {WORD_W{1'b1}} :
+      write_bank ? {bank_wmask, {BANK_W{1'b0}}} : {{BANK_W{1'b0}}, bank_wmask};
 
   function [WORD_W-1:0] merged;
     input [WORD_W-1:0] old_word;
     begin
-      merged = (old_word & ~write_mask) | (write_data & write_mask);
+      merged = (old_word & ~ram_wmask) | (ram_wdata & ram_wmask);
     end
   endfunction
 
-  // prefetch reads wait for a cycle without an APB read or write, so that a
-  // row is never read in the cycle it is written
-  wire prefetch_read = prefetch_slot_reg != ahead_row_reg && !sch_read && !sch_write;
+  // read port: window read, then the prefetch, then the scrubber; neither of
+  // the last two reads in a cycle with a write, so a held row never misses one
+  wire prefetch_read = ready_reg && prefetch_slot_reg != ahead_row_reg && !window_read && !ram_wen;
+  wire scrub_read = scrub_state_reg == SCRUB_WAIT && !window_read && !prefetch_read && !ram_wen &&
+      !sch_write;
 
-  // read data with rows never written since reset as zero
-  wire [WORD_W-1:0] read_word = {
-    valid1_reg[read_row_reg] ? ram_rdata[WORD_W-1:ROW_W] : {ROW_W{1'b0}},
-    valid0_reg[read_row_reg] ? ram_rdata[ROW_W-1:0] : {ROW_W{1'b0}}
-  };
+  reg              window_read_reg;
+  reg              scrub_read_reg;
+  reg              read_bank_reg;
+  reg [SLOT_W-1:0] read_row_reg;
+  reg [       1:0] read_fields_reg;
 
   syw_ram_1r1w #(
-      .WORDS(ROWS),
-      .WIDTH(WORD_W),
-      .ADDR_W(SLOT_W),
-      .FLOP_LIMIT(0)
+      .WORDS (ROWS),
+      .WIDTH (WORD_W),
+      .ADDR_W(SLOT_W)
   ) u_ram (
       .clk  (clk),
-      .ren  (sch_read || prefetch_read),
-      .raddr(sch_read ? sch_row : prefetch_slot_reg),
+      .ren  (window_read || prefetch_read || scrub_read),
+      .raddr(window_read ? sch_row : prefetch_read ? prefetch_slot_reg : scrub_row),
       .rdata(ram_rdata),
-      .wen  (sch_write),
-      .waddr(sch_row),
-      .wdata(write_data),
-      .wmask(write_mask)
+      .wen  (ram_wen),
+      .waddr(ram_waddr),
+      .wdata(ram_wdata),
+      .wmask(ram_wmask)
   );
+
+  // read decode, for the window and the scrubber
+  wire [      BANK_W-1:0] read_code = read_bank_reg ? ram_rdata[WORD_W-1:BANK_W] : ram_rdata[BANK_W-1:0];
+  wire [      MASK_W-1:0] read_mask;
+  wire [     PROTO_W-1:0] read_proto;
+  wire [             1:0] read_corrected;
+  wire [             1:0] read_uncorrectable;
+  wire [ MASK_CODE_W-1:0] repair_mask_code;
+  wire [PROTO_CODE_W-1:0] repair_proto_code;
+
+  syw_ecc_dec #(
+      .DATA_W(MASK_W)
+  ) u_read_mask_dec (
+      .code(read_code[MASK_CODE_W-1:0]),
+      .data(read_mask),
+      .corrected(read_corrected[0]),
+      .uncorrectable(read_uncorrectable[0])
+  );
+
+  syw_ecc_dec #(
+      .DATA_W(PROTO_W)
+  ) u_read_proto_dec (
+      .code(read_code[BANK_W-1:MASK_CODE_W]),
+      .data(read_proto),
+      .corrected(read_corrected[1]),
+      .uncorrectable(read_uncorrectable[1])
+  );
+
+  syw_ecc_enc #(
+      .DATA_W(MASK_W)
+  ) u_repair_mask_enc (
+      .data(read_mask),
+      .code(repair_mask_code)
+  );
+
+  syw_ecc_enc #(
+      .DATA_W(PROTO_W)
+  ) u_repair_proto_enc (
+      .data(read_proto),
+      .code(repair_proto_code)
+  );
+
+  assign sch_rdata = {
+    read_uncorrectable[1] ? {PROTO_W{1'b0}} : read_proto,
+    read_uncorrectable[0] ? {MASK_W{1'b0}} : read_mask
+  };
+  assign sch_err = window_read_reg && |(read_fields_reg & read_uncorrectable);
+
+  // the scrubbed field decides the write-back
+  assign scrub_repair = scrub_field ? read_corrected[1] : read_corrected[0];
+
+  // row use, decoded where the row enters the timeline
+  wire              zero_bank = active_reg ^ pending_reg;
+  wire [BANK_W-1:0] zero_code = zero_bank ? zero_word_reg[WORD_W-1:BANK_W] : zero_word_reg[BANK_W-1:0];
+  wire [BANK_W-1:0] ahead_code = active_reg ? ahead_word_reg[WORD_W-1:BANK_W] : ahead_word_reg[BANK_W-1:0];
+  wire [BANK_W-1:0] use_code = epoch_start ? zero_code : slot_start ? ahead_code : row_hold_reg;
+  wire [MASK_W-1:0] use_mask;
+  wire [PROTO_W-1:0] use_proto;
+  wire [       1:0] use_corrected;
+  wire [       1:0] use_uncorrectable;
+
+  syw_ecc_dec #(
+      .DATA_W(MASK_W)
+  ) u_use_mask_dec (
+      .code(use_code[MASK_CODE_W-1:0]),
+      .data(use_mask),
+      .corrected(use_corrected[0]),
+      .uncorrectable(use_uncorrectable[0])
+  );
+
+  syw_ecc_dec #(
+      .DATA_W(PROTO_W)
+  ) u_use_proto_dec (
+      .code(use_code[BANK_W-1:MASK_CODE_W]),
+      .data(use_proto),
+      .corrected(use_corrected[1]),
+      .uncorrectable(use_uncorrectable[1])
+  );
+
+  // a bad field closes the slot
+  assign row = |use_uncorrectable ? {ROW_W{1'b0}} : {use_proto, use_mask};
+
+  // event of the fields looked at: {found, uncorrectable, field}
+  function [2:0] error_of;
+    input [1:0] fields;
+    input [1:0] corrected;
+    input [1:0] uncorrectable;
+    reg [1:0] bad;
+    reg [1:0] fixed;
+    begin
+      bad = fields & uncorrectable;
+      fixed = fields & corrected;
+      if (|bad) begin
+        error_of = {2'b11, !bad[0]};
+      end else if (|fixed) begin
+        error_of = {2'b10, !fixed[0]};
+      end else begin
+        error_of = 3'b000;
+      end
+    end
+  endfunction
+
+  wire [2:0] use_error = error_of(2'b11, use_corrected, use_uncorrectable);
+  wire [2:0] read_error = error_of(read_fields_reg, read_corrected, read_uncorrectable);
+  wire       use_event = (slot_start || epoch_start) && use_error[2];
+  wire       use_bank = epoch_start ? zero_bank : active_reg;
+  wire [SLOT_W-1:0] use_row = epoch_start ? {SLOT_W{1'b0}} : slot;
+  wire       read_event = (window_read_reg || scrub_read_reg) && read_error[2];
+  wire [FOUND_W-1:0] read_found = window_read_reg ? `SYW_ECC_FOUND_WINDOW : `SYW_ECC_FOUND_SCRUB;
+
+  // per bank, a row use goes out at once and a read's event waits behind it
+  // in a queue of two
+  wire [EVENT_W-1:0] use_record = {use_error[1:0], `SYW_ECC_FOUND_USE, use_row};
+  wire [EVENT_W-1:0] read_record = {read_error[1:0], read_found, read_row_reg};
+
+  genvar b;
+  generate
+    for (b = 0; b < 2; b = b + 1) begin : g_event
+      reg                use_valid;
+      reg                read_valid;
+      reg                first_valid_reg;
+      reg                second_valid_reg;
+      reg  [EVENT_W-1:0] first_reg;
+      reg  [EVENT_W-1:0] second_reg;
+      reg                first_valid_next;
+      reg                second_valid_next;
+      reg  [EVENT_W-1:0] first_next;
+      reg  [EVENT_W-1:0] second_next;
+      reg  [EVENT_W-1:0] out_record;
+      reg                out_valid;
+      reg                lost;
+
+      always @* begin
+        use_valid = use_event && use_bank == b;
+        read_valid = read_event && read_bank_reg == b;
+        first_valid_next = first_valid_reg;
+        second_valid_next = second_valid_reg;
+        first_next = first_reg;
+        second_next = second_reg;
+        lost = 1'b0;
+        out_valid = 1'b1;
+        out_record = use_record;
+        if (!use_valid) begin
+          out_valid = first_valid_reg || read_valid;
+          out_record = first_valid_reg ? first_reg : read_record;
+          if (first_valid_reg) begin
+            first_valid_next = second_valid_reg || read_valid;
+            first_next = second_valid_reg ? second_reg : read_record;
+            second_valid_next = second_valid_reg && read_valid;
+            second_next = read_record;
+          end
+        end else if (read_valid) begin
+          if (!first_valid_reg) begin
+            first_valid_next = 1'b1;
+            first_next = read_record;
+          end else if (!second_valid_reg) begin
+            second_valid_next = 1'b1;
+            second_next = read_record;
+          end else begin
+            lost = 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          first_valid_reg <= 1'b0;
+          second_valid_reg <= 1'b0;
+          first_reg <= {EVENT_W{1'b0}};
+          second_reg <= {EVENT_W{1'b0}};
+        end else begin
+          first_valid_reg <= first_valid_next;
+          second_valid_reg <= second_valid_next;
+          first_reg <= first_next;
+          second_reg <= second_next;
+        end
+      end
+
+      assign ecc_corrected[b] = out_valid && !out_record[EVENT_W-1];
+      assign ecc_uncorrectable[b] = out_valid && out_record[EVENT_W-1];
+      assign ecc_field[b] = out_record[EVENT_W-2];
+      assign ecc_found[FOUND_W*b+:FOUND_W] = out_record[SLOT_W+:FOUND_W];
+      assign ecc_row[SLOT_W*b+:SLOT_W] = out_record[SLOT_W-1:0];
+    end
+  endgenerate
 
   // held rows follow every write to them
   always @* begin
     zero_word_next  = zero_word_reg;
-    ahead_word_next = ahead_busy_reg ? read_word : ahead_word_reg;
-    if (sch_write && sch_row == {SLOT_W{1'b0}}) begin
+    ahead_word_next = ahead_busy_reg ? ram_rdata : ahead_word_reg;
+    if (ram_wen && ram_waddr == {SLOT_W{1'b0}}) begin
       zero_word_next = merged(zero_word_reg);
     end
-    if (sch_write && sch_row == ahead_row_reg) begin
+    if (ram_wen && ram_waddr == ahead_row_reg) begin
       ahead_word_next = merged(ahead_word_next);
     end
   end
@@ -101,44 +376,97 @@ module syw_slot_bank #(
     if (!rst_n) begin
       active_reg <= 1'b0;
       pending_reg <= 1'b0;
-      valid0_reg <= {ROWS{1'b0}};
-      valid1_reg <= {ROWS{1'b0}};
+      ready_reg <= 1'b0;
+      sweep_row_reg <= {SLOT_W{1'b0}};
       zero_word_reg <= {WORD_W{1'b0}};
       prefetch_slot_reg <= {SLOT_W{1'b0}};
       ahead_row_reg <= {SLOT_W{1'b0}};
       ahead_word_reg <= {WORD_W{1'b0}};
       ahead_busy_reg <= 1'b0;
-      shadow_read_reg <= 1'b0;
+      row_hold_reg <= {BANK_W{1'b0}};
+      window_read_reg <= 1'b0;
+      scrub_read_reg <= 1'b0;
+      read_bank_reg <= 1'b0;
       read_row_reg <= {SLOT_W{1'b0}};
+      read_fields_reg <= 2'b00;
     end else begin
       active_reg  <= active_reg ^ (epoch_start & pending_reg);
       pending_reg <= swap_req | (pending_reg & ~epoch_start);
-      if (sch_write && shadow) begin
-        valid1_reg[sch_row] <= 1'b1;
+
+      // sweep
+      if (!ready_reg) begin
+        sweep_row_reg <= sweep_row_reg + 1'b1;
+        ready_reg <= &sweep_row_reg;
       end
-      if (sch_write && !shadow) begin
-        valid0_reg[sch_row] <= 1'b1;
-      end
+
       zero_word_reg <= zero_word_next;
       ahead_word_reg <= ahead_word_next;
-      prefetch_slot_reg <= prefetch_slot;
+      prefetch_slot_reg <= slot + 1'b1;
       if (prefetch_read) begin
         ahead_row_reg <= prefetch_slot_reg;
       end
       ahead_busy_reg <= prefetch_read;
-      if (sch_read) begin
-        shadow_read_reg <= shadow;
-      end
-      if (sch_read || prefetch_read) begin
-        read_row_reg <= sch_read ? sch_row : prefetch_slot_reg;
+      row_hold_reg <= use_code;
+
+      // what the next cycle decodes
+      window_read_reg <= window_read;
+      scrub_read_reg <= scrub_read;
+      if (window_read) begin
+        read_bank_reg <= shadow;
+        read_row_reg <= sch_row;
+        read_fields_reg <= {write_proto_field, write_mask_field};
+      end else if (scrub_read) begin
+        read_bank_reg <= scrub_bank;
+        read_row_reg <= scrub_row;
+        read_fields_reg <= {scrub_field, !scrub_field};
       end
     end
   end
 
-  // slot 0 comes from the bank that is active once a pending swap is done
-  assign row_zero = (active_reg ^ pending_reg) ? zero_word_reg[WORD_W-1:ROW_W] : zero_word_reg[ROW_W-1:0];
-  assign row_prefetch = active_reg ? ahead_word_reg[WORD_W-1:ROW_W] : ahead_word_reg[ROW_W-1:0];
-  assign sch_rdata = shadow_read_reg ? read_word[WORD_W-1:ROW_W] : read_word[ROW_W-1:0];
+  // scrubber
+  wire scrub_done = (scrub_state_reg == SCRUB_DECODE && (!scrub_repair || scrub_hit)) ||
+      (scrub_state_reg == SCRUB_WRITE && (scrub_write || scrub_hit));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_state_reg <= SCRUB_IDLE;
+      scrub_word_reg <= {SLOT_W + 2{1'b0}};
+      scrub_wrap_reg <= 1'b0;
+      scrub_code_reg <= {BANK_W{1'b0}};
+    end else begin
+      scrub_wrap_reg <= scrub_done && &scrub_word_reg;
+      if (scrub_done) begin
+        scrub_word_reg <= scrub_word_reg + 1'b1;
+      end
+      case (scrub_state_reg)
+        SCRUB_IDLE: begin
+          if (scrub_step && ready_reg) begin
+            scrub_state_reg <= SCRUB_WAIT;
+          end
+        end
+        SCRUB_WAIT: begin
+          if (scrub_read) begin
+            scrub_state_reg <= SCRUB_DECODE;
+          end
+        end
+        SCRUB_DECODE: begin
+          scrub_state_reg <= scrub_done ? SCRUB_IDLE : SCRUB_WRITE;
+          scrub_code_reg <= {repair_proto_code, repair_mask_code};
+        end
+        default: begin
+          if (scrub_done) begin
+            scrub_state_reg <= SCRUB_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign scrub_busy = scrub_state_reg != SCRUB_IDLE;
+  assign scrub_wrap = scrub_wrap_reg;
+  assign inj_taken = window_write && inj_arm;
+  assign sch_ready = ready_reg;
   assign swap_pending = pending_reg;
+  assign active_bank = active_reg;
 
 endmodule

@@ -18,7 +18,32 @@ module syw_slot_check #(
     input logic [ROW_W-1:0] row_next,
     input logic             closing,
     input logic             slot_start,
-    input logic             epoch_start
+    input logic             epoch_start,
+
+    // table protection
+    input logic             sch_write,
+    input logic [      5:0] sch_row,
+    input logic [ROW_W-1:0] sch_wmask,
+    input logic             sch_ready,
+    input logic             ram_ren,
+    input logic             ram_wen,
+    input logic             window_write,
+    input logic             prefetch_read,
+    input logic             scrub_read,
+    input logic             scrub_write,
+    input logic             scrub_hit,
+    input logic             scrub_repair,
+    input logic [      1:0] scrub_state,
+    input logic [      7:0] scrub_word,
+    input logic             scrub_step,
+    input logic             scrub_busy,
+    input logic             scrub_wrap,
+    input logic [      1:0] ecc_corrected,
+    input logic [      1:0] ecc_uncorrectable,
+    input logic [     11:0] ecc_row,
+    input logic [      3:0] ecc_found,
+    input logic [      1:0] event_lost,
+    input logic [      1:0] event_delayed
 );
 
   `include "syw_check_reset.svh"
@@ -100,6 +125,86 @@ module syw_slot_check #(
   assert property (@(posedge clk) disable iff (!rst_n)
     int_slot_start && !int_epoch_start |-> ahead_row == int_slot && !ahead_busy);
 
+  // initialization sweep: one row a cycle from reset, no read before its end
+  logic [6:0] sweep_count;
+  always_ff @(posedge clk) begin
+    if (!rst_n) sweep_count <= 7'd0;
+    else if (sweep_count != 7'd64) sweep_count <= sweep_count + 7'd1;
+  end
+
+  a_sweep_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_ready == (sweep_count == 7'd64));
+  a_sweep_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) !sch_ready |-> ram_wen && !ram_ren);
+  a_window_after_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) window_write |-> sch_ready && sch_write);
+
+  // scrub handshake
+  a_scrub_step_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_step |-> !scrub_busy && sch_ready);
+  a_scrub_step_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_step |=> scrub_busy);
+  a_scrub_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_wrap |-> !scrub_busy && past1 && $past(scrub_busy) && $past(scrub_word) == 8'hFF);
+  a_scrub_read_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_read |-> !prefetch_read && !ram_wen && !sch_write);
+
+  // no write-back over a later window write of the same word
+  logic       scrub_open;
+  logic [7:0] scrub_read_word;
+  logic       scrub_overwritten;
+  wire        scrub_field = scrub_read_word[0];
+  wire        window_hits = sch_write && sch_ready && sch_row == scrub_read_word[6:1] &&
+      !active_bank == scrub_read_word[7] &&
+      (scrub_field ? |sch_wmask[ROW_W-1:ROW_W-3] : |sch_wmask[ROW_W-4:0]);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_open <= 1'b0;
+      scrub_read_word <= 8'd0;
+      scrub_overwritten <= 1'b0;
+    end else if (scrub_read) begin
+      scrub_open <= 1'b1;
+      scrub_read_word <= scrub_word;
+      scrub_overwritten <= 1'b0;
+    end else if (scrub_open && window_hits) begin
+      scrub_overwritten <= 1'b1;
+    end
+  end
+
+  a_no_stale_write_back :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    scrub_write |-> scrub_open && !scrub_overwritten && !window_hits);
+
+  // one event per bank per cycle, none lost
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    a_event_kind :
+    assert property (@(posedge clk) disable iff (!rst_n) !(ecc_corrected[b] && ecc_uncorrectable[b]));
+    a_event_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) !event_lost[b]);
+    a_use_at_start :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (ecc_corrected[b] || ecc_uncorrectable[b]) && ecc_found[2*b+:2] == 2'd0 && !event_delayed[b]
+      |-> int_slot_start || int_epoch_start);
+    c_event_delayed :
+    cover property (@(posedge clk) disable iff (!rst_n) event_delayed[b]);
+  end
+
+  c_row_zero_uncorrectable :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    int_epoch_start && |ecc_uncorrectable && ecc_row == 12'd0 && ecc_found == 4'd0);
+  c_row_use_corrected :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    int_slot_start && ((ecc_corrected[0] && ecc_found[1:0] == 2'd0) ||
+                       (ecc_corrected[1] && ecc_found[3:2] == 2'd0)));
+  c_scrub_write_back_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    scrub_hit && (scrub_state == 2'd3 || (scrub_state == 2'd2 && scrub_repair)));
+  c_scrub_repair_held_row :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    scrub_write && (scrub_word[6:1] == 6'd0 || scrub_word[6:1] == ahead_row));
+
 endmodule
 
 bind syw_slot syw_slot_check #(
@@ -112,7 +217,7 @@ bind syw_slot syw_slot_check #(
     .int_epoch_start(int_epoch_start),
     .int_slot(int_slot),
     .int_row(int_row),
-    .active_bank(u_bank.active_reg),
+    .active_bank(active_bank),
     .ahead_row(u_bank.ahead_row_reg),
     .ahead_busy(u_bank.ahead_busy_reg),
     .synced(synced),
@@ -122,5 +227,29 @@ bind syw_slot syw_slot_check #(
     .row_next(row_next),
     .closing(closing),
     .slot_start(slot_start),
-    .epoch_start(epoch_start)
+    .epoch_start(epoch_start),
+    .sch_write(sch_write),
+    .sch_row(sch_row),
+    .sch_wmask(sch_wmask),
+    .sch_ready(sch_ready),
+    .ram_ren(u_bank.u_ram.ren),
+    .ram_wen(u_bank.ram_wen),
+    .window_write(u_bank.window_write),
+    .prefetch_read(u_bank.prefetch_read),
+    .scrub_read(u_bank.scrub_read),
+    .scrub_write(u_bank.scrub_write),
+    .scrub_hit(u_bank.scrub_hit),
+    .scrub_repair(u_bank.scrub_repair),
+    .scrub_state(u_bank.scrub_state_reg),
+    .scrub_word(u_bank.scrub_word_reg),
+    .scrub_step(scrub_step),
+    .scrub_busy(scrub_busy),
+    .scrub_wrap(scrub_wrap),
+    .ecc_corrected(ecc_corrected),
+    .ecc_uncorrectable(ecc_uncorrectable),
+    .ecc_row(ecc_row),
+    .ecc_found(ecc_found),
+    .event_lost({u_bank.g_event[1].lost, u_bank.g_event[0].lost}),
+    .event_delayed({u_bank.g_event[1].first_valid_reg && !u_bank.g_event[1].use_valid,
+                    u_bank.g_event[0].first_valid_reg && !u_bank.g_event[0].use_valid})
 );
