@@ -8,6 +8,7 @@ from cocotb.utils import get_sim_time
 PERIOD = 10
 STEPS = PERIOD * 1000
 LEAD = 3
+SWEEP = 64
 FRAC = 256
 CALC_MIN = 1014 * FRAC
 CALC_MAX = 42_925_000 * FRAC
@@ -54,7 +55,7 @@ class Bench:
         if target > now:
             await Timer(target - now, unit="step")
 
-    async def setup(self, cts=4, k=2, dts=fix(1024), tol=16, master=0):
+    async def setup(self, cts=4, k=2, dts=fix(1024), tol=16, master=0, wait_ready=True):
         d = self.dut
         if not self.running:
             # edges on multiples of the period, so cycle numbers follow sim time
@@ -62,7 +63,8 @@ class Bench:
             await Timer(STEPS - now % STEPS + STEPS, unit="step")
             cocotb.start_soon(Clock(d.clk, PERIOD, unit="ns", impl="gpi").start())
         for name in ["cfg_dts_write", "tc_seq", "tc_jump", "sch_read", "sch_write", "swap_req",
-                     "sch_row", "sch_wdata"]:
+                     "sch_row", "sch_wdata", "scrub_step", "inj_arm", "inj_double", "inj_bit_a",
+                     "inj_bit_b"]:
             getattr(d, name).value = 0
         d.sch_wmask.value = (1 << 28) - 1
         d.cfg_master.value = master
@@ -81,6 +83,9 @@ class Bench:
             cocotb.start_soon(self._watch_events())
             self.running = True
         await self.goto(self.cycle() + 2)
+        if wait_ready:
+            await self.goto(self.cycle() + SWEEP)
+            assert self.sig("sch_ready") == 1, "tables ready after the sweep"
 
     async def _watch_starts(self):
         d = self.dut

@@ -25,6 +25,7 @@ from sywmodel.slot import (  # noqa: E402
 PERIOD_PS = 2000
 N_LINKS = 4
 ROW_BITS = N_LINKS + 4
+SWEEP = 64
 EVENTS = ["irrelevant", "sync_lost", "sync_gained", "early", "late", "range"]
 
 # allowance for the divider: a correction, a range decision or a
@@ -74,7 +75,8 @@ class SlotUnit:
     async def start(self):
         d = self.dut
         for name in ("cfg_master", "cfg_dts_write", "tc_seq", "tc_jump", "sch_read", "sch_write",
-                     "sch_row", "sch_wdata", "swap_req"):
+                     "sch_row", "sch_wdata", "swap_req", "scrub_step", "inj_arm", "inj_double",
+                     "inj_bit_a", "inj_bit_b"):
             getattr(d, name).value = 0
         d.sch_wmask.value = (1 << ROW_BITS) - 1
         d.rst_n.value = 0
@@ -581,7 +583,8 @@ async def test_master_and_tables(dut):
     unit = await new_unit(dut)
     errors = []
     config = cfg(1024, cts=4, k=2)
-    case = Case(unit, "master and tables", config)
+    # rows are written once the initialization sweep is done
+    case = Case(unit, "master and tables", config, lead=SWEEP + 6)
     rows = [(r, (r * 37 + 5) & ((1 << ROW_BITS) - 1)) for r in range(64)]
     second = [(r, (r * 11 + 3) & ((1 << ROW_BITS) - 1)) for r in range(64)]
 

@@ -7,6 +7,8 @@ sys.path.insert(0, str(HERE.parents[1]))
 from sywrun import RTL, run  # noqa: E402
 
 SOURCES = [
+    RTL / "syw_ecc_enc.v",
+    RTL / "syw_ecc_dec.v",
     RTL / "syw_ram_1r1w.v",
     RTL / "syw_slot_div.v",
     RTL / "syw_slot_bank.v",

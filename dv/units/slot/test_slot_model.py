@@ -10,7 +10,8 @@ import sywrun  # noqa: E402
 
 
 def sources():
-    files = [f for f in sywrun.rtl_files() if f.name.startswith("syw_slot") or f.name == "syw_ram_1r1w.v"]
+    names = ("syw_slot", "syw_ecc", "syw_ram_1r1w")
+    files = [f for f in sywrun.rtl_files() if f.name.startswith(names)]
     checks = [f for f in sywrun.rtl_files("syw_check.f") if f.name.startswith("syw_slot")]
     return files + checks
 
