@@ -285,10 +285,11 @@ class Bench:
             await self.goto(self.cycle() + 1)
         return n, self.cycle(), self.sig("scrub_wrap")
 
-    async def scrub_pass(self, words=2 * ROWS * 2):
-        """Scrub `words` words in order and check each event with the model."""
+    async def scrub_pass(self, first=0, words=2 * ROWS * 2):
+        """Scrub `words` words in order from word `first` and check each event
+        with the model."""
         wraps = []
-        for index in range(words):
+        for index in range(first, first + words):
             bank, row, field = index >> 7, index >> 1 & 63, index & 1
             status = self.tables.scrub(bank, row, field)
             n, fell, wrap = await self.step()
@@ -320,19 +321,23 @@ def published_rows(b, first, last):
     return [(n, s, r, e) for n, s, r, e in b.published if first <= n <= last]
 
 
+async def check_slot(b, start, k):
+    """Check the published row and the row-use event of slot k of the master
+    epoch that starts internally in cycle `start`."""
+    internal = start + k * DTS
+    row_value, event = b.tables.use(b.active, k)
+    await b.goto(max(b.cycle() + 1, internal + LEAD + 1))
+    seen = published_rows(b, internal + LEAD, internal + LEAD)
+    assert seen == [(internal + LEAD, k, row_value, int(k == 0))], \
+        f"slot {k} at {internal}: published {seen}, want row {row_value:#x}"
+    uses = [e for e in b.events_at(internal) if e[4] == USE]
+    want = [] if event is None else [event]
+    assert uses == want, f"slot {k} at {internal}: row-use events {uses}, want {want}"
+
+
 async def epoch(b, start):
-    """Run one master epoch from internal start `start`, and check the
-    published rows and row-use events against the model."""
     for k in range(CTS):
-        internal = start + k * DTS
-        row_value, event = b.tables.use(b.active, k)
-        await b.goto(internal + LEAD + 1)
-        seen = published_rows(b, internal + LEAD, internal + LEAD)
-        assert seen == [(internal + LEAD, k, row_value, int(k == 0))], \
-            f"slot {k} at {internal}: published {seen}, want row {row_value:#x}"
-        uses = [e for e in b.events_at(internal) if e[4] == USE]
-        want = [] if event is None else [event]
-        assert uses == want, f"slot {k} at {internal}: row-use events {uses}, want {want}"
+        await check_slot(b, start, k)
 
 
 @cocotb.test()
@@ -514,11 +519,19 @@ async def scrub_pass_repairs_held_rows(dut):
     await b.write(63, PROTO, 4, flips=[1])
     await b.write(62, MASK, 0x1, flips=[1, 3])
     await epoch(b, m)
-    wraps = await b.scrub_pass()
+    # bank 0 and row 0 of bank 1 before the next epoch start, row 1 of bank 1
+    # while it is the prefetched row
+    start = m + CTS * DTS
+    assert await b.scrub_pass(0, 2 * ROWS + 2) == []
+    assert b.cycle() < start
+    await b.goto(start + 10)
+    assert b.dut.u_bank.ahead_row_reg.value == 1
+    wraps = await b.scrub_pass(2 * ROWS + 2, 2 * ROWS - 2)
     assert wraps == [2 * ROWS * 2 - 1], f"scrub_wrap after steps {wraps}"
-    start = m + ((b.cycle() - m) // (CTS * DTS) + 1) * CTS * DTS
-    await epoch(b, start)
+    assert b.cycle() < start + DTS
     assert b.tables.use(1, 0)[1] is None and b.tables.use(1, 1)[1] is None
+    for k in range(CTS):
+        await check_slot(b, start, k)
     assert b.tables.use(1, 2)[1] is not None
     await b.expect_read(63, PROTO, "shadow row repaired")
     await b.expect_read(62, MASK, "shadow double error left")
