@@ -43,7 +43,7 @@ ports is in the interface specification.
      - ``N_LINKS``
      - 1
      - slot timer, corrections, relevancy window, watchdogs, divider,
-       schedule banks
+       schedule banks with their SECDED code, sweep and scrubber
    * - ``syw_lnode``
      - ``N_LINKS``
      - 1
@@ -227,21 +227,135 @@ Configuration windows
 ---------------------
 
 ``sch_read``, ``sch_write`` and ``pid_write`` are one-cycle pulses.
-``sch_rdata`` shows the shadow row ``sch_row`` named by ``sch_read`` in the
-following cycle, from the bank that was the shadow bank at the read.
-``sch_write`` writes the bits of ``sch_wdata`` under ``sch_wmask`` into the
-shadow row ``sch_row``, so a field write leaves the other field as it is.
-``pid_rdata`` shows the map entry ``pid_addr`` in the same cycle. ``swap_req``
-and ``cfg_dts_write`` are one-cycle pulses.
+``sch_rdata`` shows the decoded shadow row ``sch_row`` named by ``sch_read``
+in the following cycle, from the bank that was the shadow bank at the read.
+``sch_wmask`` names the fields of an access: a field is taken when any of its
+bits is set. A write stores the whole field from ``sch_wdata`` and leaves the
+other field as it is. On a read, ``sch_err`` in the following cycle is high
+when a field named by ``sch_wmask`` is uncorrectable, and that field of
+``sch_rdata`` is then zero. The csr names exactly one field, and a read with
+both fields named reports as a row use does. ``pid_rdata`` shows the map entry
+``pid_addr`` in the same cycle. ``swap_req`` and ``cfg_dts_write`` are
+one-cycle pulses.
+
+Schedule banks
+--------------
 
 Both schedule banks share one register file of 64 words, a word holding a
-row of each bank. Row 0 of both banks and the row after the current slot are
-held in registers, so an epoch start in any cycle, forced by a time-code or
-not, and a swap find their row at once. The row after the current slot is
-read again whenever the slot changes, in a cycle without a window access,
-and lands within four cycles, long before the next slot start. A write to
-a held row updates the register as well. A valid bit per row and bank makes a
-row that has not been written since reset read as zero.
+row of each bank with bank 1 in the upper half. A bank's row is two SECDED
+code words, the allowed mask (``N_LINKS`` + 1 data bits) in the lower part and
+the protocol field (stream and valid, 3 data bits) above it. A word is 76 bits
+at 24 links, which ``syw_ram_1r1w`` places in two ``fakeregfile_64x64``
+macros, and 32 bits at four links, which it builds from flops.
+
+Row 0 of both banks, the row after the current slot and the current row are
+held in registers as code words. They are decoded where the row enters the
+timeline, ahead of the first publication register, so the publication delay
+is unchanged and an epoch start in any cycle, forced by a time-code or not,
+and a swap find their row at once. A row with an uncorrectable field is used
+as zero, so the slot allows no port and no protocol. The row after the
+current slot is read again whenever the slot changes, in a cycle without a
+window access or a RAM write, and lands within four cycles, long before the
+next slot start. Every RAM write to a held row (window write, scrub
+write-back or sweep) updates the register as well.
+
+After reset the unit sweeps the table, writing the zero code word to both
+banks of one row a cycle, rows 0 to 63 in the 64 cycles that follow reset.
+``sch_ready`` rises in the cycle after the last sweep write and stays high
+until reset. Row fetches start after the sweep. The unit assumes that the
+csr holds window accesses off until ``sch_ready``, and a window read or write
+made before it is ignored, with no data, error or event.
+
+An armed error (``inj_arm``) is stored by the window write made with it, in
+every field that write names: the code word has bit ``inj_bit_a`` flipped,
+and ``inj_bit_b`` as well with ``inj_double``. A bit number outside the code
+word flips nothing, and ``inj_taken`` is high in the cycle of that write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Function
+   * - ``sch_err``
+     - out
+     - 1
+     - the field read is uncorrectable, with ``sch_rdata``
+   * - ``sch_ready``
+     - out
+     - 1
+     - initialization sweep done
+   * - ``active_bank``
+     - out
+     - 1
+     - physical bank now active (0 after reset)
+   * - ``scrub_step``
+     - in
+     - 1
+     - start one scrub step, only while ``scrub_busy`` is low and
+       ``sch_ready`` high
+   * - ``scrub_busy``
+     - out
+     - 1
+     - a scrub step is under way
+   * - ``scrub_wrap``
+     - out
+     - 1
+     - the step that read bank 1 row 63 protocol field has ended
+   * - ``inj_arm``, ``inj_double``
+     - in
+     - 1 each
+     - error armed for the next window write, second bit flipped
+   * - ``inj_bit_a``, ``inj_bit_b``
+     - in
+     - ``SYW_ECC_BIT_W`` each
+     - code-word bits to flip
+   * - ``inj_taken``
+     - out
+     - 1
+     - the armed error was stored
+   * - ``ecc_corrected``, ``ecc_uncorrectable``
+     - out
+     - 2 each
+     - bit *b*: an error found in bank *b*
+   * - ``ecc_row``
+     - out
+     - 2 x 6
+     - row of the error, per bank
+   * - ``ecc_field``
+     - out
+     - 2
+     - per bank: 0 allowed mask, 1 protocol field
+   * - ``ecc_found``
+     - out
+     - 2 x ``SYW_ECC_FOUND_W``
+     - per bank: row use, window read or scrubber
+
+A scrub step reads one code word. The words are taken in the order bank 0
+rows 0 to 63, the allowed mask before the protocol field of each row, then
+bank 1. The read is made in the first cycle after ``scrub_step`` with no
+window read or write, no row fetch and no RAM write, and the word is decoded
+in the next cycle. A corrected word is written back, under the RAM's bit mask,
+in a later cycle without a window write. The write-back is dropped when a
+window write to the same field of the same row and bank comes after the scrub
+read, because that write carries its own check bits. An uncorrectable word
+is reported and left alone. ``scrub_busy`` is high from the cycle after
+``scrub_step`` until the cycle after the decode, write-back or drop that ends
+the step, and ``scrub_wrap`` pulses in the cycle it falls after the last word.
+
+Each bank reports at most one error event a cycle. A row use at an internal
+slot or epoch start decodes both fields and reports one event on the bank
+the row came from, uncorrectable when either field is, with the first field
+of the reported kind (the mask before the protocol field). Row-use events
+are reported in the cycle of the start. A window read reports in the cycle
+of ``sch_rdata`` and a scrub read in its decode cycle. When such an event
+meets a row use on the same bank it waits in a queue of two per bank and is
+reported in the next cycle without a row use. The queue would overflow only
+with RAM reads in three consecutive cycles. Scrub reads are at least three
+cycles apart, one per step, and the unit assumes the same of window reads,
+which the csr makes one per APB access. The checker asserts that no event is
+lost.
 
 Counters are kept in pairs in a two-port RAM, with a narrow pre-counter per
 counter in flops. Every cycle one word is read, its two pre-counters are

@@ -3,7 +3,7 @@
 The block is synthesized at full size (`N_LINKS` = 24) with the Yosys flow of
 OpenROAD-flow-scripts on the ASAP7 platform, through the slang front end and
 with `SYW_ASAP7` defined, so that every RAM wrapper above 4,096 bits, and the
-schedule banks, are built from the platform's `fakeram7_*` and
+tunnel receiver's read contexts, are built from the platform's `fakeram7_*` and
 `fakeregfile_*` macros. The macros are
 black boxes timed by their Liberty models. Every module that holds logic
 keeps its hierarchy, so cells and paths can be charged to the instances of
@@ -69,13 +69,16 @@ cells in 18 GB). Four stores are held in register file macros to that end.
 | Unit | Store | Macro |
 | --- | --- | --- |
 | `u_csr` | 137 counters of 32 bits, two to a word, fed by pre-counters of 8 to 12 bits in flops | one `fakeregfile_128x64` (70 words used) |
-| `u_slot` | both schedule banks, one row of each bank to a word | one `fakeregfile_64x64` (56 bits used) |
+| `u_slot` | both schedule banks as SECDED code words, one row of each bank to a word | two `fakeregfile_64x64` side by side (76 of 128 bits used) |
 | `u_tun_rx` | the free list of the 1,024 receive cells, four cell numbers of 10 bits to a word | two `fakeregfile_128x64` (40 bits used) |
 | `u_tun_rx` | the read contexts of the 26 receive queues, 71 bits each | two `fakeregfile_32x46` (26 words used) |
 
-The schedule banks hold 3,584 bits and the read contexts 2,272, below the
-4,096-bit limit under which a wrapper uses flops, so their wrapper instances
-set `FLOP_LIMIT` to 0. The tunnel receiver and the tunnel transmitter stay
+The schedule banks hold 4,864 bits at 24 links, above the 4,096-bit limit
+under which a wrapper uses flops, and the wrapper's cheapest tiling is two
+`fakeregfile_64x64` (792 um2 against 840 for four `fakeregfile_32x46`). At
+four links they hold 2,048 bits and are built from flops. The read contexts
+hold 2,272 bits, below the limit, so their wrapper instance sets `FLOP_LIMIT`
+to 0. The tunnel receiver and the tunnel transmitter stay
 above the limit and are laid out at `N_LINKS` = 4 (see the known issues of
 the verification plan).
 
@@ -273,6 +276,10 @@ delays are those of the routed unit at WC.
 | `syw_route` | 24 | 7,679 | 4 | 2,228 | 43.0 % | 489.8 / 0 | 59.4 / 0 | 738.3 / 0 | 20.2 / 0 | 184 | 155.9 / 161.2 / 169.5 | 0 | 0 |
 | `syw_slot` | 24 | 7,345 | 1 | 1,195 | 42.5 % | 495.0 / 0 | 55.2 / 0 | 1,053.8 / 0 | 19.6 / 0 | 177 | 146.3 / 156.2 / 160.9 | 0 | 0 |
 | `syw_lnode` | 24 | 8,161 | 0 | 987 | 42.5 % | 175.9 / 0 | 79.6 / 0 | 557.7 / 0 | 19.6 / 0 | 155 | 129.4 / 133.8 / 137.5 | 0 | 0 |
+
+The `syw_slot` row was laid out before the schedule banks were stored as
+SECDED code words in two macros, and the unit has not been laid out or
+synthesized again since.
 
 The hold buffers of these layouts, counted in the final netlists, number
 17 in `syw_guard`, 137 in `syw_port_in`, 85 in `syw_tcode` (979 with the
