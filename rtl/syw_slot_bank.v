@@ -148,8 +148,9 @@ module syw_slot_bank #(
     end
   endfunction
 
-  // read port: window read, then the prefetch, then the scrubber; neither of
-  // the last two reads in a cycle with a write, so a held row never misses one
+  // read port: window read, then row fetch, then scrubber
+  // Row fetches and scrub reads wait for a cycle without a RAM write, because
+  // a read of the word written in the same cycle returns the old word.
   wire prefetch_read = ready_reg && prefetch_slot_reg != ahead_row_reg && !window_read && !ram_wen;
   wire scrub_read = scrub_state_reg == SCRUB_WAIT && !window_read && !prefetch_read && !ram_wen &&
       !sch_write;
@@ -256,7 +257,7 @@ module syw_slot_bank #(
   // a bad field closes the slot
   assign row = |use_uncorrectable ? {ROW_W{1'b0}} : {use_proto, use_mask};
 
-  // event of the fields looked at: {found, uncorrectable, field}
+  // error of the fields read, as {found, uncorrectable, field}
   function [2:0] error_of;
     input [1:0] fields;
     input [1:0] corrected;
@@ -284,8 +285,8 @@ module syw_slot_bank #(
   wire       read_event = (window_read_reg || scrub_read_reg) && read_error[2];
   wire [FOUND_W-1:0] read_found = window_read_reg ? `SYW_ECC_FOUND_WINDOW : `SYW_ECC_FOUND_SCRUB;
 
-  // per bank, a row use goes out at once and a read's event waits behind it
-  // in a queue of two
+  // A read's event that meets a row use on its bank waits in a queue of two
+  // and goes out in the next cycle without a row use.
   wire [EVENT_W-1:0] use_record = {use_error[1:0], `SYW_ECC_FOUND_USE, use_row};
   wire [EVENT_W-1:0] read_record = {read_error[1:0], read_found, read_row_reg};
 

@@ -189,15 +189,15 @@ module syw_slot_check #(
       |-> int_slot_start || int_epoch_start);
     c_event_delayed :
     cover property (@(posedge clk) disable iff (!rst_n) event_delayed[b]);
+    c_row_zero_uncorrectable :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      int_epoch_start && ecc_uncorrectable[b] && ecc_found[2*b+:2] == 2'd0 &&
+      ecc_row[6*b+:6] == 6'd0);
+    c_row_use_corrected :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      int_slot_start && ecc_corrected[b] && ecc_found[2*b+:2] == 2'd0);
   end
 
-  c_row_zero_uncorrectable :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    int_epoch_start && |ecc_uncorrectable && ecc_row == 12'd0 && ecc_found == 4'd0);
-  c_row_use_corrected :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    int_slot_start && ((ecc_corrected[0] && ecc_found[1:0] == 2'd0) ||
-                       (ecc_corrected[1] && ecc_found[3:2] == 2'd0)));
   c_scrub_write_back_dropped :
   cover property (@(posedge clk) disable iff (!rst_n)
     scrub_hit && (scrub_state == 2'd3 || (scrub_state == 2'd2 && scrub_repair)));
