@@ -372,6 +372,24 @@ async def sweep_and_window_fields(dut):
 
 
 @cocotb.test()
+async def timeline_during_sweep(dut):
+    """Master mode from the second cycle after reset: slot 0 uses the reset
+    row 0, and row 1 is fetched only after the sweep (checker), as zero."""
+    b = Bench(dut)
+    await b.start(wait_ready=False)
+    m = b.release + 2
+    await b.goto(m)
+    dut.cfg_master.value = 1
+    await b.goto(b.release + SWEEP)
+    assert b.sig("sch_ready") == 1
+    for k in range(2):
+        await check_slot(b, m, k)
+    assert published_rows(b, m + LEAD, m + LEAD + DTS) == [
+        (m + LEAD, 0, 0, 1), (m + LEAD + DTS, 1, 0, 0)]
+    assert b.events == []
+
+
+@cocotb.test()
 async def injection_in_both_fields_and_banks(dut):
     b = Bench(dut)
     await b.start()
@@ -426,8 +444,10 @@ async def row_use_corrected_and_closed(dut):
 
 @cocotb.test()
 async def row_zero_of_active_bank_uncorrectable(dut):
-    """E1: row 0 of the active bank closes slot 0 of every epoch; software
-    rewrites the schedule into the shadow bank, swaps, then repairs the old one."""
+    """Row 0 of the active bank closes slot 0 of every epoch. The repair
+    sequence of the specification (schedule written into the shadow bank,
+    swap, bad row written again) clears it, and a scrub pass then finds no
+    error."""
     b = Bench(dut)
     await b.start()
     await fill(b, range(CTS), 2)
@@ -453,11 +473,17 @@ async def row_zero_of_active_bank_uncorrectable(dut):
     await epoch(b, m + 3 * CTS * DTS)
     assert b.tables.use(b.active, 0)[1] is None
 
+    # after the repair a full scrub pass finds nothing
+    assert all(b.tables.read(bank, row, field)[1] == OK
+               for bank in range(2) for row in range(ROWS) for field in (MASK, PROTO))
+    assert await b.scrub_pass() == [2 * ROWS * 2 - 1]
+    assert not [e for _, e in b.events if e[4] == SCRUB]
+
 
 @cocotb.test()
 async def double_errors_in_both_fields(dut):
-    """E2: a row with both fields uncorrectable reports the mask first; after
-    the mask is written the protocol field still reports, and writing it repairs."""
+    """A row with both fields uncorrectable reports the mask first. After the
+    mask is written the protocol field still reports, and writing it repairs."""
     b = Bench(dut)
     await b.start()
     row = 2
