@@ -102,6 +102,17 @@ others find up to date.
    * - ``dv/units/slot/test_slot_model.py``
      - the slot engine against the reference model: slot starts, rows,
        closing, synced, events, D_TS and watchdog flags
+   * - ``dv/units/slot/test_slot_ecc.py``
+     - protected schedule banks against an independent SECDED computation
+       (4 and 24 links): sweep with rows read as zero and the timeline
+       running through it, window reads and writes of both fields,
+       injection of single and double errors in each field of both banks
+       and of bits outside the word, row uses that correct or close a slot,
+       row 0 of the active bank with the repair sequence and a clean scrub
+       pass after it, double errors in both fields repaired one field at a
+       time, a scrub pass repairing row 0 and the prefetched row while they
+       are held, the write-back dropped or kept for a window write at seven
+       offsets from the step, a read event delayed by a row use
    * - ``dv/units/guard/test_guard.py``
      - verdict table, registered start window, leaky bucket, maximum
        length, overrun, sync loss mid-packet on fail-open and fail-closed

@@ -26,7 +26,7 @@ UNITS = (
     ("syw_ram_", "ram", "dv/units/port_route/test_port_route.py::test_ram"),
     ("syw_rr_arb", "rr_arb", "dv/units/xbar/test_xbar.py"),
     ("syw_guard", "guard", "dv/units/guard/test_guard.py"),
-    ("syw_slot", "slot", "dv/units/slot/test_slot.py::test_slot"),
+    ("syw_slot", "slot", "dv/units/slot/test_slot.py::test_slot dv/units/slot/test_slot_ecc.py"),
     ("syw_xbar", "xbar", "dv/units/xbar/test_xbar.py"),
     ("syw_tcode", "tcode", "dv/units/tcode/test_tcode.py"),
     ("syw_lnode", "lnode", "dv/units/lnode/test_lnode.py"),
