@@ -30,10 +30,10 @@ module syw_slot_bank #(
     output wire                      inj_taken,
 
     // errors found, per bank
-    output wire [                    1:0] ecc_corrected,
-    output wire [                    1:0] ecc_uncorrectable,
-    output wire [  2*`SYW_SLOT_W-1:0] ecc_row,
-    output wire [                    1:0] ecc_field,
+    output wire [                   1:0] ecc_corrected,
+    output wire [                   1:0] ecc_uncorrectable,
+    output wire [     2*`SYW_SLOT_W-1:0] ecc_row,
+    output wire [                   1:0] ecc_field,
     output wire [2*`SYW_ECC_FOUND_W-1:0] ecc_found,
 
     // rows for the timeline
@@ -60,39 +60,39 @@ module syw_slot_bank #(
   localparam [BANK_W-1:0] MASK_BITS = {{PROTO_CODE_W{1'b0}}, {MASK_CODE_W{1'b1}}};
   localparam [BANK_W-1:0] PROTO_BITS = {{PROTO_CODE_W{1'b1}}, {MASK_CODE_W{1'b0}}};
 
-  reg               active_reg;
-  reg               pending_reg;
-  reg               ready_reg;
-  reg  [SLOT_W-1:0] sweep_row_reg;
-  reg  [WORD_W-1:0] zero_word_reg;
-  reg  [WORD_W-1:0] zero_word_next;
-  reg  [SLOT_W-1:0] prefetch_slot_reg;
-  reg  [SLOT_W-1:0] ahead_row_reg;
-  reg  [WORD_W-1:0] ahead_word_reg;
-  reg  [WORD_W-1:0] ahead_word_next;
-  reg               ahead_busy_reg;
-  reg  [BANK_W-1:0] row_hold_reg;
+  reg active_reg;
+  reg pending_reg;
+  reg ready_reg;
+  reg [SLOT_W-1:0] sweep_row_reg;
+  reg [WORD_W-1:0] zero_word_reg;
+  reg [WORD_W-1:0] zero_word_next;
+  reg [SLOT_W-1:0] prefetch_slot_reg;
+  reg [SLOT_W-1:0] ahead_row_reg;
+  reg [WORD_W-1:0] ahead_word_reg;
+  reg [WORD_W-1:0] ahead_word_next;
+  reg ahead_busy_reg;
+  reg [BANK_W-1:0] row_hold_reg;
 
   wire [WORD_W-1:0] ram_rdata;
-  wire              shadow = !active_reg;
+  wire shadow = !active_reg;
 
   // window accesses before the sweep has finished are ignored
-  wire              window_read = sch_read && ready_reg;
-  wire              window_write = sch_write && ready_reg;
-  wire              write_mask_field = |sch_wmask[MASK_W-1:0];
-  wire              write_proto_field = |sch_wmask[ROW_W-1:MASK_W];
+  wire window_read = sch_read && ready_reg;
+  wire window_write = sch_write && ready_reg;
+  wire write_mask_field = |sch_wmask[MASK_W-1:0];
+  wire write_proto_field = |sch_wmask[ROW_W-1:MASK_W];
 
   // window write code words, with the armed error in the written fields
-  wire [ MASK_CODE_W-1:0] window_mask_code;
+  wire [MASK_CODE_W-1:0] window_mask_code;
   wire [PROTO_CODE_W-1:0] window_proto_code;
   wire [ MASK_CODE_W-1:0] inject_flip = ({{MASK_CODE_W - 1{1'b0}}, 1'b1} << inj_bit_a) ^
       ({{MASK_CODE_W - 1{1'b0}}, inj_double} << inj_bit_b);
-  wire [ MASK_CODE_W-1:0] flip_word = inj_arm ? inject_flip : {MASK_CODE_W{1'b0}};
-  wire [      BANK_W-1:0] window_flip = {
+  wire [MASK_CODE_W-1:0] flip_word = inj_arm ? inject_flip : {MASK_CODE_W{1'b0}};
+  wire [BANK_W-1:0] window_flip = {
     write_proto_field ? flip_word[PROTO_CODE_W-1:0] : {PROTO_CODE_W{1'b0}},
     write_mask_field ? flip_word[MASK_CODE_W-1:0] : {MASK_CODE_W{1'b0}}
   };
-  wire [      BANK_W-1:0] window_code = {window_proto_code, window_mask_code} ^ window_flip;
+  wire [BANK_W-1:0] window_code = {window_proto_code, window_mask_code} ^ window_flip;
   wire [      BANK_W-1:0] window_bits = (write_mask_field ? MASK_BITS : {BANK_W{1'b0}}) |
       (write_proto_field ? PROTO_BITS : {BANK_W{1'b0}});
 
@@ -116,28 +116,28 @@ module syw_slot_bank #(
   localparam [1:0] SCRUB_DECODE = 2'd2;
   localparam [1:0] SCRUB_WRITE = 2'd3;
 
-  reg [           1:0] scrub_state_reg;
-  reg [    SLOT_W+1:0] scrub_word_reg;
-  reg                  scrub_wrap_reg;
-  reg [    BANK_W-1:0] scrub_code_reg;
-  wire                 scrub_bank = scrub_word_reg[SLOT_W+1];
-  wire [   SLOT_W-1:0] scrub_row = scrub_word_reg[SLOT_W:1];
-  wire                 scrub_field = scrub_word_reg[0];
-  wire [    BANK_W-1:0] scrub_bits = scrub_field ? PROTO_BITS : MASK_BITS;
+  reg [1:0] scrub_state_reg;
+  reg [SLOT_W+1:0] scrub_word_reg;
+  reg scrub_wrap_reg;
+  reg [BANK_W-1:0] scrub_code_reg;
+  wire scrub_bank = scrub_word_reg[SLOT_W+1];
+  wire [SLOT_W-1:0] scrub_row = scrub_word_reg[SLOT_W:1];
+  wire scrub_field = scrub_word_reg[0];
+  wire [BANK_W-1:0] scrub_bits = scrub_field ? PROTO_BITS : MASK_BITS;
   wire                 scrub_hit = window_write && sch_row == scrub_row && shadow == scrub_bank &&
       (scrub_field ? write_proto_field : write_mask_field);
-  wire                 scrub_repair;
-  wire                 scrub_write = scrub_state_reg == SCRUB_WRITE && !window_write;
+  wire scrub_repair;
+  wire scrub_write = scrub_state_reg == SCRUB_WRITE && !window_write;
 
   // write port: sweep, window write, scrub write-back
-  wire                 ram_wen = !ready_reg || window_write || scrub_write;
-  wire [   SLOT_W-1:0] ram_waddr = !ready_reg ? sweep_row_reg : window_write ? sch_row : scrub_row;
+  wire ram_wen = !ready_reg || window_write || scrub_write;
+  wire [SLOT_W-1:0] ram_waddr = !ready_reg ? sweep_row_reg : window_write ? sch_row : scrub_row;
   wire [    BANK_W-1:0] bank_wdata = !ready_reg ? {BANK_W{1'b0}} : window_write ? window_code :
       scrub_code_reg;
   wire [    BANK_W-1:0] bank_wmask = !ready_reg ? {BANK_W{1'b1}} : window_write ? window_bits :
       scrub_bits;
-  wire                 write_bank = window_write ? shadow : scrub_bank;
-  wire [    WORD_W-1:0] ram_wdata = {bank_wdata, bank_wdata};
+  wire write_bank = window_write ? shadow : scrub_bank;
+  wire [WORD_W-1:0] ram_wdata = {bank_wdata, bank_wdata};
   wire [    WORD_W-1:0] ram_wmask = !ready_reg ? {WORD_W{1'b1}} :
       write_bank ? {bank_wmask, {BANK_W{1'b0}}} : {{BANK_W{1'b0}}, bank_wmask};
 
@@ -155,11 +155,11 @@ module syw_slot_bank #(
   wire scrub_read = scrub_state_reg == SCRUB_WAIT && !window_read && !prefetch_read && !ram_wen &&
       !sch_write;
 
-  reg              window_read_reg;
-  reg              scrub_read_reg;
-  reg              read_bank_reg;
+  reg window_read_reg;
+  reg scrub_read_reg;
+  reg read_bank_reg;
   reg [SLOT_W-1:0] read_row_reg;
-  reg [       1:0] read_fields_reg;
+  reg [1:0] read_fields_reg;
 
   syw_ram_1r1w #(
       .WORDS (ROWS),
@@ -177,12 +177,12 @@ module syw_slot_bank #(
   );
 
   // read decode, for the window and the scrubber
-  wire [      BANK_W-1:0] read_code = read_bank_reg ? ram_rdata[WORD_W-1:BANK_W] : ram_rdata[BANK_W-1:0];
-  wire [      MASK_W-1:0] read_mask;
-  wire [     PROTO_W-1:0] read_proto;
-  wire [             1:0] read_corrected;
-  wire [             1:0] read_uncorrectable;
-  wire [ MASK_CODE_W-1:0] repair_mask_code;
+  wire [BANK_W-1:0] read_code = read_bank_reg ? ram_rdata[WORD_W-1:BANK_W] : ram_rdata[BANK_W-1:0];
+  wire [MASK_W-1:0] read_mask;
+  wire [PROTO_W-1:0] read_proto;
+  wire [1:0] read_corrected;
+  wire [1:0] read_uncorrectable;
+  wire [MASK_CODE_W-1:0] repair_mask_code;
   wire [PROTO_CODE_W-1:0] repair_proto_code;
 
   syw_ecc_dec #(
@@ -227,14 +227,16 @@ module syw_slot_bank #(
   assign scrub_repair = scrub_field ? read_corrected[1] : read_corrected[0];
 
   // row use, decoded where the row enters the timeline
-  wire              zero_bank = active_reg ^ pending_reg;
-  wire [BANK_W-1:0] zero_code = zero_bank ? zero_word_reg[WORD_W-1:BANK_W] : zero_word_reg[BANK_W-1:0];
-  wire [BANK_W-1:0] ahead_code = active_reg ? ahead_word_reg[WORD_W-1:BANK_W] : ahead_word_reg[BANK_W-1:0];
+  wire zero_bank = active_reg ^ pending_reg;
+  wire [BANK_W-1:0] zero_code = zero_bank ? zero_word_reg[WORD_W-1:BANK_W] :
+      zero_word_reg[BANK_W-1:0];
+  wire [BANK_W-1:0] ahead_code = active_reg ? ahead_word_reg[WORD_W-1:BANK_W] :
+      ahead_word_reg[BANK_W-1:0];
   wire [BANK_W-1:0] use_code = epoch_start ? zero_code : slot_start ? ahead_code : row_hold_reg;
   wire [MASK_W-1:0] use_mask;
   wire [PROTO_W-1:0] use_proto;
-  wire [       1:0] use_corrected;
-  wire [       1:0] use_uncorrectable;
+  wire [1:0] use_corrected;
+  wire [1:0] use_uncorrectable;
 
   syw_ecc_dec #(
       .DATA_W(MASK_W)
@@ -265,7 +267,7 @@ module syw_slot_bank #(
     reg [1:0] bad;
     reg [1:0] fixed;
     begin
-      bad = fields & uncorrectable;
+      bad   = fields & uncorrectable;
       fixed = fields & corrected;
       if (|bad) begin
         error_of = {2'b11, !bad[0]};
@@ -277,12 +279,12 @@ module syw_slot_bank #(
     end
   endfunction
 
-  wire [2:0] use_error = error_of(2'b11, use_corrected, use_uncorrectable);
-  wire [2:0] read_error = error_of(read_fields_reg, read_corrected, read_uncorrectable);
-  wire       use_event = (slot_start || epoch_start) && use_error[2];
-  wire       use_bank = epoch_start ? zero_bank : active_reg;
-  wire [SLOT_W-1:0] use_row = epoch_start ? {SLOT_W{1'b0}} : slot;
-  wire       read_event = (window_read_reg || scrub_read_reg) && read_error[2];
+  wire [        2:0] use_error = error_of(2'b11, use_corrected, use_uncorrectable);
+  wire [        2:0] read_error = error_of(read_fields_reg, read_corrected, read_uncorrectable);
+  wire               use_event = (slot_start || epoch_start) && use_error[2];
+  wire               use_bank = epoch_start ? zero_bank : active_reg;
+  wire [ SLOT_W-1:0] use_row = epoch_start ? {SLOT_W{1'b0}} : slot;
+  wire               read_event = (window_read_reg || scrub_read_reg) && read_error[2];
   wire [FOUND_W-1:0] read_found = window_read_reg ? `SYW_ECC_FOUND_WINDOW : `SYW_ECC_FOUND_SCRUB;
 
   // A read's event that meets a row use on its bank waits in a queue of two
@@ -293,19 +295,19 @@ module syw_slot_bank #(
   genvar b;
   generate
     for (b = 0; b < 2; b = b + 1) begin : g_event
-      reg                use_valid;
-      reg                read_valid;
-      reg                first_valid_reg;
-      reg                second_valid_reg;
-      reg  [EVENT_W-1:0] first_reg;
-      reg  [EVENT_W-1:0] second_reg;
-      reg                first_valid_next;
-      reg                second_valid_next;
-      reg  [EVENT_W-1:0] first_next;
-      reg  [EVENT_W-1:0] second_next;
-      reg  [EVENT_W-1:0] out_record;
-      reg                out_valid;
-      reg                lost;
+      reg               use_valid;
+      reg               read_valid;
+      reg               first_valid_reg;
+      reg               second_valid_reg;
+      reg [EVENT_W-1:0] first_reg;
+      reg [EVENT_W-1:0] second_reg;
+      reg               first_valid_next;
+      reg               second_valid_next;
+      reg [EVENT_W-1:0] first_next;
+      reg [EVENT_W-1:0] second_next;
+      reg [EVENT_W-1:0] out_record;
+      reg               out_valid;
+      reg               lost;
 
       always @* begin
         use_valid = use_event && use_bank == b;
@@ -318,7 +320,7 @@ module syw_slot_bank #(
         out_valid = 1'b1;
         out_record = use_record;
         if (!use_valid) begin
-          out_valid = first_valid_reg || read_valid;
+          out_valid  = first_valid_reg || read_valid;
           out_record = first_valid_reg ? first_reg : read_record;
           if (first_valid_reg) begin
             first_valid_next = second_valid_reg || read_valid;
@@ -431,9 +433,9 @@ module syw_slot_bank #(
   always @(posedge clk) begin
     if (!rst_n) begin
       scrub_state_reg <= SCRUB_IDLE;
-      scrub_word_reg <= {SLOT_W + 2{1'b0}};
-      scrub_wrap_reg <= 1'b0;
-      scrub_code_reg <= {BANK_W{1'b0}};
+      scrub_word_reg  <= {SLOT_W + 2{1'b0}};
+      scrub_wrap_reg  <= 1'b0;
+      scrub_code_reg  <= {BANK_W{1'b0}};
     end else begin
       scrub_wrap_reg <= scrub_done && &scrub_word_reg;
       if (scrub_done) begin
@@ -452,7 +454,7 @@ module syw_slot_bank #(
         end
         SCRUB_DECODE: begin
           scrub_state_reg <= scrub_done ? SCRUB_IDLE : SCRUB_WRITE;
-          scrub_code_reg <= {repair_proto_code, repair_mask_code};
+          scrub_code_reg  <= {repair_proto_code, repair_mask_code};
         end
         default: begin
           if (scrub_done) begin

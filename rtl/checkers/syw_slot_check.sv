@@ -145,17 +145,20 @@ module syw_slot_check #(
   a_scrub_step_busy :
   assert property (@(posedge clk) disable iff (!rst_n) scrub_step |=> scrub_busy);
   a_scrub_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    scrub_wrap |-> !scrub_busy && past1 && $past(scrub_busy) && $past(scrub_word) == 8'hFF);
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_wrap |-> !scrub_busy && past1 && $past(
+      scrub_busy
+  ) && $past(
+      scrub_word
+  ) == 8'hFF);
   a_scrub_read_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     scrub_read |-> !prefetch_read && !ram_wen && !sch_write);
 
   // no write-back over a later window write of the same word
-  logic       scrub_open;
+  logic scrub_open;
   logic [7:0] scrub_read_word;
-  logic       scrub_overwritten;
-  wire        scrub_field = scrub_read_word[0];
+  logic scrub_overwritten;
+  wire scrub_field = scrub_read_word[0];
   wire        window_hits = sch_write && sch_ready && sch_row == scrub_read_word[6:1] &&
       !active_bank == scrub_read_word[7] &&
       (scrub_field ? |sch_wmask[ROW_W-1:ROW_W-3] : |sch_wmask[ROW_W-4:0]);
@@ -180,7 +183,8 @@ module syw_slot_check #(
   // one event per bank per cycle, none lost
   for (genvar b = 0; b < 2; b++) begin : g_bank
     a_event_kind :
-    assert property (@(posedge clk) disable iff (!rst_n) !(ecc_corrected[b] && ecc_uncorrectable[b]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(ecc_corrected[b] && ecc_uncorrectable[b]));
     a_event_kept :
     assert property (@(posedge clk) disable iff (!rst_n) !event_lost[b]);
     a_use_at_start :
@@ -250,6 +254,8 @@ bind syw_slot syw_slot_check #(
     .ecc_row(ecc_row),
     .ecc_found(ecc_found),
     .event_lost({u_bank.g_event[1].lost, u_bank.g_event[0].lost}),
-    .event_delayed({u_bank.g_event[1].first_valid_reg && !u_bank.g_event[1].use_valid,
-                    u_bank.g_event[0].first_valid_reg && !u_bank.g_event[0].use_valid})
+    .event_delayed({
+      u_bank.g_event[1].first_valid_reg && !u_bank.g_event[1].use_valid,
+      u_bank.g_event[0].first_valid_reg && !u_bank.g_event[0].use_valid
+    })
 );
