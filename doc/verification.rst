@@ -104,7 +104,8 @@ others find up to date.
        closing, synced, events, D_TS and watchdog flags
    * - ``dv/units/slot/test_slot_ecc.py``
      - protected schedule banks against an independent SECDED computation
-       (4 and 24 links): sweep with rows read as zero and the timeline
+       (4 and 24 links): stored code words bit for bit, sweep with rows
+       read as zero and the timeline
        running through it, window reads and writes of both fields,
        injection of single and double errors in each field of both banks
        and of bits outside the word, row uses that correct or close a slot,

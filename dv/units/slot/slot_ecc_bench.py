@@ -390,6 +390,27 @@ async def timeline_during_sweep(dut):
 
 
 @cocotb.test()
+async def code_words_as_specified(dut):
+    """Stored words bit for bit: per bank the mask code word, then the
+    protocol code word above it, bank 1 in the upper half of the RAM word."""
+    b = Bench(dut)
+    await b.start()
+    storage = dut.u_bank.u_ram.g_model.storage_reg
+    mask_w, proto_w = (code_width(w) for w in b.tables.width)
+    bank_w = mask_w + proto_w
+    for row, (mask, proto) in enumerate([(1, 0), (0x15, 5), ((1 << (b.n + 1)) - 1, 7), (0, 2)]):
+        await b.write(row, MASK, mask)
+        await b.write(row, PROTO, proto)
+        await b.goto(b.cycle() + 1)
+        word = int(storage[row].value)
+        bank1 = word >> bank_w
+        assert word & ((1 << bank_w) - 1) == 0, f"row {row}: bank 0 not zero"
+        assert bank1 & ((1 << mask_w) - 1) == encode(mask, b.n + 1), f"row {row}: mask code word"
+        assert bank1 >> mask_w == encode(proto, 3), f"row {row}: protocol code word"
+    assert b.events == []
+
+
+@cocotb.test()
 async def injection_in_both_fields_and_banks(dut):
     b = Bench(dut)
     await b.start()
