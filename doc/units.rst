@@ -337,7 +337,8 @@ rows 0 to 63, the allowed mask before the protocol field of each row, then
 bank 1. The read is made in the first cycle after ``scrub_step`` with no
 window read or write, no row fetch and no RAM write, and the word is decoded
 in the next cycle. A corrected word is written back, under the RAM's bit mask,
-in a later cycle without a window write. The write-back is dropped when a
+in a later cycle without a window read or write, because the register-file
+macro does not define a read of the word written in the same cycle. The write-back is dropped when a
 window write to the same field of the same row and bank comes after the scrub
 read, because that write carries its own check bits. An uncorrectable word
 is reported and left alone. ``scrub_busy`` is high from the cycle after

@@ -127,7 +127,7 @@ module syw_slot_bank #(
   wire                 scrub_hit = window_write && sch_row == scrub_row && shadow == scrub_bank &&
       (scrub_field ? write_proto_field : write_mask_field);
   wire scrub_repair;
-  wire scrub_write = scrub_state_reg == SCRUB_WRITE && !window_write;
+  wire scrub_write = scrub_state_reg == SCRUB_WRITE && !window_write && !window_read;
 
   // write port: sweep, window write, scrub write-back
   wire ram_wen = !ready_reg || window_write || scrub_write;
