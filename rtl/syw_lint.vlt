@@ -9,6 +9,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'ln_pkt_end'*"
 // slot_start is published for the checkers and the testbench
 lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'slot_start'*"
 
+// RAM accesses and dropped write-backs of the routing table are read by the
+// route checker only
+lint_off -rule UNUSEDSIGNAL -file "*/syw_route.v" -match "*'copy_ram_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_route.v" -match "*'scrub_dropped'*"
+
 // the local node instance of syw_port_in ties off its link and guard inputs
 lint_off -rule UNUSEDSIGNAL -file "*/syw_port_in.v" -match "*'link_running'*"
 lint_off -rule UNUSEDSIGNAL -file "*/syw_port_in.v" -match "*'link_error'*"
