@@ -15,9 +15,10 @@ EOP = 0x100
 EEP = 0x101
 SLOTS = 3
 SOURCE = [0, 1, N_LINKS]  # route source index of each test slot
-EV_ADDR, EV_UNMAPPED, EV_DENIED, EV_NO_MEMBER, EV_TIMEOUT, EV_WINDOW, EV_EEP = range(7)
-EV_NAMES = ["address", "unmapped", "denied", "no member", "timeout", "window", "eep"]
-LK_OK, LK_UNMAPPED, LK_DENIED, LK_NO_MEMBER = range(4)
+EV_ADDR, EV_UNMAPPED, EV_DENIED, EV_NO_MEMBER, EV_TIMEOUT, EV_WINDOW, EV_EEP, EV_TABLE = range(8)
+EV_NAMES = ["address", "unmapped", "denied", "no member", "timeout", "window", "eep", "table"]
+EV_W = len(EV_NAMES)
+LK_OK, LK_UNMAPPED, LK_DENIED, LK_NO_MEMBER, LK_TABLE = range(5)
 VERDICT_PASS = 0
 
 
@@ -133,6 +134,12 @@ class Env:
         dut.tbl_write.value = 0
         dut.tbl_addr.value = 0
         dut.tbl_wdata.value = 0
+        dut.scrub_step.value = 0
+        dut.inj_arm.value = 0
+        dut.inj_double.value = 0
+        dut.inj_copy.value = 0
+        dut.inj_bit_a.value = 0
+        dut.inj_bit_b.value = 0
         for _ in range(cycles):
             await FallingEdge(dut.clk)
         self.last_request = [False] * SLOTS
@@ -143,6 +150,8 @@ class Env:
             # links come up after the first cycle out of reset
             await self.step()
             self.link_running = [1, 1, 1]
+        while not int(dut.tbl_ready.value):
+            await self.step()
 
     def _drive_static(self):
         dut = self.dut
@@ -263,8 +272,8 @@ class Env:
                 if self.first_request[slot] is None:
                     self.first_request[slot] = self.cycle
             self.last_request[slot] = requesting
-            for bit in range(7):
-                if (evt >> (7 * slot + bit)) & 1:
+            for bit in range(EV_W):
+                if (evt >> (EV_W * slot + bit)) & 1:
                     self.events.append((self.cycle, slot, bit))
         self.request_mask = [field(req_mask, s, N_PORTS) for s in range(SLOTS)]
         self.request_multi = [bool((req_multi >> s) & 1) for s in range(SLOTS)]
@@ -289,7 +298,7 @@ class Env:
         raise AssertionError("traffic did not drain")
 
     def event_counts(self, slot):
-        counts = [0] * 7
+        counts = [0] * EV_W
         for _, event_slot, bit in self.events:
             if event_slot == slot:
                 counts[bit] += 1

@@ -12,6 +12,7 @@ from port_env import (
     EV_NO_MEMBER,
     EV_TIMEOUT,
     EV_UNMAPPED,
+    EV_W,
     EV_WINDOW,
     N_PORTS,
     SLOTS,
@@ -26,7 +27,7 @@ ALL = (1 << N_PORTS) - 1
 def check_delivery(env, slot, sent):
     """Compare what left the port with the outcome of each sent packet."""
     expected_packets = []
-    expected_events = [0] * 7
+    expected_events = [0] * EV_W
     for chars in sent:
         outcome = env.expect(slot, chars[0])
         if outcome[0] == "spill":
@@ -331,7 +332,7 @@ async def reset_discard(dut):
     await env.run_until_idle()
     assert [p["chars"] for p in env.packets[0]] == [[1, EOP]]
     assert env.packets[1] == [], "a packet starting on a running link after reset is discarded"
-    assert all(c == [0] * 7 for c in (env.event_counts(0), env.event_counts(1)))
+    assert all(c == [0] * EV_W for c in (env.event_counts(0), env.event_counts(1)))
 
     # a stopped link clears the discard
     env2 = Env(dut, seed=13)

@@ -51,7 +51,23 @@ module syw_port_route_tb #(
     input  wire [`SYW_ADDR_W-1:0] tbl_addr,
     input  wire [    N_LINKS+4:0] tbl_wdata,
     output wire [    N_LINKS+4:0] tbl_rdata,
-    output wire                   tbl_ack
+    output wire                   tbl_ack,
+    output wire                   tbl_err,
+    output wire                   tbl_ready,
+
+    input  wire                          scrub_step,
+    output wire                          scrub_busy,
+    output wire                          scrub_wrap,
+    input  wire                          inj_arm,
+    input  wire                          inj_double,
+    input  wire [                   1:0] inj_copy,
+    input  wire [    `SYW_ECC_BIT_W-1:0] inj_bit_a,
+    input  wire [    `SYW_ECC_BIT_W-1:0] inj_bit_b,
+    output wire                          inj_taken,
+    output wire [                   3:0] ecc_corrected,
+    output wire [                   3:0] ecc_uncorrectable,
+    output wire [     4*`SYW_ADDR_W-1:0] ecc_index,
+    output wire [4*`SYW_ECC_FOUND_W-1:0] ecc_found
 );
 
   localparam N_PORTS = N_LINKS + 2;
@@ -143,7 +159,22 @@ module syw_port_route_tb #(
       .tbl_addr(tbl_addr),
       .tbl_wdata(tbl_wdata),
       .tbl_rdata(tbl_rdata),
-      .tbl_ack(tbl_ack)
+      .tbl_ack(tbl_ack),
+      .tbl_err(tbl_err),
+      .tbl_ready(tbl_ready),
+      .scrub_step(scrub_step),
+      .scrub_busy(scrub_busy),
+      .scrub_wrap(scrub_wrap),
+      .inj_arm(inj_arm),
+      .inj_double(inj_double),
+      .inj_copy(inj_copy),
+      .inj_bit_a(inj_bit_a),
+      .inj_bit_b(inj_bit_b),
+      .inj_taken(inj_taken),
+      .ecc_corrected(ecc_corrected),
+      .ecc_uncorrectable(ecc_uncorrectable),
+      .ecc_index(ecc_index),
+      .ecc_found(ecc_found)
   );
 
 endmodule

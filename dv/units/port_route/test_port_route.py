@@ -7,7 +7,9 @@ sys.path.insert(0, str(HERE.parents[1]))
 from sywrun import RTL, run  # noqa: E402
 
 CHECKERS = [RTL / "checkers" / name for name in ("syw_fifo_check.sv", "syw_port_in_check.sv", "syw_route_check.sv")]
-PRIMITIVES = [RTL / name for name in ("syw_fifo.v", "syw_rr_arb.v", "syw_ram_1rw.v", "syw_ram_1r1w.v")]
+PRIMITIVES = [
+    RTL / name for name in ("syw_fifo.v", "syw_rr_arb.v", "syw_ram_1rw.v", "syw_ram_1r1w.v", "syw_ecc_enc.v", "syw_ecc_dec.v")
+]
 
 
 def test_port_in():
@@ -31,14 +33,25 @@ def test_route():
     )
 
 
+def test_route_small():
+    run(
+        name="port_route_route_n4",
+        toplevel="syw_route",
+        sources=PRIMITIVES + [RTL / "syw_route.v", *CHECKERS],
+        test_module="route_tests",
+        test_dir=HERE,
+        parameters={"N_LINKS": 4},
+    )
+
+
 RAM_CASES = [
     # name, module, words, width, address bits, asap7 mapping, expected tiling
-    ("route_copy", "syw_ram_1rw", 224, 28, 8, True, "1x1"),
+    ("route_copy", "syw_ram_1rw", 224, 36, 8, True, "2x1"),
     ("cell_data", "syw_ram_1rw", 2048, 256, 11, True, "8x1"),
     ("staging", "syw_ram_1r1w", 1024, 64, 10, True, "8x1"),
     ("rx_fifo", "syw_ram_1r1w", 64, 74, 6, True, "1x2"),
     ("descriptors", "syw_ram_1r1w", 1024, 24, 10, True, "8x1"),
-    ("route_copy_model", "syw_ram_1rw", 224, 28, 8, False, "model"),
+    ("route_copy_model", "syw_ram_1rw", 224, 36, 8, False, "model"),
     ("staging_model", "syw_ram_1r1w", 1024, 64, 10, False, "model"),
     ("small_asap7", "syw_ram_1r1w", 64, 64, 6, True, "model"),
 ]
