@@ -28,8 +28,9 @@ ports is in the interface specification.
    * - ``syw_route``
      - ``N_LINKS``
      - 1
-     - routing table in up to four RAM copies, lookup arbitration, allowed
-       masks, group-adaptive member filter
+     - routing table in up to four coded RAM copies, lookup arbitration,
+       allowed masks, group-adaptive member filter, sweep, scrubber, error
+       injection
    * - ``syw_xbar``
      - ``N_LINKS``
      - 1
@@ -85,26 +86,107 @@ Route lookup
 A source raises ``lookup_valid`` with ``lookup_addr`` (32 to 255) and holds
 both until ``lookup_ready`` is high in the same cycle. The response is valid
 in the second cycle after that cycle (``resp_valid`` pulse). ``resp_status``
-is OK, UNMAPPED, DENIED or NO_MEMBER. With OK, ``resp_mask`` is the
+is OK, UNMAPPED, DENIED, NO_MEMBER or TABLE. With OK, ``resp_mask`` is the
 destination set (unicast: one bit; group-adaptive: the running members;
 distribution: the whole entry mask), ``resp_multi`` is the distribution bit
-and ``resp_delete`` the header-deletion bit.
+and ``resp_delete`` the header-deletion bit. With TABLE the entry was read
+with an uncorrectable error and ``resp_mask`` is zero.
 
 Copy 0 serves sources 1 to 8, copy 1 sources 9 to 16, copy 2 sources 17 to
 24 and copy 3 the local node and the tunnel. A copy with no link source is
 left out, so ``N_LINKS`` = 4 has copies 0 and 3 only. Each copy accepts at
 most one lookup a cycle, round-robin among its waiting sources.
 
+Every copy is a one-port RAM of 224 SECDED code words, one per logical
+address. The data of a word is the window's entry (mask, deletion bit,
+distribution bit, valid bit, ``N_LINKS`` + 5 bits), encoded by
+``syw_ecc_enc`` at the write port. The word read for a lookup is decoded by
+``syw_ecc_dec`` in the cycle after the read, in front of the status logic,
+so the response timing is that of an unprotected table. A corrected word is
+used as corrected. An uncorrectable word gives TABLE, which is checked before
+every other status.
+
 The table window is a request held until a one-cycle ``tbl_ack``.
 ``tbl_addr`` carries the logical address (32 to 255), as ``lookup_addr``
-does. A write
-goes to every copy in its ack cycle and takes that cycle from their
-lookups. A read uses copy 3, and ``tbl_rdata`` is valid in the ack cycle.
-Entry data is the mask in bits ``N_LINKS+1:0``, then the deletion bit, the
-distribution bit and the valid bit.
+does. A write goes to every copy in its ack cycle and takes that cycle from
+their lookups. A read uses copy 3 and takes the cycle of its request from
+the lookups of copy 3. ``tbl_rdata`` is the decoded entry, valid in the ack
+cycle, and ``tbl_err`` is high with the ack when the word is uncorrectable
+(``tbl_rdata`` is then zero). Entry data is the mask in bits
+``N_LINKS+1:0``, then the deletion bit, the distribution bit and the valid
+bit.
 
 A source that abandons a lookup keeps it presented until ``lookup_ready`` and
 ignores the response.
+
+Initialization sweep
+~~~~~~~~~~~~~~~~~~~~
+
+After reset every copy writes the all-zero code word into one entry a cycle,
+entries 0 to 223 in cycles 0 to 223 after reset, and ``tbl_ready`` is high
+from cycle 224 until the next reset. Lookups are taken during the sweep
+with the usual ``lookup_ready`` and response timing and answered UNMAPPED
+without a RAM read. Window requests are not acknowledged before
+``tbl_ready``.
+
+Scrubber
+~~~~~~~~
+
+A ``scrub_step`` pulse, allowed only while ``scrub_busy`` is low and
+``tbl_ready`` is high, starts one step. ``scrub_busy`` is high from the next
+cycle until the step has finished. The step reads the word at the scrub
+position in the first cycle in which its copy takes no lookup and the window
+makes no access, and the word is decoded in the next cycle. A corrected word
+is re-encoded and written back in a later such cycle of the same copy. The
+write-back is dropped when a window write to the same entry is made after
+the read, and an uncorrectable word is not written. The position then moves
+on: entries 0 to 223 of copy 0, then copies 1, 2 and 3 where they exist, then
+copy 0 again. ``scrub_wrap`` pulses in the cycle ``scrub_busy`` falls after
+the step that read entry 223 of copy 3.
+
+A lookup takes its copy before the scrubber, so a copy kept busy by lookups
+holds its step back.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+While ``inj_arm`` is high, the next window write stores its code word in copy
+``inj_copy`` with bit ``inj_bit_a`` inverted, and also bit ``inj_bit_b`` if
+``inj_double`` is high. A bit number at or above the code word width inverts
+nothing, and the same bit named twice cancels. The other copies get the
+correct word. ``inj_taken`` pulses in the ack cycle of that write, also when
+copy ``inj_copy`` does not exist.
+
+Error reports
+~~~~~~~~~~~~~
+
+Every decode that finds an error is reported on the ports of its copy *c*
+one cycle after the decode, that is two cycles after the RAM read. At most
+one read of a copy is made a cycle, so a copy reports at most one error a
+cycle. Missing copies report nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``ecc_corrected``
+     - 4
+     - bit *c*: one inverted bit found and corrected
+   * - ``ecc_uncorrectable``
+     - 4
+     - bit *c*: an uncorrectable word found
+   * - ``ecc_index``
+     - 4 x 8
+     - bits 8\ *c* + 7 to 8\ *c*: logical address (32 to 255) of the word
+   * - ``ecc_found``
+     - 4 x 2
+     - bits 2\ *c* + 1 to 2\ *c*: ``SYW_ECC_FOUND_USE`` (lookup),
+       ``_WINDOW`` (window read, copy 3 only) or ``_SCRUB``
+
+The window read of an uncorrectable word raises ``tbl_err`` in its ack
+cycle and reports the error in the cycle after.
 
 Crossbar request and grant
 --------------------------
