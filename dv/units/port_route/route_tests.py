@@ -15,7 +15,7 @@ FOUND_USE, FOUND_WINDOW, FOUND_SCRUB = range(3)
 CLEAN, CORRECTED, UNCORRECTABLE = "clean", "corrected", "uncorrectable"
 
 
-# SECDED code of the table protection rules, written from the specification
+# SECDED code model
 
 def hamming_bits(k):
     r = 1
