@@ -28,8 +28,9 @@ ports is in the interface specification.
    * - ``syw_route``
      - ``N_LINKS``
      - 1
-     - routing table in up to four RAM copies, lookup arbitration, allowed
-       masks, group-adaptive member filter
+     - routing table in up to four coded RAM copies, lookup arbitration,
+       allowed masks, group-adaptive member filter, sweep, scrubber, error
+       injection
    * - ``syw_xbar``
      - ``N_LINKS``
      - 1
@@ -43,7 +44,7 @@ ports is in the interface specification.
      - ``N_LINKS``
      - 1
      - slot timer, corrections, relevancy window, watchdogs, divider,
-       schedule banks
+       schedule banks with their SECDED code, sweep and scrubber
    * - ``syw_lnode``
      - ``N_LINKS``
      - 1
@@ -85,26 +86,107 @@ Route lookup
 A source raises ``lookup_valid`` with ``lookup_addr`` (32 to 255) and holds
 both until ``lookup_ready`` is high in the same cycle. The response is valid
 in the second cycle after that cycle (``resp_valid`` pulse). ``resp_status``
-is OK, UNMAPPED, DENIED or NO_MEMBER. With OK, ``resp_mask`` is the
+is OK, UNMAPPED, DENIED, NO_MEMBER or TABLE. With OK, ``resp_mask`` is the
 destination set (unicast: one bit; group-adaptive: the running members;
 distribution: the whole entry mask), ``resp_multi`` is the distribution bit
-and ``resp_delete`` the header-deletion bit.
+and ``resp_delete`` the header-deletion bit. With TABLE the entry was read
+with an uncorrectable error and ``resp_mask`` is zero.
 
 Copy 0 serves sources 1 to 8, copy 1 sources 9 to 16, copy 2 sources 17 to
 24 and copy 3 the local node and the tunnel. A copy with no link source is
 left out, so ``N_LINKS`` = 4 has copies 0 and 3 only. Each copy accepts at
 most one lookup a cycle, round-robin among its waiting sources.
 
+Every copy is a one-port RAM of 224 SECDED code words, one per logical
+address. The data of a word is the window's entry (mask, deletion bit,
+distribution bit, valid bit, ``N_LINKS`` + 5 bits), encoded by
+``syw_ecc_enc`` at the write port. The word read for a lookup is decoded by
+``syw_ecc_dec`` in the cycle after the read, in front of the status logic,
+so the response timing is that of an unprotected table. A corrected word is
+used as corrected. An uncorrectable word gives TABLE, which is checked before
+every other status.
+
 The table window is a request held until a one-cycle ``tbl_ack``.
 ``tbl_addr`` carries the logical address (32 to 255), as ``lookup_addr``
-does. A write
-goes to every copy in its ack cycle and takes that cycle from their
-lookups. A read uses copy 3, and ``tbl_rdata`` is valid in the ack cycle.
-Entry data is the mask in bits ``N_LINKS+1:0``, then the deletion bit, the
-distribution bit and the valid bit.
+does. A write goes to every copy in its ack cycle and takes that cycle from
+their lookups. A read uses copy 3 and takes the cycle of its request from
+the lookups of copy 3. ``tbl_rdata`` is the decoded entry, valid in the ack
+cycle, and ``tbl_err`` is high with the ack when the word is uncorrectable
+(``tbl_rdata`` is then zero). Entry data is the mask in bits
+``N_LINKS+1:0``, then the deletion bit, the distribution bit and the valid
+bit.
 
 A source that abandons a lookup keeps it presented until ``lookup_ready`` and
 ignores the response.
+
+Initialization sweep
+~~~~~~~~~~~~~~~~~~~~
+
+After reset every copy writes the all-zero code word into one entry a cycle,
+entries 0 to 223 in cycles 0 to 223 after reset, and ``tbl_ready`` is high
+from cycle 224 until the next reset. Lookups are taken during the sweep
+with the usual ``lookup_ready`` and response timing and answered UNMAPPED
+without a RAM read. Window requests are not acknowledged before
+``tbl_ready``.
+
+Scrubber
+~~~~~~~~
+
+A ``scrub_step`` pulse, allowed only while ``scrub_busy`` is low and
+``tbl_ready`` is high, starts one step. ``scrub_busy`` is high from the next
+cycle until the step has finished. The step reads the word at the scrub
+position in the first cycle in which its copy takes no lookup and the window
+makes no access, and the word is decoded in the next cycle. A corrected word
+is re-encoded and written back in a later such cycle of the same copy. The
+write-back is dropped when a window write to the same entry is made after
+the read, and an uncorrectable word is not written. The position then moves
+on: entries 0 to 223 of copy 0, then copies 1, 2 and 3 where they exist, then
+copy 0 again. ``scrub_wrap`` pulses in the cycle ``scrub_busy`` falls after
+the step that read entry 223 of copy 3.
+
+A lookup takes its copy before the scrubber, so a copy kept busy by lookups
+holds its step back.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+While ``inj_arm`` is high, the next window write stores its code word in copy
+``inj_copy`` with bit ``inj_bit_a`` inverted, and also bit ``inj_bit_b`` if
+``inj_double`` is high. A bit number at or above the code word width inverts
+nothing, and the same bit named twice cancels. The other copies get the
+correct word. ``inj_taken`` pulses in the ack cycle of that write, also when
+copy ``inj_copy`` does not exist.
+
+Error reports
+~~~~~~~~~~~~~
+
+Every decode that finds an error is reported on the ports of its copy *c*
+one cycle after the decode, that is two cycles after the RAM read. At most
+one read of a copy is made a cycle, so a copy reports at most one error a
+cycle. Missing copies report nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``ecc_corrected``
+     - 4
+     - bit *c*: one inverted bit found and corrected
+   * - ``ecc_uncorrectable``
+     - 4
+     - bit *c*: an uncorrectable word found
+   * - ``ecc_index``
+     - 4 x 8
+     - bits 8\ *c* + 7 to 8\ *c*: logical address (32 to 255) of the word
+   * - ``ecc_found``
+     - 4 x 2
+     - bits 2\ *c* + 1 to 2\ *c*: ``SYW_ECC_FOUND_USE`` (lookup),
+       ``_WINDOW`` (window read, copy 3 only) or ``_SCRUB``
+
+The window read of an uncorrectable word raises ``tbl_err`` in its ack
+cycle and reports the error in the cycle after.
 
 Crossbar request and grant
 --------------------------
@@ -227,21 +309,136 @@ Configuration windows
 ---------------------
 
 ``sch_read``, ``sch_write`` and ``pid_write`` are one-cycle pulses.
-``sch_rdata`` shows the shadow row ``sch_row`` named by ``sch_read`` in the
-following cycle, from the bank that was the shadow bank at the read.
-``sch_write`` writes the bits of ``sch_wdata`` under ``sch_wmask`` into the
-shadow row ``sch_row``, so a field write leaves the other field as it is.
-``pid_rdata`` shows the map entry ``pid_addr`` in the same cycle. ``swap_req``
-and ``cfg_dts_write`` are one-cycle pulses.
+``sch_rdata`` shows the decoded shadow row ``sch_row`` named by ``sch_read``
+in the following cycle, from the bank that was the shadow bank at the read.
+``sch_wmask`` names the fields of an access: a field is taken when any of its
+bits is set. A write stores the whole field from ``sch_wdata`` and leaves the
+other field as it is. On a read, ``sch_err`` in the following cycle is high
+when a field named by ``sch_wmask`` is uncorrectable, and that field of
+``sch_rdata`` is then zero. The csr names exactly one field, and a read with
+both fields named reports as a row use does. ``pid_rdata`` shows the map entry
+``pid_addr`` in the same cycle. ``swap_req`` and ``cfg_dts_write`` are
+one-cycle pulses.
+
+Schedule banks
+--------------
 
 Both schedule banks share one register file of 64 words, a word holding a
-row of each bank. Row 0 of both banks and the row after the current slot are
-held in registers, so an epoch start in any cycle, forced by a time-code or
-not, and a swap find their row at once. The row after the current slot is
-read again whenever the slot changes, in a cycle without a window access,
-and lands within four cycles, long before the next slot start. A write to
-a held row updates the register as well. A valid bit per row and bank makes a
-row that has not been written since reset read as zero.
+row of each bank with bank 1 in the upper half. A bank's row is two SECDED
+code words, the allowed mask (``N_LINKS`` + 1 data bits) in the lower part and
+the protocol field (stream and valid, 3 data bits) above it. A word is 76 bits
+at 24 links, which ``syw_ram_1r1w`` places in two ``fakeregfile_64x64``
+macros, and 32 bits at four links, which it builds from flops.
+
+Row 0 of both banks, the row after the current slot and the current row are
+held in registers as code words. They are decoded where the row enters the
+timeline, ahead of the first publication register, so the publication delay
+is unchanged and an epoch start in any cycle, forced by a time-code or not,
+and a swap find their row at once. A row with an uncorrectable field is used
+as zero, so the slot allows no port and no protocol. The row after the
+current slot is read again whenever the slot changes, in a cycle without a
+window access or a RAM write, and lands within four cycles, long before the
+next slot start. Every RAM write to a held row (window write, scrub
+write-back or sweep) updates the register as well.
+
+After reset the unit sweeps the table, writing the zero code word to both
+banks of one row a cycle, rows 0 to 63 in the 64 cycles that follow reset.
+``sch_ready`` rises in the cycle after the last sweep write and stays high
+until reset. Row fetches start after the sweep. The unit assumes that the
+csr holds window accesses off until ``sch_ready``, and a window read or write
+made before it is ignored, with no data, error or event.
+
+An armed error (``inj_arm``) is stored by the window write made with it, in
+every field that write names: the code word has bit ``inj_bit_a`` flipped,
+and ``inj_bit_b`` as well with ``inj_double``. A bit number outside the code
+word flips nothing, and ``inj_taken`` is high in the cycle of that write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Function
+   * - ``sch_err``
+     - out
+     - 1
+     - the field read is uncorrectable, with ``sch_rdata``
+   * - ``sch_ready``
+     - out
+     - 1
+     - initialization sweep done
+   * - ``active_bank``
+     - out
+     - 1
+     - physical bank now active (0 after reset)
+   * - ``scrub_step``
+     - in
+     - 1
+     - start one scrub step, only while ``scrub_busy`` is low and
+       ``sch_ready`` high
+   * - ``scrub_busy``
+     - out
+     - 1
+     - a scrub step is under way
+   * - ``scrub_wrap``
+     - out
+     - 1
+     - the step that read bank 1 row 63 protocol field has ended
+   * - ``inj_arm``, ``inj_double``
+     - in
+     - 1 each
+     - error armed for the next window write, second bit flipped
+   * - ``inj_bit_a``, ``inj_bit_b``
+     - in
+     - ``SYW_ECC_BIT_W`` each
+     - code-word bits to flip
+   * - ``inj_taken``
+     - out
+     - 1
+     - the armed error was stored
+   * - ``ecc_corrected``, ``ecc_uncorrectable``
+     - out
+     - 2 each
+     - bit *b*: an error found in bank *b*
+   * - ``ecc_row``
+     - out
+     - 2 x 6
+     - row of the error, per bank
+   * - ``ecc_field``
+     - out
+     - 2
+     - per bank: 0 allowed mask, 1 protocol field
+   * - ``ecc_found``
+     - out
+     - 2 x ``SYW_ECC_FOUND_W``
+     - per bank: row use, window read or scrubber
+
+A scrub step reads one code word. The words are taken in the order bank 0
+rows 0 to 63, the allowed mask before the protocol field of each row, then
+bank 1. The read is made in the first cycle after ``scrub_step`` with no
+window read or write, no row fetch and no RAM write, and the word is decoded
+in the next cycle. A corrected word is written back, under the RAM's bit mask,
+in a later cycle without a window read or write, because the register-file
+macro does not define a read of the word written in the same cycle. The write-back is dropped when a
+window write to the same field of the same row and bank comes after the scrub
+read, because that write carries its own check bits. An uncorrectable word
+is reported and left alone. ``scrub_busy`` is high from the cycle after
+``scrub_step`` until the cycle after the decode, write-back or drop that ends
+the step, and ``scrub_wrap`` pulses in the cycle it falls after the last word.
+
+Each bank reports at most one error event a cycle. A row use at an internal
+slot or epoch start decodes both fields and reports one event on the bank
+the row came from, uncorrectable when either field is, with the first field
+of the reported kind (the mask before the protocol field). Row-use events
+are reported in the cycle of the start. A window read reports in the cycle
+of ``sch_rdata`` and a scrub read in its decode cycle. When such an event
+meets a row use on the same bank it waits in a queue of two per bank and is
+reported in the next cycle without a row use. The queue would overflow only
+with RAM reads in three consecutive cycles. Scrub reads are at least three
+cycles apart, one per step, and the unit assumes the same of window reads,
+which the csr makes one per APB access. The checker asserts that no event is
+lost.
 
 Counters are kept in pairs in a two-port RAM, with a narrow pre-counter per
 counter in flops. Every cycle one word is read, its two pre-counters are

@@ -9,6 +9,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'ln_pkt_end'*"
 // slot_start is published for the checkers and the testbench
 lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'slot_start'*"
 
+// RAM accesses and dropped write-backs of the routing table are read by the
+// route checker only
+lint_off -rule UNUSEDSIGNAL -file "*/syw_route.v" -match "*'copy_ram_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_route.v" -match "*'scrub_dropped'*"
+
 // the local node instance of syw_port_in ties off its link and guard inputs
 lint_off -rule UNUSEDSIGNAL -file "*/syw_port_in.v" -match "*'link_running'*"
 lint_off -rule UNUSEDSIGNAL -file "*/syw_port_in.v" -match "*'link_error'*"
@@ -47,6 +52,9 @@ lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'request_wide'*"
 
 // pre-counter carries are read by the csr checker only
 lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_count.v" -match "*'pending_wrap'*"
+
+// a lost schedule error event is read by the slot checker only
+lint_off -rule UNUSEDSIGNAL -file "*/syw_slot_bank.v" -match "*'lost'*"
 
 // tunnel lanes of stopped outputs wait for their head-of-line timeout, so
 // the output running status is not read
