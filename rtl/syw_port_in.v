@@ -333,6 +333,7 @@ module syw_port_in #(
             `SYW_LK_OK: state_next = ST_REQUEST;
             `SYW_LK_UNMAPPED: evt_next[`SYW_EV_IN_SPILL_UNMAPPED] = 1'b1;
             `SYW_LK_DENIED: evt_next[`SYW_EV_IN_SPILL_DENIED] = 1'b1;
+            `SYW_LK_TABLE: evt_next[`SYW_EV_IN_SPILL_TABLE] = 1'b1;
             default: evt_next[`SYW_EV_IN_SPILL_NO_MEMBER] = 1'b1;
           endcase
           if (resp_status != `SYW_LK_OK) begin

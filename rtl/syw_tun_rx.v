@@ -75,6 +75,7 @@ module syw_tun_rx #(
   wire                         item_ready;
   wire                         route_valid;
   wire                         route_spill;
+  wire                         route_table;
   wire [                  4:0] route_queue;
   wire                         route_delete;
   wire                         route_multi;
@@ -120,7 +121,7 @@ module syw_tun_rx #(
   wire                         frame_rollback;
   wire                         tc_write;
   wire [                  7:0] tc_code;
-  wire [                  5:0] pend_inc;
+  wire [                  6:0] pend_inc;
   wire                         ctx_we;
   wire [                  4:0] ctx_widx;
   wire [                  1:0] ctx_wstate;
@@ -151,6 +152,7 @@ module syw_tun_rx #(
   wire                         ev_no_cell;
   wire                         ev_eep_end;
   wire                         ev_spill;
+  wire                         ev_spill_table;
 
   syw_tun_rx_parse #(
       .N_LINKS(N_LINKS)
@@ -182,6 +184,7 @@ module syw_tun_rx #(
       .m_item_ready(item_ready),
       .m_route_valid(route_valid),
       .m_route_spill(route_spill),
+      .m_route_table(route_table),
       .m_route_queue(route_queue),
       .m_route_delete(route_delete),
       .m_route_multi(route_multi),
@@ -202,6 +205,7 @@ module syw_tun_rx #(
       .s_item_ready(item_ready),
       .s_route_valid(route_valid),
       .s_route_spill(route_spill),
+      .s_route_table(route_table),
       .s_route_queue(route_queue),
       .s_route_delete(route_delete),
       .s_route_multi(route_multi),
@@ -311,7 +315,8 @@ module syw_tun_rx #(
       .ev_queue_drop(ev_queue_drop),
       .ev_no_cell(ev_no_cell),
       .ev_eep_end(ev_eep_end),
-      .ev_spill(ev_spill)
+      .ev_spill(ev_spill),
+      .ev_spill_table(ev_spill_table)
   );
 
   syw_tun_rx_cells #(
@@ -531,5 +536,6 @@ module syw_tun_rx #(
   assign evt[`SYW_EV_RX_EEP_END] = ev_eep_end;
   assign evt[`SYW_EV_RX_SPILL] = ev_spill;
   assign evt[`SYW_EV_RX_TIMEOUT] = timeout_event;
+  assign evt[`SYW_EV_RX_SPILL_TABLE] = ev_spill_table;
 
 endmodule

@@ -37,6 +37,7 @@ module syw_tun_rx_parse #(
     // routes of logical addresses, in order of the lookups
     output wire               m_route_valid,
     output wire               m_route_spill,
+    output wire               m_route_table,
     output wire [        4:0] m_route_queue,
     output wire               m_route_delete,
     output wire               m_route_multi,
@@ -55,7 +56,7 @@ module syw_tun_rx_parse #(
   localparam [2:0] ITEM_RESTART = 3'd6;
 
   localparam N_PORTS = N_LINKS + 2;
-  localparam ROUTE_W = 1 + 5 + 1 + 1 + N_PORTS;
+  localparam ROUTE_W = 1 + 1 + 5 + 1 + 1 + N_PORTS;
   localparam BEAT_W = 1 + 1 + `SYW_MAC_KEEP_W + `SYW_MAC_DATA_W;
   localparam ITEM_W = 3 + 32;
 
@@ -302,12 +303,13 @@ module syw_tun_rx_parse #(
     end
   end
   wire       resp_spill = (resp_status != `SYW_LK_OK) || (resp_mask == {N_PORTS{1'b0}}) || resp_mask[N_PORTS-1];
+  wire       resp_table = resp_status == `SYW_LK_TABLE;
   wire [4:0] resp_queue = (resp_multi || resp_others != {N_PORTS{1'b0}}) ? N_PORTS[4:0] : resp_port;
 
   // head entry, held like the item queue's
   reg [ROUTE_W-1:0] route_head_reg;
   wire [1:0] route_rd_after = route_rd_reg + 2'd1;
-  wire [ROUTE_W-1:0] route_pushed = {resp_spill, resp_queue, resp_delete, resp_multi, resp_mask};
+  wire [ROUTE_W-1:0] route_pushed = {resp_table, resp_spill, resp_queue, resp_delete, resp_multi, resp_mask};
   wire [ROUTE_W-1:0] route_head_keep =
       (resp_valid && route_wr_reg == route_rd_reg) ? route_pushed : route_head_reg;
   wire [ROUTE_W-1:0] route_head_advance =
@@ -316,7 +318,7 @@ module syw_tun_rx_parse #(
       (resp_valid && route_wr_reg == 2'd0) ? route_pushed : route_reg[0];
 
   assign m_route_valid = route_count_reg != 3'd0;
-  assign {m_route_spill, m_route_queue, m_route_delete, m_route_multi, m_route_mask} = route_head_reg;
+  assign {m_route_table, m_route_spill, m_route_queue, m_route_delete, m_route_multi, m_route_mask} = route_head_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin

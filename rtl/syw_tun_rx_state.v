@@ -16,7 +16,7 @@ module syw_tun_rx_state #(
     input wire        frame_rollback,
     input wire        tc_write,
     input wire [ 7:0] tc_code,
-    input wire [ 5:0] pend_inc,
+    input wire [ 6:0] pend_inc,
 
     // single-entry updates from the writer
     input wire                       ctx_we,
@@ -71,7 +71,8 @@ module syw_tun_rx_state #(
     output wire ev_queue_drop,
     output wire ev_no_cell,
     output wire ev_eep_end,
-    output wire ev_spill
+    output wire ev_spill,
+    output wire ev_spill_table
 );
 
   localparam N_SRC = N_LINKS + 1;
@@ -88,13 +89,14 @@ module syw_tun_rx_state #(
 
   localparam EV_PEND_W = 8;
   localparam EV_OUT_W = 12;
-  localparam N_EV = 6;
+  localparam N_EV = 7;
   localparam EV_GAP = 0;
   localparam EV_ORPHAN = 1;
   localparam EV_QDROP = 2;
   localparam EV_NOCELL = 3;
   localparam EV_EEP = 4;
   localparam EV_SPILL = 5;
+  localparam EV_SPILL_TABLE = 6;
 
   // contexts and queues, working and committed
   reg [1:0] ctx_state_w_reg[0:N_SRC-1];
@@ -174,6 +176,7 @@ module syw_tun_rx_state #(
   assign ev_no_cell = ev_out[EV_NOCELL];
   assign ev_eep_end = ev_out[EV_EEP];
   assign ev_spill = ev_out[EV_SPILL];
+  assign ev_spill_table = ev_out[EV_SPILL_TABLE];
 
   genvar gi;
   generate

@@ -14,6 +14,7 @@ module syw_tun_rx_write #(
 
     input  wire               s_route_valid,
     input  wire               s_route_spill,
+    input  wire               s_route_table,
     input  wire [        4:0] s_route_queue,
     input  wire               s_route_delete,
     input  wire               s_route_multi,
@@ -49,7 +50,7 @@ module syw_tun_rx_write #(
     output reg         frame_rollback,
     output reg         tc_write,
     output wire [ 7:0] tc_code,
-    output reg  [ 5:0] pend_inc,
+    output reg  [ 6:0] pend_inc,
 
     output reg                       ctx_we,
     output reg [                4:0] ctx_widx,
@@ -99,12 +100,13 @@ module syw_tun_rx_write #(
   localparam [1:0] REC_STORE = 2'd2;
   localparam [1:0] REC_SKIP = 2'd3;
 
-  localparam N_EV = 6;
+  localparam N_EV = 7;
   localparam EV_ORPHAN = 1;
   localparam EV_QDROP = 2;
   localparam EV_NOCELL = 3;
   localparam EV_EEP = 4;
   localparam EV_SPILL = 5;
+  localparam EV_SPILL_TABLE = 6;
 
   // record in progress
   reg [1:0] rec_mode_reg;
@@ -449,7 +451,9 @@ module syw_tun_rx_write #(
                   route_pop = logical;
                   rec_mode_next = REC_SKIP;
                   if (route_spill || full_route || short_route) begin
-                    if (route_spill) begin
+                    if (route_spill && logical && s_route_table) begin
+                      pend_inc[EV_SPILL_TABLE] = 1'b1;
+                    end else if (route_spill) begin
                       pend_inc[EV_SPILL] = 1'b1;
                     end else if (full_route) begin
                       pend_inc[EV_QDROP] = 1'b1;

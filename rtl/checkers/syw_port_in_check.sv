@@ -101,7 +101,8 @@ module syw_port_in_check #(
 
   // one spill reason at a time
   a_one_spill :
-  assert property (@(posedge clk) disable iff (!checking) $onehot0(evt[`SYW_EV_IN_SPILL_WINDOW:0]));
+  assert property (@(posedge clk) disable iff (!checking)
+      $onehot0({evt[`SYW_EV_IN_SPILL_TABLE], evt[`SYW_EV_IN_SPILL_WINDOW:0]}));
 
 
   // cover points
@@ -117,6 +118,8 @@ module syw_port_in_check #(
   cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_SPILL_TIMEOUT]);
   c_spill_window :
   cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_SPILL_WINDOW]);
+  c_spill_table :
+  cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_SPILL_TABLE]);
   c_link_error_mid_packet :
   cover property (@(posedge clk) disable iff (!checking) HAS_FIFO != 0 && open_packet && link_error);
   c_link_stop_mid_packet :

@@ -311,6 +311,13 @@ module syw_tun_rx_check #(
   cover property (@(posedge clk) disable iff (!rst_n) u_state.frame_rollback && segment_open);
   c_queue_full_drop :
   cover property (@(posedge clk) disable iff (!rst_n) u_state.ev_queue_drop);
+  c_spill_table :
+  cover property (@(posedge clk) disable iff (!rst_n) u_state.ev_spill_table);
+
+  // a table-error spill is never counted as another spill too
+  a_spill_table_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(u_write.pend_inc[6] && u_write.pend_inc[5]));
   c_every_cell_reused :
   cover property (@(posedge clk) disable iff (!rst_n) &cell_reused);
   // properties proved in formal/cells
