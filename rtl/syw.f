@@ -35,5 +35,6 @@ rtl/syw_tun_rx.v
 rtl/syw_csr_global.v
 rtl/syw_csr_port.v
 rtl/syw_csr_count.v
+rtl/syw_csr_ecc.v
 rtl/syw_csr.v
 rtl/syw_top.v

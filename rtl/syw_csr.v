@@ -63,6 +63,8 @@ module syw_csr #(
     output wire [    N_LINKS+4:0] rt_wdata,
     input  wire [    N_LINKS+4:0] rt_rdata,
     input  wire                   rt_ack,
+    input  wire                   rt_err,
+    input  wire                   rt_ready,
 
     // schedule shadow bank window
     output wire                   sch_read,
@@ -71,8 +73,36 @@ module syw_csr #(
     output wire [    N_LINKS+3:0] sch_wdata,
     output wire [    N_LINKS+3:0] sch_wmask,
     input  wire [    N_LINKS+3:0] sch_rdata,
+    input  wire                   sch_err,
+    input  wire                   sch_ready,
     output wire                   swap_req,
     input  wire                   swap_pending,
+    input  wire                   active_bank,
+
+    // table protection
+    output wire                      rt_scrub_step,
+    input  wire                      rt_scrub_busy,
+    input  wire                      rt_scrub_wrap,
+    output wire                      sch_scrub_step,
+    input  wire                      sch_scrub_busy,
+    input  wire                      sch_scrub_wrap,
+    output wire                      rt_inj_arm,
+    output wire                      sch_inj_arm,
+    output wire                      inj_double,
+    output wire [               1:0] inj_copy,
+    output wire [`SYW_ECC_BIT_W-1:0] inj_bit_a,
+    output wire [`SYW_ECC_BIT_W-1:0] inj_bit_b,
+    input  wire                      rt_inj_taken,
+    input  wire                      sch_inj_taken,
+    input  wire [               3:0] rt_ecc_corrected,
+    input  wire [               3:0] rt_ecc_uncorrectable,
+    input  wire [              31:0] rt_ecc_index,
+    input  wire [               7:0] rt_ecc_found,
+    input  wire [               1:0] sch_ecc_corrected,
+    input  wire [               1:0] sch_ecc_uncorrectable,
+    input  wire [              11:0] sch_ecc_row,
+    input  wire [               1:0] sch_ecc_field,
+    input  wire [               3:0] sch_ecc_found,
 
     // protocol map window
     output wire                   pid_write,
@@ -115,7 +145,7 @@ module syw_csr #(
   // last words of the global register groups, index paddr[7:2]
   localparam [5:0] W_SWAP = 6'd7;
   localparam [5:0] W_DTS_INT = 6'd16;
-  localparam [5:0] W_LN_PRIO = 6'd23;
+  localparam [5:0] W_ECC_INJECT = 6'd27;
   localparam [5:0] W_MAC_LOCAL_LO = 6'd32;
   localparam [5:0] W_TUN_SESSION = 6'd42;
 
@@ -130,7 +160,7 @@ module syw_csr #(
   localparam [15:0] SCHEDULE_BASE = 16'h2000;
   localparam [15:0] MAP_BASE = 16'h3000;
   localparam N_PORT_COUNTS = 4 * NP;
-  localparam N_GLOBAL_COUNTS = 35;
+  localparam N_GLOBAL_COUNTS = 49;
 
   // address decode in the setup phase
 
@@ -158,7 +188,7 @@ module syw_csr #(
     decode_map = 1'b0;
     if (aligned) begin
       if (paddr[15:8] == 8'h00) begin
-        decode_misc = paddr[7:2] <= W_SWAP || (paddr[7:2] >= W_DTS_INT && paddr[7:2] <= W_LN_PRIO)
+        decode_misc = paddr[7:2] <= W_SWAP || (paddr[7:2] >= W_DTS_INT && paddr[7:2] <= W_ECC_INJECT)
             || (paddr[7:2] >= W_MAC_LOCAL_LO && paddr[7:2] <= W_TUN_SESSION);
       end
       if (paddr[15:10] == PORT_BASE[15:10]) begin
@@ -208,11 +238,17 @@ module syw_csr #(
   reg         window_done_next;
   reg  [31:0] window_data_reg;
   reg  [31:0] window_data_next;
+  reg         window_err_reg;
+  reg         window_err_next;
   reg         rt_req_reg;
   reg         rt_req_next;
 
   wire        sel_window = sel_route_reg || sel_schedule_reg || sel_map_reg;
   wire        sel_count = sel_port_count_reg || sel_global_count_reg;
+
+  // routing and schedule windows wait for the initialization sweeps
+  wire        tables_ready = rt_ready && sch_ready;
+  wire        schedule_start = access && sel_schedule_reg && tables_ready && !window_done_reg;
   wire        count_read = sel_count && !s_apb_pwrite;
   wire        count_done;
   wire        ready = rst_n && (!sel_window || window_done_reg) && (!count_read || count_done);
@@ -252,21 +288,26 @@ module syw_csr #(
     rt_req_next = rt_req_reg;
     window_done_next = window_done_reg;
     window_data_next = window_data_reg;
+    window_err_next = window_err_reg;
 
     if (setup) begin
       rt_req_next = decode_route;
       window_done_next = 1'b0;
+      window_err_next = 1'b0;
     end else if (complete) begin
       window_done_next = 1'b0;
-    end else if (rt_req_reg && rt_ack) begin
+    end else if (rt_req && rt_ack) begin
       rt_req_next = 1'b0;
       window_done_next = 1'b1;
       window_data_next = 32'd0;
-      window_data_next[NP-1:0] = rt_rdata[NP-1:0];
-      window_data_next[28] = rt_rdata[NP];
-      window_data_next[29] = rt_rdata[NP+1];
-      window_data_next[31] = rt_rdata[NP+2];
-    end else if (access && (sel_schedule_reg || sel_map_reg)) begin
+      window_err_next = rt_err && !s_apb_pwrite;
+      if (!rt_err) begin
+        window_data_next[NP-1:0] = rt_rdata[NP-1:0];
+        window_data_next[28] = rt_rdata[NP];
+        window_data_next[29] = rt_rdata[NP+1];
+        window_data_next[31] = rt_rdata[NP+2];
+      end
+    end else if (schedule_start || (access && sel_map_reg)) begin
       window_done_next = 1'b1;
       if (sel_map_reg) begin
         window_data_next = 32'd0;
@@ -279,21 +320,25 @@ module syw_csr #(
   // taken in the next, field writes go through the bit mask
   reg [31:0] schedule_read;
 
+  wire schedule_err = sel_schedule_reg && !s_apb_pwrite && sch_err;
+
   always @* begin
     schedule_read = 32'd0;
-    if (proto_field) begin
+    if (schedule_err) begin
+      schedule_read = 32'd0;
+    end else if (proto_field) begin
       schedule_read[`SYW_PID_W-1:0] = sch_rdata[ROW_W-1-:`SYW_PID_W];
     end else begin
       schedule_read[N_LOUT-1:0] = sch_rdata[N_LOUT-1:0];
     end
   end
 
-  assign rt_req = rt_req_reg;
+  assign rt_req = rt_req_reg && tables_ready;
   assign rt_write = s_apb_pwrite;
   assign rt_addr = table_index;
   assign rt_wdata = {pwdata[31], pwdata[29], pwdata[28], pwdata[NP-1:0]};
 
-  assign sch_read = access && first_access_reg && sel_schedule_reg && !s_apb_pwrite;
+  assign sch_read = schedule_start && !s_apb_pwrite;
   assign sch_write = write && sel_schedule_reg;
   assign sch_row = row_index;
   assign sch_wdata = proto_field ? {pwdata[`SYW_PID_W-1:0], {N_LOUT{1'b0}}}
@@ -347,6 +392,8 @@ module syw_csr #(
       .time_value(time_value),
       .time_flags(time_flags),
       .tunnel_running(tunnel_running),
+      .active_bank(active_bank),
+      .tables_ready(tables_ready),
       .tun_free_cells(tun_free_cells),
       .tun_tx_sequence(tun_tx_sequence),
       .tun_rx_sequence(tun_rx_sequence),
@@ -362,7 +409,46 @@ module syw_csr #(
       .evt_ln(evt_ln),
       .evt_tx(evt_tx),
       .evt_rx(evt_rx),
+      .ecc_corrected(|{rt_ecc_corrected, sch_ecc_corrected}),
+      .ecc_uncorrectable(|{rt_ecc_uncorrectable, sch_ecc_uncorrectable}),
       .irq(irq)
+  );
+
+  // scrub pacer, error log and injection
+  wire [31:0] ecc_read;
+
+  syw_csr_ecc u_ecc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(write && sel_misc_reg),
+      .word(index_reg[5:0]),
+      .pwdata(pwdata[21:0]),
+      .read_data(ecc_read),
+      .rt_ready(rt_ready),
+      .sch_ready(sch_ready),
+      .rt_scrub_step(rt_scrub_step),
+      .rt_scrub_busy(rt_scrub_busy),
+      .rt_scrub_wrap(rt_scrub_wrap),
+      .sch_scrub_step(sch_scrub_step),
+      .sch_scrub_busy(sch_scrub_busy),
+      .sch_scrub_wrap(sch_scrub_wrap),
+      .rt_inj_arm(rt_inj_arm),
+      .sch_inj_arm(sch_inj_arm),
+      .inj_double(inj_double),
+      .inj_copy(inj_copy),
+      .inj_bit_a(inj_bit_a),
+      .inj_bit_b(inj_bit_b),
+      .rt_inj_taken(rt_inj_taken),
+      .sch_inj_taken(sch_inj_taken),
+      .rt_ecc_corrected(rt_ecc_corrected),
+      .rt_ecc_uncorrectable(rt_ecc_uncorrectable),
+      .rt_ecc_index(rt_ecc_index),
+      .rt_ecc_found(rt_ecc_found),
+      .sch_ecc_corrected(sch_ecc_corrected),
+      .sch_ecc_uncorrectable(sch_ecc_uncorrectable),
+      .sch_ecc_row(sch_ecc_row),
+      .sch_ecc_field(sch_ecc_field),
+      .sch_ecc_found(sch_ecc_found)
   );
 
   // per-port registers
@@ -410,18 +496,23 @@ module syw_csr #(
       .evt_ln(evt_ln),
       .evt_tx(evt_tx),
       .evt_rx(evt_rx),
+      .rt_ecc_corrected(rt_ecc_corrected),
+      .rt_ecc_uncorrectable(rt_ecc_uncorrectable),
+      .sch_ecc_corrected(sch_ecc_corrected),
+      .sch_ecc_uncorrectable(sch_ecc_uncorrectable),
       .read_data(count_read_data),
       .read_done(count_done)
   );
 
   // read data
-  assign s_apb_prdata = ({32{sel_misc_reg}} & misc_read)
+  assign s_apb_prdata = ({32{sel_misc_reg}} & (misc_read | ecc_read))
                       | ({32{sel_port_reg}} & port_read)
                       | ({32{sel_count}} & count_read_data)
                       | ({32{sel_schedule_reg}} & schedule_read)
                       | ({32{sel_route_reg || sel_map_reg}} & window_data_reg);
   assign s_apb_pready = ready;
-  assign s_apb_pslverr = access && sel_bad_reg;
+  assign s_apb_pslverr = access && (sel_bad_reg || (ready && ((sel_route_reg && window_err_reg)
+                                                                || schedule_err)));
 
   // registers
 
@@ -439,6 +530,7 @@ module syw_csr #(
       first_access_reg <= 1'b0;
       window_done_reg <= 1'b0;
       window_data_reg <= 32'd0;
+      window_err_reg <= 1'b0;
       rt_req_reg <= 1'b0;
     end else begin
       sel_misc_reg <= sel_misc_next;
@@ -453,6 +545,7 @@ module syw_csr #(
       first_access_reg <= setup;
       window_done_reg <= window_done_next;
       window_data_reg <= window_data_next;
+      window_err_reg <= window_err_next;
       rt_req_reg <= rt_req_next;
     end
   end

@@ -21,6 +21,10 @@ module syw_csr_count #(
     input wire [             `SYW_EV_LN_W-1:0] evt_ln,
     input wire [             `SYW_EV_TX_W-1:0] evt_tx,
     input wire [             `SYW_EV_RX_W-1:0] evt_rx,
+    input wire [                          3:0] rt_ecc_corrected,
+    input wire [                          3:0] rt_ecc_uncorrectable,
+    input wire [                          1:0] sch_ecc_corrected,
+    input wire [                          1:0] sch_ecc_uncorrectable,
 
     // count before the request cycle, two cycles after the request
     output wire [31:0] read_data,
@@ -32,9 +36,13 @@ module syw_csr_count #(
   localparam CNT_W = 32;
   localparam INC_W = 6;
   localparam N_PORT_COUNTS = 4 * NP;
-  localparam N_GLOBAL_COUNTS = 35;
+  localparam N_GLOBAL_COUNTS = 49;
   localparam SPILL_REASONS = `SYW_EV_IN_SPILL_WINDOW + 1;
-  localparam TUNNEL_SPILLS = 3;
+  localparam INPUT_SPILLS = SPILL_REASONS + 1;
+  localparam TUNNEL_SPILLS = 4;
+
+  // global counters summed over the inputs besides 0 to 6
+  localparam G_SPILL_TABLE = 35;
 
   // two counters a word, port counters first
   localparam PORT_WORDS = N_PORT_COUNTS / 2;
@@ -69,7 +77,7 @@ module syw_csr_count #(
       global_index = counter - N_PORT_COUNTS;
       if (counter < N_PORT_COUNTS) begin
         case (counter & 3)
-          0: rate = port < N_LOUT ? SPILL_REASONS : TUNNEL_SPILLS;
+          0: rate = port < N_LOUT ? INPUT_SPILLS : TUNNEL_SPILLS;
           1: rate = 1;
           2: rate = port < N_LINKS ? `SYW_EV_GUARD_W : 0;
           default: rate = `SYW_EV_OUT_W;
@@ -80,6 +88,8 @@ module syw_csr_count #(
         rate = N_LINKS;
       end else if (global_index < 14) begin
         rate = NP;
+      end else if (global_index == G_SPILL_TABLE) begin
+        rate = N_LOUT;
       end else if (global_index < N_GLOBAL_COUNTS) begin
         rate = 1;
       end else begin
@@ -95,7 +105,8 @@ module syw_csr_count #(
     end
   endfunction
 
-  localparam AMOUNT_W = log2_ceil(NP * DRAIN_GAP + 1);
+  localparam MAX_RATE = NP > INPUT_SPILLS ? NP : INPUT_SPILLS;
+  localparam AMOUNT_W = log2_ceil(MAX_RATE * DRAIN_GAP + 1);
   localparam WORD_W = log2_ceil(WORDS);
   localparam COUNT_W = WORD_W + 1;
 
@@ -117,14 +128,16 @@ module syw_csr_count #(
     for (g = 0; g < NP; g = g + 1) begin : g_port_increment
       if (g < N_LOUT) begin : g_input
         assign increment[INC_W*(4*g)+:INC_W] = ones(
-            {{(32 - SPILL_REASONS) {1'b0}}, evt_in[`SYW_EV_IN_W*g+:SPILL_REASONS]}
+            {{(32 - INPUT_SPILLS) {1'b0}}, evt_in[`SYW_EV_IN_W*g+`SYW_EV_IN_SPILL_TABLE],
+             evt_in[`SYW_EV_IN_W*g+:SPILL_REASONS]}
         );
         assign increment[INC_W*(4*g+1)+:INC_W] = ones(
             {31'd0, evt_in[`SYW_EV_IN_W*g+`SYW_EV_IN_EEP_LINK]}
         );
       end else begin : g_tunnel
         assign increment[INC_W*(4*g)+:INC_W] = ones(
-            {29'd0, evt_rx[`SYW_EV_RX_SPILL], evt_rx[`SYW_EV_RX_TIMEOUT], evt_tx[`SYW_EV_TX_SPILL]}
+            {28'd0, evt_rx[`SYW_EV_RX_SPILL_TABLE], evt_rx[`SYW_EV_RX_SPILL],
+             evt_rx[`SYW_EV_RX_TIMEOUT], evt_tx[`SYW_EV_TX_SPILL]}
         );
         assign increment[INC_W*(4*g+1)+:INC_W] = ones({31'd0, evt_rx[`SYW_EV_RX_EEP_END]});
       end
@@ -168,7 +181,21 @@ module syw_csr_count #(
     end
   end
 
-  wire [N_GLOBAL_COUNTS-1:0] single_events = {evt_rx, evt_tx, evt_ln, evt_slot, evt_tc, {14{1'b0}}};
+  // one event a cycle each, at their counter numbers
+  wire [N_GLOBAL_COUNTS-1:0] single_events = {
+    sch_ecc_uncorrectable,
+    sch_ecc_corrected,
+    rt_ecc_uncorrectable,
+    rt_ecc_corrected,
+    evt_rx[`SYW_EV_RX_SPILL_TABLE],
+    1'b0,
+    evt_rx[`SYW_EV_RX_TIMEOUT:0],
+    evt_tx,
+    evt_ln,
+    evt_slot,
+    evt_tc,
+    {14{1'b0}}
+  };
 
   generate
     for (g = 0; g < N_COUNTS - N_PORT_COUNTS; g = g + 1) begin : g_global_increment
@@ -178,6 +205,10 @@ module syw_csr_count #(
         assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = ones(guard_columns[32*(g-7)+:32]);
       end else if (g < 14) begin : g_output
         assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = ones(out_columns[32*(g-12)+:32]);
+      end else if (g == G_SPILL_TABLE) begin : g_spill_table
+        assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = ones(
+            in_columns[32*`SYW_EV_IN_SPILL_TABLE+:32]
+        );
       end else if (g < N_GLOBAL_COUNTS) begin : g_single
         assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = {{(INC_W - 1) {1'b0}}, single_events[g]};
       end else begin : g_none

@@ -47,6 +47,8 @@ module syw_csr_global #(
     input  wire [`SYW_TC_VALUE_W-1:0] time_value,
     input  wire [`SYW_TC_FLAGS_W-1:0] time_flags,
     input  wire                       tunnel_running,
+    input  wire                       active_bank,
+    input  wire                       tables_ready,
     input  wire [  `SYW_TUN_CELL_W:0] tun_free_cells,
     input  wire [               15:0] tun_tx_sequence,
     input  wire [               15:0] tun_rx_sequence,
@@ -64,6 +66,8 @@ module syw_csr_global #(
     input  wire [             `SYW_EV_LN_W-1:0] evt_ln,
     input  wire [             `SYW_EV_TX_W-1:0] evt_tx,
     input  wire [             `SYW_EV_RX_W-1:0] evt_rx,
+    input  wire                                 ecc_corrected,
+    input  wire                                 ecc_uncorrectable,
     output wire                                 irq
 );
 
@@ -100,6 +104,7 @@ module syw_csr_global #(
   localparam [5:0] W_TUN_FREE = 6'd40;
   localparam [5:0] W_TUN_SEQ = 6'd41;
   localparam [5:0] W_TUN_SESSION = 6'd42;
+  localparam IRQ_W = 18;
 
   // reset values and limits
   localparam [23:0] ID_CODE = 24'h53_5957;
@@ -126,10 +131,10 @@ module syw_csr_global #(
 
   reg [5:0] ctrl_reg;
   reg [5:0] ctrl_next;
-  reg [15:0] irq_status_reg;
-  reg [15:0] irq_status_next;
-  reg [15:0] irq_enable_reg;
-  reg [15:0] irq_enable_next;
+  reg [IRQ_W-1:0] irq_status_reg;
+  reg [IRQ_W-1:0] irq_status_next;
+  reg [IRQ_W-1:0] irq_enable_reg;
+  reg [IRQ_W-1:0] irq_enable_next;
   reg swap_req_reg;
   reg swap_req_next;
   reg swap_pending_reg;
@@ -183,7 +188,7 @@ module syw_csr_global #(
   wire [`SYW_FLUSH_W-1:0] flush_raw = pwdata[`SYW_FLUSH_W-1:0];
 
   // interrupt events
-  reg [15:0] irq_event;
+  reg [IRQ_W-1:0] irq_event;
   reg [N_LOUT-1:0] in_spill;
   reg [N_LOUT-1:0] in_eep;
   reg [N_LINKS-1:0] guard_drop;
@@ -192,7 +197,8 @@ module syw_csr_global #(
 
   always @* begin
     for (i = 0; i < N_LOUT; i = i + 1) begin
-      in_spill[i] = |evt_in[`SYW_EV_IN_W*i+:`SYW_EV_IN_SPILL_WINDOW+1];
+      in_spill[i] = |evt_in[`SYW_EV_IN_W*i+:`SYW_EV_IN_SPILL_WINDOW+1]
+                  || evt_in[`SYW_EV_IN_W*i+`SYW_EV_IN_SPILL_TABLE];
       in_eep[i]   = evt_in[`SYW_EV_IN_W*i+`SYW_EV_IN_EEP_LINK];
     end
     for (i = 0; i < N_LINKS; i = i + 1) begin
@@ -206,9 +212,9 @@ module syw_csr_global #(
       out_drain[i] = |evt_out[`SYW_EV_OUT_W*i+:`SYW_EV_OUT_W];
     end
 
-    irq_event = 16'd0;
+    irq_event = {IRQ_W{1'b0}};
     irq_event[0] = |in_spill || evt_tx[`SYW_EV_TX_SPILL] || evt_rx[`SYW_EV_RX_SPILL]
-                 || evt_rx[`SYW_EV_RX_TIMEOUT];
+                 || evt_rx[`SYW_EV_RX_TIMEOUT] || evt_rx[`SYW_EV_RX_SPILL_TABLE];
     irq_event[1] = |in_eep;
     irq_event[2] = |guard_drop;
     irq_event[3] = |guard_cut;
@@ -225,6 +231,8 @@ module syw_csr_global #(
                   || evt_rx[`SYW_EV_RX_ORPHAN] || evt_rx[`SYW_EV_RX_EEP_END];
     irq_event[14] = swap_pending_reg && !swap_pending;
     irq_event[15] = epoch_start;
+    irq_event[16] = ecc_corrected;
+    irq_event[17] = ecc_uncorrectable;
   end
 
   always @* begin
@@ -251,8 +259,8 @@ module syw_csr_global #(
     if (write) begin
       case (word)
         W_CTRL: ctrl_next = pwdata[5:0];
-        W_IRQ_STATUS: irq_status_next = irq_status_reg & ~pwdata[15:0];
-        W_IRQ_ENABLE: irq_enable_next = pwdata[15:0];
+        W_IRQ_STATUS: irq_status_next = irq_status_reg & ~pwdata[IRQ_W-1:0];
+        W_IRQ_ENABLE: irq_enable_next = pwdata[IRQ_W-1:0];
         W_SWAP: swap_req_next = pwdata[0];
         W_TUN_SESSION: session_write_next = 1'b1;
         W_DTS_INT: begin
@@ -312,13 +320,15 @@ module syw_csr_global #(
         read_data[2] = swap_pending;
         read_data[3] = early_flag;
         read_data[4] = late_flag;
+        read_data[5] = active_bank;
+        read_data[6] = tables_ready;
         read_data[13:8] = slot_index;
         read_data[21:16] = time_value;
         read_data[23:22] = time_flags;
       end
       W_LINK_STATUS: read_data[N_LINKS-1:0] = link_running;
-      W_IRQ_STATUS: read_data[15:0] = irq_status_reg;
-      W_IRQ_ENABLE: read_data[15:0] = irq_enable_reg;
+      W_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_reg;
+      W_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_reg;
       W_SWAP: read_data[0] = swap_pending;
       W_DTS_INT: read_data[25:0] = dts_reg[`SYW_DTS_W-1:`SYW_DTS_FRAC_W];
       W_DTS_FRAC: read_data[`SYW_DTS_FRAC_W-1:0] = dts_frac_reg;
@@ -349,8 +359,8 @@ module syw_csr_global #(
   always @(posedge clk) begin
     if (!rst_n) begin
       ctrl_reg <= 6'd0;
-      irq_status_reg <= 16'd0;
-      irq_enable_reg <= 16'd0;
+      irq_status_reg <= {IRQ_W{1'b0}};
+      irq_enable_reg <= {IRQ_W{1'b0}};
       swap_req_reg <= 1'b0;
       swap_pending_reg <= 1'b0;
       session_write_reg <= 1'b0;

@@ -1,6 +1,6 @@
 module syw_csr_check #(
     parameter N_LINKS = 24,
-    parameter COUNTS  = 2 * (2 * (N_LINKS + 2) + 18)
+    parameter COUNTS  = 2 * (2 * (N_LINKS + 2) + 25)
 ) (
     input wire        clk,
     input wire        design_rst_n,
@@ -11,6 +11,7 @@ module syw_csr_check #(
     input wire [31:0] pwdata,
     input wire        pready,
     input wire        pslverr,
+    input wire [31:0] prdata,
     input wire        rt_req,
     input wire        rt_ack,
     input wire        sch_write,
@@ -18,8 +19,30 @@ module syw_csr_check #(
     input wire        swap_req,
     input wire        cfg_dts_write,
     input wire        irq,
-    input wire [15:0] irq_status,
-    input wire [15:0] irq_enable,
+    input wire [17:0] irq_status,
+    input wire [17:0] irq_enable,
+
+    // table protection
+    input wire        rt_ready,
+    input wire        sch_ready,
+    input wire        rt_err,
+    input wire        sch_err,
+    input wire        rt_scrub_step,
+    input wire        rt_scrub_busy,
+    input wire        rt_scrub_wrap,
+    input wire        sch_scrub_step,
+    input wire        sch_scrub_busy,
+    input wire        sch_scrub_wrap,
+    input wire        scrub_due,
+    input wire        schedule_phase,
+    input wire [31:0] scrub_pass,
+    input wire [15:0] ecc_log,
+    input wire        ecc_uncorrectable,
+    input wire        ecc_found,
+    input wire        inject_arm,
+    input wire        inject_store,
+    input wire        rt_inj_taken,
+    input wire        sch_inj_taken,
 
     // counter pipeline
     input wire              count_request,
@@ -30,7 +53,7 @@ module syw_csr_check #(
 
   `include "syw_check_reset.svh"
   localparam NP = N_LINKS + 2;
-  localparam COUNT_WORDS = 2 * NP + 18;
+  localparam COUNT_WORDS = 2 * NP + 25;
   localparam DRAIN_GAP = 2 * COUNT_WORDS;
 
   wire setup = psel && !penable;
@@ -40,9 +63,11 @@ module syw_csr_check #(
   wire schedule_window = paddr[15:9] == 7'b0010000;
   wire map_window = paddr[15:10] == 6'b001100;
   wire port_count = paddr[15:9] == 7'b0000100 && {25'd0, paddr[8:2]} < 4 * NP;
-  wire global_count = paddr[15:8] == 8'h0A && paddr[7:2] < 6'd35;
+  wire global_count = paddr[15:8] == 8'h0A && paddr[7:2] < 6'd49;
   wire count_read = aligned && !pwrite && (port_count || global_count);
   wire window = aligned && (route_window || schedule_window || map_window);
+  wire table_window = aligned && (route_window || schedule_window);
+  wire tables_ready = rt_ready && sch_ready;
 
   // bus master
   a_access_after_setup :
@@ -88,8 +113,28 @@ module syw_csr_check #(
   a_error_on_completion :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access && pready);
 
-  a_window_no_error :
-  assert property (@(posedge clk) disable iff (!rst_n) access && window |-> !pslverr);
+  a_window_write_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n) access && window && pwrite |-> !pslverr);
+
+  a_map_no_error :
+  assert property (@(posedge clk) disable iff (!rst_n) access && aligned && map_window |-> !pslverr);
+
+  // a table window read with an error completes with pslverr and reads zero
+  a_route_error_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rt_req && rt_ack && rt_err && !pwrite |=> pslverr && prdata == 32'd0);
+
+  a_schedule_error_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_read |=> (sch_err == pslverr) && (!sch_err || prdata == 32'd0));
+
+  // table windows wait for the initialization sweeps
+  a_window_waits_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && table_window && !tables_ready |-> !pready);
+
+  a_table_request_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (rt_req || sch_read) |-> tables_ready);
 
   // routing table request held to its acknowledge
   a_table_request_held :
@@ -144,10 +189,61 @@ module syw_csr_check #(
   a_count_drain_gap :
   assert property (@(posedge clk) disable iff (!rst_n) !drain_late);
 
-  // schedule rows are read in the first access cycle only
-  a_sch_read_first :
+  // a schedule row is read once an access, the cycle before completion
+  a_sch_read_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_read |-> access && $past(setup) && !pwrite);
+      sch_read |-> access && !pwrite && !pready ##1 access && pready);
+
+  // scrub pacer: steps are single pulses to an idle, initialized unit of
+  // the current phase
+  a_rt_step_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rt_scrub_step |-> !rt_scrub_busy && rt_ready && !schedule_phase);
+
+  a_sch_step_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_scrub_step |-> !sch_scrub_busy && sch_ready && schedule_phase);
+
+  a_step_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rt_scrub_step || sch_scrub_step) |=> !(rt_scrub_step || sch_scrub_step));
+
+  a_route_phase_ends :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !schedule_phase && rt_scrub_wrap |=> schedule_phase);
+
+  a_pass_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      scrub_pass != $past(scrub_pass) |-> scrub_pass == $past(scrub_pass) + 32'd1
+          && $past(schedule_phase && sch_scrub_wrap));
+
+  // error log: held until cleared, except that an uncorrectable error
+  // replaces a corrected one
+  wire log_clear = access && pready && pwrite && paddr == 16'h0068 && pwdata[0];
+  wire log_upgrade = ecc_log[0] && !ecc_log[1] && ecc_uncorrectable;
+
+  a_log_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_log[0] && !log_clear && !log_upgrade |=> $stable(ecc_log));
+
+  a_log_upgrade :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_upgrade && !log_clear |=> ecc_log[0] && ecc_log[1]);
+
+  a_log_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!ecc_log[0] || log_clear) && ecc_found |=> ecc_log[0]);
+
+  // injection ARM falls only when the armed store takes the error
+  wire inject_write = access && pready && pwrite && paddr == 16'h006C;
+
+  a_arm_clears_on_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inject_arm && !inject_write && !(inject_store ? sch_inj_taken : rt_inj_taken) |=> inject_arm);
+
+  a_arm_taken_clears :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      inject_arm && !inject_write && (inject_store ? sch_inj_taken : rt_inj_taken) |=> !inject_arm);
 
   // interrupt output
   a_irq_level :
@@ -167,6 +263,25 @@ module syw_csr_check #(
   c_access_first_cycle :
   cover property (@(posedge clk) rst_n && !rst_n_qq && psel && !penable);
 
+  c_log_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n) log_upgrade && !log_clear);
+
+  c_route_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) pslverr && route_window && aligned);
+
+  c_schedule_read_error :
+  cover property (@(posedge clk) disable iff (!rst_n) pslverr && schedule_window && aligned);
+
+  c_pacer_waits_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      scrub_due && (schedule_phase ? sch_scrub_busy : rt_scrub_busy));
+
+  c_pass_counted :
+  cover property (@(posedge clk) disable iff (!rst_n) schedule_phase && sch_scrub_wrap);
+
+  c_window_waits_ready :
+  cover property (@(posedge clk) disable iff (!rst_n) access && table_window && !tables_ready);
+
 endmodule
 
 bind syw_csr syw_csr_check #(
@@ -181,6 +296,7 @@ bind syw_csr syw_csr_check #(
     .pwdata(s_apb_pwdata),
     .pready(s_apb_pready),
     .pslverr(s_apb_pslverr),
+    .prdata(s_apb_prdata),
     .rt_req(rt_req),
     .rt_ack(rt_ack),
     .sch_write(sch_write),
@@ -193,5 +309,25 @@ bind syw_csr syw_csr_check #(
     .count_request(u_count.request),
     .count_word(7'(u_count.selected_word)),
     .count_wrap(u_count.pending_wrap),
-    .sch_read(sch_read)
+    .sch_read(sch_read),
+    .rt_ready(rt_ready),
+    .sch_ready(sch_ready),
+    .rt_err(rt_err),
+    .sch_err(sch_err),
+    .rt_scrub_step(rt_scrub_step),
+    .rt_scrub_busy(rt_scrub_busy),
+    .rt_scrub_wrap(rt_scrub_wrap),
+    .sch_scrub_step(sch_scrub_step),
+    .sch_scrub_busy(sch_scrub_busy),
+    .sch_scrub_wrap(sch_scrub_wrap),
+    .scrub_due(u_ecc.due),
+    .schedule_phase(u_ecc.schedule_phase_reg),
+    .scrub_pass(u_ecc.pass_reg),
+    .ecc_log(u_ecc.log_reg),
+    .ecc_uncorrectable(|{rt_ecc_uncorrectable, sch_ecc_uncorrectable}),
+    .ecc_found(|{rt_ecc_corrected, rt_ecc_uncorrectable, sch_ecc_corrected, sch_ecc_uncorrectable}),
+    .inject_arm(u_ecc.inject_reg[0]),
+    .inject_store(u_ecc.inject_reg[2]),
+    .rt_inj_taken(rt_inj_taken),
+    .sch_inj_taken(sch_inj_taken)
 );
