@@ -171,6 +171,36 @@ module syw_top #(
   wire [                         ROW_W-1:0] sch_wdata;
   wire [                         ROW_W-1:0] sch_wmask;
   wire [                         ROW_W-1:0] sch_rdata;
+
+  // table protection
+  wire                                      rt_err;
+  wire                                      rt_ready;
+  wire                                      sch_err;
+  wire                                      sch_ready;
+  wire                                      active_bank;
+  wire                                      rt_scrub_step;
+  wire                                      rt_scrub_busy;
+  wire                                      rt_scrub_wrap;
+  wire                                      sch_scrub_step;
+  wire                                      sch_scrub_busy;
+  wire                                      sch_scrub_wrap;
+  wire                                      rt_inj_arm;
+  wire                                      sch_inj_arm;
+  wire                                      inj_double;
+  wire [                               1:0] inj_copy;
+  wire [                `SYW_ECC_BIT_W-1:0] inj_bit_a;
+  wire [                `SYW_ECC_BIT_W-1:0] inj_bit_b;
+  wire                                      rt_inj_taken;
+  wire                                      sch_inj_taken;
+  wire [                               3:0] rt_ecc_corrected;
+  wire [                               3:0] rt_ecc_uncorrectable;
+  wire [                              31:0] rt_ecc_index;
+  wire [            4*`SYW_ECC_FOUND_W-1:0] rt_ecc_found;
+  wire [                               1:0] sch_ecc_corrected;
+  wire [                               1:0] sch_ecc_uncorrectable;
+  wire [                 2*`SYW_SLOT_W-1:0] sch_ecc_row;
+  wire [                               1:0] sch_ecc_field;
+  wire [            2*`SYW_ECC_FOUND_W-1:0] sch_ecc_found;
   wire                                      swap_req;
   wire                                      swap_pending;
   wire                                      pid_write;
@@ -459,7 +489,22 @@ module syw_top #(
       .tbl_addr(rt_addr),
       .tbl_wdata(rt_wdata),
       .tbl_rdata(rt_rdata),
-      .tbl_ack(rt_ack)
+      .tbl_ack(rt_ack),
+      .tbl_err(rt_err),
+      .tbl_ready(rt_ready),
+      .scrub_step(rt_scrub_step),
+      .scrub_busy(rt_scrub_busy),
+      .scrub_wrap(rt_scrub_wrap),
+      .inj_arm(rt_inj_arm),
+      .inj_double(inj_double),
+      .inj_copy(inj_copy),
+      .inj_bit_a(inj_bit_a),
+      .inj_bit_b(inj_bit_b),
+      .inj_taken(rt_inj_taken),
+      .ecc_corrected(rt_ecc_corrected),
+      .ecc_uncorrectable(rt_ecc_uncorrectable),
+      .ecc_index(rt_ecc_index),
+      .ecc_found(rt_ecc_found)
   );
 
   syw_xbar #(
@@ -538,6 +583,22 @@ module syw_top #(
       .sch_wdata(sch_wdata),
       .sch_wmask(sch_wmask),
       .sch_rdata(sch_rdata),
+      .sch_err(sch_err),
+      .sch_ready(sch_ready),
+      .active_bank(active_bank),
+      .scrub_step(sch_scrub_step),
+      .scrub_busy(sch_scrub_busy),
+      .scrub_wrap(sch_scrub_wrap),
+      .inj_arm(sch_inj_arm),
+      .inj_double(inj_double),
+      .inj_bit_a(inj_bit_a),
+      .inj_bit_b(inj_bit_b),
+      .inj_taken(sch_inj_taken),
+      .ecc_corrected(sch_ecc_corrected),
+      .ecc_uncorrectable(sch_ecc_uncorrectable),
+      .ecc_row(sch_ecc_row),
+      .ecc_field(sch_ecc_field),
+      .ecc_found(sch_ecc_found),
       .swap_req(swap_req),
       .swap_pending(swap_pending),
       .synced(synced),
@@ -689,14 +750,42 @@ module syw_top #(
       .rt_wdata(rt_wdata),
       .rt_rdata(rt_rdata),
       .rt_ack(rt_ack),
+      .rt_err(rt_err),
+      .rt_ready(rt_ready),
       .sch_read(sch_read),
       .sch_write(sch_write),
       .sch_row(sch_row),
       .sch_wdata(sch_wdata),
       .sch_wmask(sch_wmask),
       .sch_rdata(sch_rdata),
+      .sch_err(sch_err),
+      .sch_ready(sch_ready),
       .swap_req(swap_req),
       .swap_pending(swap_pending),
+      .active_bank(active_bank),
+      .rt_scrub_step(rt_scrub_step),
+      .rt_scrub_busy(rt_scrub_busy),
+      .rt_scrub_wrap(rt_scrub_wrap),
+      .sch_scrub_step(sch_scrub_step),
+      .sch_scrub_busy(sch_scrub_busy),
+      .sch_scrub_wrap(sch_scrub_wrap),
+      .rt_inj_arm(rt_inj_arm),
+      .sch_inj_arm(sch_inj_arm),
+      .inj_double(inj_double),
+      .inj_copy(inj_copy),
+      .inj_bit_a(inj_bit_a),
+      .inj_bit_b(inj_bit_b),
+      .rt_inj_taken(rt_inj_taken),
+      .sch_inj_taken(sch_inj_taken),
+      .rt_ecc_corrected(rt_ecc_corrected),
+      .rt_ecc_uncorrectable(rt_ecc_uncorrectable),
+      .rt_ecc_index(rt_ecc_index),
+      .rt_ecc_found(rt_ecc_found),
+      .sch_ecc_corrected(sch_ecc_corrected),
+      .sch_ecc_uncorrectable(sch_ecc_uncorrectable),
+      .sch_ecc_row(sch_ecc_row),
+      .sch_ecc_field(sch_ecc_field),
+      .sch_ecc_found(sch_ecc_found),
       .pid_write(pid_write),
       .pid_addr(pid_addr),
       .pid_wdata(pid_wdata),
