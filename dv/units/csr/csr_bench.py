@@ -57,6 +57,9 @@ EVENT_WIDTHS = {
     "evt_rx": D["SYW_EV_RX_W"],
 }
 
+# error reports of the routing copies and schedule banks, one kind a cycle each
+ECC_WIDTHS = {"rt": 4, "sch": 2}
+
 
 def bit(value, n):
     return (value >> n) & 1
@@ -73,11 +76,11 @@ def ev_bit(events, vector, unit, index, name):
 
 # counters by the specification, names from the header
 IN_SPILLS = ["SPILL_ADDR", "SPILL_UNMAPPED", "SPILL_DENIED", "SPILL_NO_MEMBER",
-             "SPILL_TIMEOUT", "SPILL_WINDOW"]
+             "SPILL_TIMEOUT", "SPILL_WINDOW", "SPILL_TABLE"]
 GUARD_EVENTS = ["SLOT", "UNSYNC", "TOKEN", "LENGTH", "OVERRUN"]
 SLOT_EVENTS = ["IRRELEVANT", "SYNC_LOST", "SYNC_GAINED", "EARLY", "LATE", "RANGE"]
 RX_EVENTS = ["FRAME", "BAD", "IGNORED", "GAP", "ORPHAN", "QUEUE_DROP", "NO_CELL",
-             "EEP_END", "SPILL", "TIMEOUT"]
+             "EEP_END", "SPILL", "TIMEOUT", "SPILL_TABLE"]
 
 
 def counter_increments(ev):
@@ -107,7 +110,7 @@ def counter_increments(ev):
             add(R["SYW_GCNT"](R["SYW_GCNT_" + gname]), b)
     add(R["SYW_PCNT_SPILL"](TUN_PORT),
         ev_bit(ev, "evt_rx", "RX", 0, "SPILL") + ev_bit(ev, "evt_rx", "RX", 0, "TIMEOUT")
-        + ev_bit(ev, "evt_tx", "TX", 0, "SPILL"))
+        + ev_bit(ev, "evt_tx", "TX", 0, "SPILL") + ev_bit(ev, "evt_rx", "RX", 0, "SPILL_TABLE"))
     add(R["SYW_PCNT_EEP"](TUN_PORT), ev_bit(ev, "evt_rx", "RX", 0, "EEP_END"))
     add(R["SYW_GCNT"](R["SYW_GCNT_TC_OUT_OF_SEQ"]), ev_bit(ev, "evt_tc", "TC", 0, "OUT_OF_SEQ"))
     add(R["SYW_GCNT"](R["SYW_GCNT_TC_MASTER_IGNORED"]),
@@ -119,6 +122,14 @@ def counter_increments(ev):
     add(R["SYW_GCNT"](R["SYW_GCNT_TX_SPILL"]), ev_bit(ev, "evt_tx", "TX", 0, "SPILL"))
     for name in RX_EVENTS:
         add(R["SYW_GCNT"](R["SYW_GCNT_RX_" + name]), ev_bit(ev, "evt_rx", "RX", 0, name))
+    for c in range(4):
+        add(R["SYW_GCNT"](R["SYW_GCNT_ECC_ROUTE_CORRECTED"](c)), bit(ev.get("rt_corrected", 0), c))
+        add(R["SYW_GCNT"](R["SYW_GCNT_ECC_ROUTE_UNCORRECTABLE"](c)),
+            bit(ev.get("rt_uncorrectable", 0), c))
+    for b in range(2):
+        add(R["SYW_GCNT"](R["SYW_GCNT_ECC_SCHED_CORRECTED"](b)), bit(ev.get("sch_corrected", 0), b))
+        add(R["SYW_GCNT"](R["SYW_GCNT_ECC_SCHED_UNCORRECTABLE"](b)),
+            bit(ev.get("sch_uncorrectable", 0), b))
     return inc
 
 
@@ -136,7 +147,8 @@ def irq_events(ev, swap_fell, epoch):
     bits = 0
     spill = any(ev_bit(ev, "evt_in", "IN", p, n) for p in range(LN_PORT) for n in IN_SPILLS)
     spill |= bool(ev_bit(ev, "evt_tx", "TX", 0, "SPILL") or ev_bit(ev, "evt_rx", "RX", 0, "SPILL")
-                  or ev_bit(ev, "evt_rx", "RX", 0, "TIMEOUT"))
+                  or ev_bit(ev, "evt_rx", "RX", 0, "TIMEOUT")
+                  or ev_bit(ev, "evt_rx", "RX", 0, "SPILL_TABLE"))
     cases = [
         ("SYW_IRQ_SPILL", spill),
         ("SYW_IRQ_LINK_EEP", any(ev_bit(ev, "evt_in", "IN", p, "EEP_LINK") for p in range(LN_PORT))),
@@ -160,6 +172,8 @@ def irq_events(ev, swap_fell, epoch):
                                     for n in ("QUEUE_DROP", "NO_CELL", "ORPHAN", "EEP_END"))),
         ("SYW_IRQ_SWAP_DONE", swap_fell),
         ("SYW_IRQ_EPOCH", epoch),
+        ("SYW_IRQ_ECC_CORRECTED", ev.get("rt_corrected", 0) or ev.get("sch_corrected", 0)),
+        ("SYW_IRQ_ECC_UNCORRECTABLE", ev.get("rt_uncorrectable", 0) or ev.get("sch_uncorrectable", 0)),
     ]
     for name, hit in cases:
         if hit:
@@ -167,9 +181,71 @@ def irq_events(ev, swap_fell, epoch):
     return bits
 
 
+def random_ecc(rng, density):
+    """Random error reports with at most one kind per copy or bank, and random
+    index, row, field and finder fields."""
+    ev = {}
+    for store, width in ECC_WIDTHS.items():
+        corrected = uncorrectable = 0
+        for c in range(width):
+            if rng.random() < density:
+                if rng.random() < 0.5:
+                    corrected |= 1 << c
+                else:
+                    uncorrectable |= 1 << c
+        ev[store + "_corrected"] = corrected
+        ev[store + "_uncorrectable"] = uncorrectable
+        ev[store + "_found"] = sum(rng.randrange(3) << (2 * c) for c in range(width))
+    ev["rt_index"] = sum(rng.randrange(32, 256) << (8 * c) for c in range(4))
+    ev["sch_row"] = rng.randrange(64) | rng.randrange(64) << 6
+    ev["sch_field"] = rng.randrange(4)
+    return ev
+
+
 def random_events(rng, density):
-    return {name: sum(1 << i for i in range(width) if rng.random() < density)
-            for name, width in EVENT_WIDTHS.items()}
+    ev = {name: sum(1 << i for i in range(width) if rng.random() < density)
+          for name, width in EVENT_WIDTHS.items()}
+    ev.update(random_ecc(rng, density))
+    return ev
+
+
+class ScrubUnit:
+    """A scrubbed store: busy from the cycle after a step for a given number of
+    cycles, and a wrap pulse in the cycle busy falls after the last step of
+    its part of a pass."""
+
+    def __init__(self):
+        self.steps_per_pass = 3
+        self.duration = lambda: 1
+        self.busy_until = -1
+        self.wrap_at = None
+        self.position = 0
+        self.steps = []
+        self.busy_cycles = set()
+        self.wraps = []
+        self.now = 0
+
+    def busy(self):
+        return int(self.now <= self.busy_until)
+
+    def wrap(self):
+        return int(self.wrap_at == self.now)
+
+    def advance(self, cycle, step):
+        """Sample cycle `cycle`, then move to the next cycle."""
+        if self.busy():
+            self.busy_cycles.add(cycle)
+        if self.wrap():
+            self.wraps.append(cycle)
+        if step:
+            self.steps.append(cycle)
+            length = self.duration()
+            self.busy_until = cycle + length
+            self.position += 1
+            if self.position == self.steps_per_pass:
+                self.position = 0
+                self.wrap_at = cycle + length + 1
+        self.now = cycle + 1
 
 
 class Bench:
@@ -196,6 +272,12 @@ class Bench:
         self.pulses = {"sch_write": 0, "pid_write": 0, "swap_req": 0, "cfg_dts_write": 0, "tun_session_write": 0}
         self.hooks = []
         self.rng = random.Random(11)
+        self.ready = {"rt_ready": 1, "sch_ready": 1}
+        self.active_bank = 0
+        self.rt_fault = set()
+        self.sch_fault = 0
+        self.taken = {"rt_inj_taken": 0, "sch_inj_taken": 0}
+        self.scrub = {"rt": ScrubUnit(), "sch": ScrubUnit()}
 
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
@@ -228,12 +310,29 @@ class Bench:
         d.epoch_start.value = epoch
         for name in EVENT_WIDTHS:
             getattr(d, name).value = events.get(name, 0)
+        for store in ECC_WIDTHS:
+            for kind in ("corrected", "uncorrectable", "found"):
+                getattr(d, f"{store}_ecc_{kind}").value = events.get(f"{store}_{kind}", 0)
+        d.rt_ecc_index.value = events.get("rt_index", 0)
+        d.sch_ecc_row.value = events.get("sch_row", 0)
+        d.sch_ecc_field.value = events.get("sch_field", 0)
+        for name, value in self.ready.items():
+            getattr(d, name).value = value
+        for name, value in self.taken.items():
+            getattr(d, name).value = value
+        d.active_bank.value = self.active_bank
+        d.sch_fault.value = self.sch_fault
+        for store, unit in self.scrub.items():
+            getattr(d, f"{store}_scrub_busy").value = unit.busy()
+            getattr(d, f"{store}_scrub_wrap").value = unit.wrap()
         if self.rt_ack_at == self.cycle_no:
             d.rt_ack.value = 1
             d.rt_rdata.value = self.rt_table.get(self.rt_addr_seen, 0)
+            d.rt_err.value = int(self.rt_addr_seen in self.rt_fault)
         else:
             d.rt_ack.value = 0
             d.rt_rdata.value = self.rng.getrandbits(N_LINKS + 5)
+            d.rt_err.value = self.rng.randrange(2)
 
     async def cycle(self):
         await RisingEdge(self.dut.clk)
@@ -257,6 +356,8 @@ class Bench:
         s["complete"] = s["psel"] and s["penable"] and s["pready"]
         for name in self.pulses:
             self.pulses[name] += int(getattr(d, name).value)
+        for store, unit in self.scrub.items():
+            unit.advance(self.cycle_no, int(getattr(d, f"{store}_scrub_step").value))
 
         # routing table responder
         if self.rt_ack_at == self.cycle_no:
@@ -312,7 +413,9 @@ class Bench:
 GLOBAL_RW = {
     # name: (reset, writable bits)
     "SYW_CTRL": (0, 0x3F),
-    "SYW_IRQ_ENABLE": (0, 0xFFFF),
+    "SYW_IRQ_ENABLE": (0, 0x3FFFF),
+    "SYW_SCRUB": (0, 0xFFFF),
+    "SYW_ECC_INJECT": (0, 0x3F3F37),
     "SYW_DTS_FRAC": (0, 0xFF),
     "SYW_TOL": (16, 0xFFFF),
     "SYW_LN_PRIO": (0, 0xFF),
@@ -394,7 +497,7 @@ def check_global_outputs(tb, regs):
 
 
 def unmapped_addresses():
-    addrs = [0x020, 0x024, 0x03C, 0x060, 0x07C, 0x0AC, 0x0FC, 0x100, 0x3FC,
+    addrs = [0x020, 0x024, 0x03C, 0x070, 0x07C, 0x0AC, 0x0FC, 0x100, 0x3FC,
              R["SYW_PORT_BASE"](NP + 1), 0x7FC, R["SYW_PCNT_BASE"](NP + 1), 0x9FC,
              R["SYW_GCNT"](R["SYW_GCNT_COUNT"]), 0xAFC, 0xB00, 0xFFC,
              R["SYW_ROUTE"](256), 0x1FFC, R["SYW_SCHED_MASK"](64), 0x2FFC,
@@ -456,11 +559,15 @@ async def status_inputs(dut):
             "swap_pending": rng.randrange(2),
         }
         tb.status.update(st)
+        tb.active_bank = rng.randrange(2)
+        tb.ready = {"rt_ready": rng.randrange(2), "sch_ready": rng.randrange(2)}
         status = (st["synced"] * R["SYW_STATUS_SYNCED"]
                   | st["tunnel_running"] * R["SYW_STATUS_TUNNEL_RUNNING"]
                   | st["swap_pending"] * R["SYW_STATUS_SWAP_PENDING"]
                   | st["early_flag"] * R["SYW_STATUS_EARLY"]
                   | st["late_flag"] * R["SYW_STATUS_LATE"]
+                  | tb.active_bank * R["SYW_STATUS_ACTIVE_BANK"]
+                  | (tb.ready["rt_ready"] and tb.ready["sch_ready"]) * R["SYW_STATUS_TABLES_READY"]
                   | st["slot_index"] << R["SYW_STATUS_SLOT_SHIFT"]
                   | st["time_value"] << R["SYW_STATUS_TIME_SHIFT"]
                   | st["time_flags"] << R["SYW_STATUS_TFLAGS_SHIFT"])
@@ -726,7 +833,7 @@ async def preload_counter(tb, number, value):
     Counter number n is port counter n below 4 x NP and global counter
     n - 4 x NP above, in half n % 2 of word n // 2."""
     count = tb.dut.u_csr.u_count
-    words = 2 * NP + 18
+    words = 2 * NP + 25
     word, half = divmod(number, 2)
     for _ in range(4 * words):
         far = (int(count.drain_word_reg.value) - word) % words in range(4, words - 4)
@@ -858,13 +965,13 @@ async def interrupts(dut):
             elif s["prdata"] != model["status"]:
                 model["errors"].append((s["cycle"], "status", s["prdata"], model["status"]))
         if s["complete"] and s["pwrite"] and s["paddr"] == R["SYW_IRQ_ENABLE"]:
-            model["enable"] = s["pwdata"] & 0xFFFF
+            model["enable"] = s["pwdata"] & 0x3FFFF
         model["status"] |= events
 
     tb.hooks.append(hook)
 
     # each bit alone
-    await tb.write(R["SYW_IRQ_ENABLE"], 0xFFFF)
+    await tb.write(R["SYW_IRQ_ENABLE"], 0x3FFFF)
     singles = [
         ({"evt_in": 1 << (D["SYW_EV_IN_W"] * (LN_PORT - 1) + D["SYW_EV_IN_SPILL_WINDOW"])}, "SYW_IRQ_SPILL"),
         ({"evt_rx": 1 << D["SYW_EV_RX_TIMEOUT"]}, "SYW_IRQ_SPILL"),
@@ -884,6 +991,12 @@ async def interrupts(dut):
         ({"evt_rx": 1 << D["SYW_EV_RX_IGNORED"]}, "SYW_IRQ_TUN_RX_ERROR"),
         ({"evt_rx": 1 << D["SYW_EV_RX_GAP"]}, "SYW_IRQ_TUN_RX_GAP"),
         ({"evt_rx": 1 << D["SYW_EV_RX_ORPHAN"]}, "SYW_IRQ_TUN_RX_DROP"),
+        ({"evt_in": 1 << (D["SYW_EV_IN_W"] * 4 + D["SYW_EV_IN_SPILL_TABLE"])}, "SYW_IRQ_SPILL"),
+        ({"evt_rx": 1 << D["SYW_EV_RX_SPILL_TABLE"]}, "SYW_IRQ_SPILL"),
+        ({"rt_corrected": 0b1000}, "SYW_IRQ_ECC_CORRECTED"),
+        ({"sch_corrected": 0b01}, "SYW_IRQ_ECC_CORRECTED"),
+        ({"rt_uncorrectable": 0b0001}, "SYW_IRQ_ECC_UNCORRECTABLE"),
+        ({"sch_uncorrectable": 0b10}, "SYW_IRQ_ECC_UNCORRECTABLE"),
     ]
     for events, name in singles:
         tb.event_queue = [events]
@@ -912,7 +1025,7 @@ async def interrupts(dut):
     assert await tb.read(R["SYW_IRQ_STATUS"]) == R["SYW_IRQ_TC_OUT_OF_SEQ"]
 
     # disabled bits hold irq low
-    await tb.write(R["SYW_IRQ_ENABLE"], ~R["SYW_IRQ_TC_OUT_OF_SEQ"] & 0xFFFF)
+    await tb.write(R["SYW_IRQ_ENABLE"], ~R["SYW_IRQ_TC_OUT_OF_SEQ"] & 0x3FFFF)
     await tb.idle(1)
     assert int(dut.irq.value) == 0
     await tb.write(R["SYW_IRQ_ENABLE"], R["SYW_IRQ_TC_OUT_OF_SEQ"])
@@ -928,9 +1041,9 @@ async def interrupts(dut):
             tb.epoch_queue = [1]
         choice = rng.random()
         if choice < 0.4:
-            await tb.write(R["SYW_IRQ_STATUS"], rng.getrandbits(16))
+            await tb.write(R["SYW_IRQ_STATUS"], rng.getrandbits(18))
         elif choice < 0.5:
-            await tb.write(R["SYW_IRQ_ENABLE"], rng.getrandbits(16))
+            await tb.write(R["SYW_IRQ_ENABLE"], rng.getrandbits(18))
         else:
             await tb.read(R["SYW_IRQ_STATUS"])
     dut._log.info("interrupt collisions %d, irq cycles %d", model["collisions"], model["irq"])
@@ -1016,3 +1129,479 @@ async def schedule_and_map_windows(dut):
         assert await tb.read(R["SYW_SCHED_MASK"](r)) == masks[r]
         assert await tb.read(R["SYW_SCHED_PROTO"](r)) == protos[r]
     assert tb.pulses["sch_write"] == writes["sch"] and tb.pulses["pid_write"] == writes["pid"]
+
+
+# --------------------------------------------------------------------------
+# table protection
+
+
+def inject_fields(value):
+    """Injection outputs for an ECC_INJECT value, by the register's field layout."""
+    arm = bit(value, 0)
+    store = bit(value, 2)
+    return {
+        "rt_inj_arm": arm and not store,
+        "sch_inj_arm": arm and store,
+        "inj_double": bit(value, 1),
+        "inj_copy": (value >> 4) & 3,
+        "inj_bit_a": (value >> 8) & 0x3F,
+        "inj_bit_b": (value >> 16) & 0x3F,
+    }
+
+
+def check_inject_outputs(tb, value):
+    for name, want in inject_fields(value).items():
+        assert int(getattr(tb.dut, name).value) == want, f"{name} for ECC_INJECT {value:#x}"
+
+
+@cocotb.test()
+async def ecc_registers(dut):
+    """SCRUB, SCRUB_PASS, ECC_LOG and ECC_INJECT reset, store and ignore as specified."""
+    tb = Bench(dut)
+    await tb.start()
+    for name in ("SYW_SCRUB", "SYW_SCRUB_PASS", "SYW_ECC_LOG", "SYW_ECC_INJECT"):
+        assert await tb.read(R[name]) == 0, name
+    check_inject_outputs(tb, 0)
+
+    # read-only pass count, ECC_LOG keeps its zero when bit 0 is not written
+    await tb.write(R["SYW_SCRUB_PASS"], MASK32)
+    assert await tb.read(R["SYW_SCRUB_PASS"]) == 0
+    await tb.write(R["SYW_ECC_LOG"], 0xFFFFFFFE)
+    assert await tb.read(R["SYW_ECC_LOG"]) == 0
+
+    rng = random.Random(21)
+    mask = R["SYW_ECC_INJECT_ARM"] | R["SYW_ECC_INJECT_DOUBLE"] | R["SYW_ECC_INJECT_SCHEDULE"] \
+        | R["SYW_ECC_INJECT_COPY"](3) | R["SYW_ECC_INJECT_BIT_A"](63) | R["SYW_ECC_INJECT_BIT_B"](63)
+    for _ in range(40):
+        value = rng.getrandbits(32)
+        await tb.write(R["SYW_ECC_INJECT"], value)
+        assert await tb.read(R["SYW_ECC_INJECT"]) == value & mask
+        check_inject_outputs(tb, value & mask)
+        interval = rng.getrandbits(32)
+        await tb.write(R["SYW_SCRUB"], interval)
+        assert await tb.read(R["SYW_SCRUB"]) == interval & 0xFFFF
+    await tb.write(R["SYW_SCRUB"], 0)
+
+
+async def pulse(tb, name):
+    tb.taken[name] = 1
+    await tb.cycle()
+    tb.taken[name] = 0
+
+
+@cocotb.test()
+async def inject_arm(dut):
+    """ARM stays set until the armed store reports the error planted, and only then clears."""
+    tb = Bench(dut)
+    await tb.start()
+    cases = [
+        (R["SYW_ECC_INJECT_COPY"](2) | R["SYW_ECC_INJECT_BIT_A"](35), "rt_inj_taken", "sch_inj_taken"),
+        (R["SYW_ECC_INJECT_SCHEDULE"] | R["SYW_ECC_INJECT_DOUBLE"] | R["SYW_ECC_INJECT_BIT_A"](3)
+         | R["SYW_ECC_INJECT_BIT_B"](30), "sch_inj_taken", "rt_inj_taken"),
+    ]
+    for fields, own, other in cases:
+        armed = fields | R["SYW_ECC_INJECT_ARM"]
+        await tb.write(R["SYW_ECC_INJECT"], armed)
+        await tb.cycle()
+        check_inject_outputs(tb, armed)
+        await tb.idle(5)
+        await pulse(tb, other)
+        await tb.idle(1)
+        assert await tb.read(R["SYW_ECC_INJECT"]) == armed, "ARM cleared by the other store"
+        check_inject_outputs(tb, armed)
+        await pulse(tb, own)
+        await tb.cycle()
+        check_inject_outputs(tb, fields)
+        assert await tb.read(R["SYW_ECC_INJECT"]) == fields, "ARM not cleared by its store"
+        # a taken pulse without ARM changes nothing
+        await pulse(tb, own)
+        await tb.idle(1)
+        assert await tb.read(R["SYW_ECC_INJECT"]) == fields
+
+
+def log_entries(ev):
+    """ECC_LOG values for one cycle's error reports, in log priority order."""
+    entries = []
+    for c in range(4):
+        corrected = bit(ev.get("rt_corrected", 0), c)
+        bad = bit(ev.get("rt_uncorrectable", 0), c)
+        if corrected or bad:
+            found = (ev.get("rt_found", 0) >> (2 * c)) & 3
+            index = (ev.get("rt_index", 0) >> (8 * c)) & 0xFF
+            entries.append(1 | bad << 1 | c << 3 | found << 6 | index << 8)
+    for b in range(2):
+        corrected = bit(ev.get("sch_corrected", 0), b)
+        bad = bit(ev.get("sch_uncorrectable", 0), b)
+        if corrected or bad:
+            found = (ev.get("sch_found", 0) >> (2 * b)) & 3
+            row = (ev.get("sch_row", 0) >> (6 * b)) & 0x3F
+            field_bit = bit(ev.get("sch_field", 0), b)
+            entries.append(1 | bad << 1 | 1 << 2 | b << 3 | field_bit << 5 | found << 6 | row << 8)
+    return entries
+
+
+def log_hook(tb, model):
+    """ECC_LOG model: the first error after a clear is kept, an uncorrectable one
+    replaces a kept corrected one, errors of a cycle are taken in priority order,
+    and an error in the cycle of a clear is logged after it."""
+
+    def hook(s, ev):
+        if s["complete"] and s["paddr"] == R["SYW_ECC_LOG"]:
+            if s["pwrite"]:
+                if s["pwdata"] & 1:
+                    model["log"] = 0
+                    model["clears"] += 1
+            else:
+                model["reads"] += 1
+                if s["prdata"] != model["log"]:
+                    model["errors"].append((s["cycle"], s["prdata"], model["log"]))
+        for entry in log_entries(ev):
+            if not model["log"] & 1:
+                model["log"] = entry
+            elif not model["log"] & 2 and entry & 2:
+                model["log"] = entry
+                model["replaced"] += 1
+
+    return hook
+
+
+@cocotb.test()
+async def ecc_log_directed(dut):
+    """Priority, replacement by an uncorrectable error, and the clear."""
+    tb = Bench(dut)
+    await tb.start()
+    log = R["SYW_ECC_LOG"]
+
+    # the first error is kept, a later corrected one does not replace it
+    tb.event_queue = [{"sch_corrected": 0b10, "sch_row": 17 << 6, "sch_field": 0b10,
+                       "sch_found": R["SYW_ECC_FOUND_SCRUB"] << 2}]
+    await tb.idle(1)
+    first = (R["SYW_ECC_LOG_VALID"] | R["SYW_ECC_LOG_SCHEDULE"] | 1 << 3 | R["SYW_ECC_LOG_PROTOCOL"]
+             | R["SYW_ECC_FOUND_SCRUB"] << 6 | 17 << 8)
+    assert await tb.read(log) == first
+    tb.event_queue = [{"rt_corrected": 0b0001, "rt_index": 40}]
+    await tb.idle(1)
+    assert await tb.read(log) == first
+
+    # an uncorrectable error replaces it, and is then kept
+    tb.event_queue = [{"rt_uncorrectable": 0b0100, "rt_index": 200 << 16,
+                       "rt_found": R["SYW_ECC_FOUND_WINDOW"] << 4}]
+    await tb.idle(1)
+    bad = (R["SYW_ECC_LOG_VALID"] | R["SYW_ECC_LOG_UNCORRECTABLE"] | 2 << 3
+           | R["SYW_ECC_FOUND_WINDOW"] << 6 | 200 << 8)
+    assert await tb.read(log) == bad
+    tb.event_queue = [{"rt_uncorrectable": 0b0001, "rt_index": 33}]
+    await tb.idle(1)
+    assert await tb.read(log) == bad
+
+    # writing 0 to bit 0 keeps it, writing 1 clears it
+    await tb.write(log, 0xFFFFFFFE)
+    assert await tb.read(log) == bad
+    await tb.write(log, 1)
+    assert await tb.read(log) == 0
+
+    # several in one cycle: routing before schedule, lower copy first
+    tb.event_queue = [{"rt_corrected": 0b1010, "rt_index": 50 << 8 | 99 << 24,
+                       "sch_corrected": 0b01}]
+    await tb.idle(1)
+    assert await tb.read(log) == R["SYW_ECC_LOG_VALID"] | 1 << 3 | 50 << 8
+    await tb.write(log, 1)
+
+    # an uncorrectable error found with a corrected one of higher priority wins
+    tb.event_queue = [{"rt_corrected": 0b0001, "rt_index": 60 | 70 << 8,
+                       "sch_uncorrectable": 0b10, "sch_row": 5 << 6}]
+    await tb.idle(1)
+    want = (R["SYW_ECC_LOG_VALID"] | R["SYW_ECC_LOG_UNCORRECTABLE"] | R["SYW_ECC_LOG_SCHEDULE"]
+            | 1 << 3 | 5 << 8)
+    assert await tb.read(log) == want
+    await tb.write(log, 1)
+    tb.event_queue = [{"rt_uncorrectable": 0b1100, "rt_index": 61 << 16 | 62 << 24}]
+    await tb.idle(1)
+    assert await tb.read(log) == R["SYW_ECC_LOG_VALID"] | R["SYW_ECC_LOG_UNCORRECTABLE"] | 2 << 3 | 61 << 8
+
+
+@cocotb.test()
+async def ecc_log_random(dut):
+    """Random error reports, clears and reads against the log model."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(22)
+    model = {"log": 0, "errors": [], "reads": 0, "clears": 0, "replaced": 0}
+    tb.hooks.append(log_hook(tb, model))
+    for density in (0.01, 0.05, 0.3):
+        tb.event_fn = lambda d=density: random_ecc(rng, d)
+        for _ in range(300):
+            if rng.random() < 0.3:
+                await tb.write(R["SYW_ECC_LOG"], rng.getrandbits(32))
+            else:
+                await tb.read(R["SYW_ECC_LOG"])
+    tb.event_fn = None
+    dut._log.info("log cases: %s", {k: v for k, v in model.items() if k != "errors"})
+    assert not model["errors"], model["errors"][:10]
+    assert model["replaced"] > 10 and model["clears"] > 50
+
+
+@cocotb.test()
+async def ecc_counters(dut):
+    """Counters 35 to 48, the SPILL counters' table-error share and interrupts 16 and 17."""
+    tb = Bench(dut)
+    await tb.start()
+    gcnt = lambda n: R["SYW_GCNT"](n)  # noqa: E731
+    in_w = D["SYW_EV_IN_W"]
+    table = D["SYW_EV_IN_SPILL_TABLE"]
+    tb.event_queue = [{"evt_in": 1 << table | 1 << (in_w * (LN_PORT - 1) + table)},
+                      {"evt_in": 1 << (in_w * 2 + table)},
+                      {"evt_rx": 1 << D["SYW_EV_RX_SPILL_TABLE"]}]
+    await tb.idle(3)
+    assert await tb.read(gcnt(R["SYW_GCNT_SPILL_TABLE"])) == 3
+    assert await tb.read(R["SYW_PCNT_SPILL"](1)) == 1
+    assert await tb.read(R["SYW_PCNT_SPILL"](3)) == 1
+    assert await tb.read(R["SYW_PCNT_SPILL"](LN_PORT)) == 1
+    assert await tb.read(R["SYW_PCNT_SPILL"](TUN_PORT)) == 1
+    assert await tb.read(gcnt(R["SYW_GCNT_RX_SPILL_TABLE"])) == 1
+    assert await tb.read(gcnt(R["SYW_GCNT_RX_SPILL"])) == 0
+    assert await tb.read(gcnt(R["SYW_GCNT_SPILL_UNMAPPED"])) == 0
+    assert await tb.read(R["SYW_IRQ_STATUS"]) == R["SYW_IRQ_SPILL"]
+    await tb.write(R["SYW_IRQ_STATUS"], MASK32)
+
+    # each copy and bank on its own counter, one event a cycle each
+    reports = [{"rt_corrected": 1 << c} for c in range(4)] \
+        + [{"rt_uncorrectable": 1 << c} for c in range(4)] \
+        + [{"sch_corrected": 1 << b} for b in range(2)] \
+        + [{"sch_uncorrectable": 1 << b} for b in range(2)]
+    counters = [R["SYW_GCNT_ECC_ROUTE_CORRECTED"](c) for c in range(4)] \
+        + [R["SYW_GCNT_ECC_ROUTE_UNCORRECTABLE"](c) for c in range(4)] \
+        + [R["SYW_GCNT_ECC_SCHED_CORRECTED"](b) for b in range(2)] \
+        + [R["SYW_GCNT_ECC_SCHED_UNCORRECTABLE"](b) for b in range(2)]
+    for k, (report, number) in enumerate(zip(reports, counters)):
+        tb.event_queue = [report] * (k + 1)
+        await tb.idle(k + 1)
+        for other in counters:
+            want = k + 1 if other == number else 0
+            assert await tb.read(gcnt(other)) == want, f"counter {other} after report {report}"
+        irq = R["SYW_IRQ_ECC_UNCORRECTABLE"] if "uncorrectable" in next(iter(report)) \
+            else R["SYW_IRQ_ECC_CORRECTED"]
+        assert await tb.read(R["SYW_IRQ_STATUS"]) == irq
+        await tb.write(R["SYW_IRQ_STATUS"], MASK32)
+        await tb.write(gcnt(number), 0)
+
+    # every copy and bank in every cycle
+    tb.event_queue = [{"rt_corrected": 0b0101, "rt_uncorrectable": 0b1010,
+                       "sch_corrected": 0b10, "sch_uncorrectable": 0b01}] * 7
+    await tb.idle(7)
+    want = {37: 7, 38: 0, 39: 7, 40: 0, 41: 0, 42: 7, 43: 0, 44: 7, 45: 0, 46: 7, 47: 7, 48: 0}
+    for number, count in want.items():
+        assert await tb.read(gcnt(number)) == count, f"counter {number}"
+    assert await tb.read(R["SYW_IRQ_STATUS"]) == R["SYW_IRQ_ECC_CORRECTED"] | R["SYW_IRQ_ECC_UNCORRECTABLE"]
+
+
+@cocotb.test()
+async def table_window_errors(dut):
+    """A routing or schedule window read of a bad word completes with pslverr and
+    reads zero; writes and other windows do not report errors."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(23)
+    tb.rt_delay = lambda: rng.randrange(3)
+    value = R["SYW_ROUTE_VALID"] | 0x5
+    await tb.write(R["SYW_ROUTE"](90), value)
+    await tb.write(R["SYW_ROUTE"](91), value)
+    await tb.write(R["SYW_SCHED_MASK"](9), 0x1F)
+    await tb.write(R["SYW_SCHED_PROTO"](9), 0x5)
+    tb.rt_fault = {90}
+    for _ in range(3):
+        data, err, _, _ = await tb.access(R["SYW_ROUTE"](90))
+        assert err == 1 and data == 0, (err, hex(data))
+        data, err, _, _ = await tb.access(R["SYW_ROUTE"](91))
+        assert err == 0 and data == value
+        _, err, _, _ = await tb.access(R["SYW_ROUTE"](90), True, value)
+        assert err == 0
+    tb.rt_fault = set()
+    assert await tb.read(R["SYW_ROUTE"](90)) == value
+
+    tb.sch_fault = 1
+    for addr in (R["SYW_SCHED_MASK"](9), R["SYW_SCHED_PROTO"](9)):
+        data, err, waits, _ = await tb.access(addr)
+        assert err == 1 and data == 0 and waits == 1, (hex(addr), err, hex(data), waits)
+    _, err, _, _ = await tb.access(R["SYW_SCHED_MASK"](9), True, 0x3)
+    assert err == 0
+    _, err, _, _ = await tb.access(R["SYW_PIDMAP"](9))
+    assert err == 0
+    tb.sch_fault = 0
+    assert await tb.read(R["SYW_SCHED_MASK"](9)) == 0x3
+    assert await tb.read(R["SYW_SCHED_PROTO"](9)) == 0x5
+
+
+async def start_access(tb, addr, write=False, data=0):
+    tb.apb = (1, 0, int(write), addr, data)
+    await tb.cycle()
+    tb.apb = (1, 1, int(write), addr, data)
+
+
+async def finish_access(tb, limit=50):
+    for waits in range(limit):
+        s = await tb.cycle()
+        if s["pready"]:
+            tb.apb = (0, 0, 0, 0, 0)
+            return s, waits
+    raise AssertionError("no pready")
+
+
+@cocotb.test()
+async def window_wait_ready(dut):
+    """Routing and schedule window accesses wait for both initialization sweeps;
+    other accesses do not."""
+    tb = Bench(dut)
+    await tb.start()
+    sch_reads = []
+    tb.hooks.append(lambda s, ev: sch_reads.append(s["cycle"]) if int(tb.dut.sch_read.value) else None)
+    await tb.write(R["SYW_ROUTE"](100), R["SYW_ROUTE_VALID"] | 3)
+    await tb.write(R["SYW_SCHED_MASK"](2), 0x7)
+    for not_ready in ("rt_ready", "sch_ready"):
+        tb.ready[not_ready] = 0
+        assert not (await tb.read(R["SYW_STATUS"])) & R["SYW_STATUS_TABLES_READY"]
+        data, err, waits, _ = await tb.access(R["SYW_PIDMAP"](1))
+        assert waits == 1 and not err
+        for addr, write, want in ((R["SYW_ROUTE"](100), False, R["SYW_ROUTE_VALID"] | 3),
+                                  (R["SYW_ROUTE"](101), True, None),
+                                  (R["SYW_SCHED_MASK"](2), False, 0x7),
+                                  (R["SYW_SCHED_PROTO"](2), True, None)):
+            requests = tb.rt_req_cycles
+            reads = len(sch_reads)
+            await start_access(tb, addr, write, 0x1)
+            for _ in range(20):
+                s = await tb.cycle()
+                assert not s["pready"], f"{addr:#x} completed before the tables were ready"
+            assert tb.rt_req_cycles == requests and len(sch_reads) == reads
+            tb.ready[not_ready] = 1
+            s, waits = await finish_access(tb)
+            assert not s["pslverr"]
+            if want is not None:
+                assert s["prdata"] == want
+            if addr >= R["SYW_SCHED_MASK"](0) and not write:
+                assert len(sch_reads) == reads + 1 and sch_reads[-1] == s["cycle"] - 1
+            tb.ready[not_ready] = 0
+        tb.ready[not_ready] = 1
+        assert (await tb.read(R["SYW_STATUS"])) & R["SYW_STATUS_TABLES_READY"]
+
+
+def step_log(tb):
+    """Every scrub step in cycle order, with its store."""
+    steps = [(c, "rt") for c in tb.scrub["rt"].steps] + [(c, "sch") for c in tb.scrub["sch"].steps]
+    return sorted(steps)
+
+
+def check_pacer(tb, steps, interval, since=0):
+    """Spacing, busy and phase rules for the steps at or after cycle `since`.
+
+    A step starts INTERVAL cycles after the previous one, or later while its
+    unit is busy; a waiting step starts in the cycle after the first cycle
+    with the unit idle, and the first step of a phase in the second cycle after
+    the wrap of the previous phase."""
+    rt, sch = tb.scrub["rt"], tb.scrub["sch"]
+    for (cycle, store) in steps:
+        unit = tb.scrub[store]
+        assert cycle not in unit.busy_cycles, f"{store} step at {cycle} while busy"
+    for (prev, prev_store), (cycle, store) in zip(steps, steps[1:]):
+        if prev < since:
+            continue
+        assert cycle - prev >= interval, f"steps at {prev} and {cycle}, interval {interval}"
+        if store == prev_store:
+            unit = tb.scrub[store]
+            idle = prev + 1
+            while idle in unit.busy_cycles:
+                idle += 1
+            earliest = max(prev + interval, idle + 1)
+        else:
+            wrap = [w for w in tb.scrub[prev_store].wraps if w > prev][0]
+            earliest = max(prev + interval, wrap + 2)
+        assert cycle == earliest, f"{store} step at {cycle} after {prev}, expected {earliest}"
+    del rt, sch
+
+
+def check_phases(tb, steps):
+    """Routing steps until the routing wrap, then schedule steps until the
+    schedule wrap, from the start of a pass."""
+    order = [store for _, store in steps]
+    rt_n, sch_n = tb.scrub["rt"].steps_per_pass, tb.scrub["sch"].steps_per_pass
+    pattern = (["rt"] * rt_n + ["sch"] * sch_n) * (len(order) // (rt_n + sch_n) + 1)
+    assert order == pattern[:len(order)], order[:40]
+
+
+@cocotb.test()
+async def scrub_pacer(dut):
+    """Step spacing, busy units, phase order and pass count."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(24)
+    tb.scrub["rt"].steps_per_pass = 7
+    tb.scrub["sch"].steps_per_pass = 4
+
+    # nothing while INTERVAL is 0
+    await tb.idle(50)
+    assert step_log(tb) == []
+
+    for interval, duration in ((12, lambda: 1), (1, lambda: rng.randrange(1, 5)),
+                               (5, lambda: rng.randrange(1, 9)), (3, lambda: 1)):
+        tb.scrub["rt"].duration = duration
+        tb.scrub["sch"].duration = duration
+        await tb.write(R["SYW_SCRUB"], interval)
+        start = tb.cycle_no
+        await tb.idle(interval * 60 + 200)
+        steps = step_log(tb)
+        check_pacer(tb, steps, interval, since=start + 2)
+        check_phases(tb, steps)
+        assert len([c for c, _ in steps if c > start]) > 40
+        await check_pass_count(tb)
+    assert len(tb.scrub["sch"].wraps) > 20
+
+    # INTERVAL 0 stops the steps; a busy unit finishes its own step
+    _, _, _, s = await tb.access(R["SYW_SCRUB"], True, 0)
+    await tb.idle(100)
+    late = [c for c, _ in step_log(tb) if c > s["cycle"] + 1]
+    assert late == [], late
+    await check_pass_count(tb)
+
+
+async def check_pass_count(tb):
+    """SCRUB_PASS counts the schedule wraps before the read's access cycle."""
+    data, _, _, s = await tb.access(R["SYW_SCRUB_PASS"])
+    passes = len([w for w in tb.scrub["sch"].wraps if w < s["cycle"]])
+    assert data == passes, (data, passes)
+
+
+@cocotb.test()
+async def scrub_interval_change(dut):
+    """A new INTERVAL times the next step from the start of the previous one."""
+    tb = Bench(dut)
+    await tb.start()
+    tb.scrub["rt"].steps_per_pass = 10000
+    await tb.write(R["SYW_SCRUB"], 40)
+    await tb.idle(100)
+    for new in (9, 60, 4, 40):
+        prev = tb.scrub["rt"].steps[-1]
+        _, _, _, s = await tb.access(R["SYW_SCRUB"], True, new)
+        await tb.idle(new * 4 + 50)
+        after = [c for c in tb.scrub["rt"].steps if c > s["cycle"] + 1]
+        last = max(c for c in tb.scrub["rt"].steps if c <= s["cycle"] + 1)
+        assert last >= prev
+        assert after[0] == max(last + new, s["cycle"] + 2), (last, s["cycle"], after[:3])
+        assert all(b - a == new for a, b in zip(after, after[1:])), after[:6]
+
+
+@cocotb.test()
+async def scrub_waits_for_sweep(dut):
+    """No step goes to a unit before its initialization sweep is done."""
+    tb = Bench(dut)
+    await tb.start()
+    tb.ready = {"rt_ready": 0, "sch_ready": 0}
+    tb.scrub["rt"].steps_per_pass = 2
+    await tb.write(R["SYW_SCRUB"], 2)
+    await tb.idle(60)
+    assert step_log(tb) == []
+    tb.ready["rt_ready"] = 1
+    await tb.idle(60)
+    assert [store for _, store in step_log(tb)] == ["rt", "rt"]
+    tb.ready["sch_ready"] = 1
+    await tb.idle(60)
+    assert "sch" in [store for _, store in step_log(tb)]

@@ -24,6 +24,35 @@ module syw_csr_bench #(
     output wire [    N_LINKS+4:0] rt_wdata,
     input  wire [    N_LINKS+4:0] rt_rdata,
     input  wire                   rt_ack,
+    input  wire                   rt_err,
+    input  wire                   rt_ready,
+    input  wire                   sch_ready,
+    input  wire                   sch_fault,
+    input  wire                   active_bank,
+
+    output wire                      rt_scrub_step,
+    input  wire                      rt_scrub_busy,
+    input  wire                      rt_scrub_wrap,
+    output wire                      sch_scrub_step,
+    input  wire                      sch_scrub_busy,
+    input  wire                      sch_scrub_wrap,
+    output wire                      rt_inj_arm,
+    output wire                      sch_inj_arm,
+    output wire                      inj_double,
+    output wire [               1:0] inj_copy,
+    output wire [`SYW_ECC_BIT_W-1:0] inj_bit_a,
+    output wire [`SYW_ECC_BIT_W-1:0] inj_bit_b,
+    input  wire                      rt_inj_taken,
+    input  wire                      sch_inj_taken,
+    input  wire [               3:0] rt_ecc_corrected,
+    input  wire [               3:0] rt_ecc_uncorrectable,
+    input  wire [              31:0] rt_ecc_index,
+    input  wire [               7:0] rt_ecc_found,
+    input  wire [               1:0] sch_ecc_corrected,
+    input  wire [               1:0] sch_ecc_uncorrectable,
+    input  wire [              11:0] sch_ecc_row,
+    input  wire [               1:0] sch_ecc_field,
+    input  wire [               3:0] sch_ecc_found,
 
     output wire sch_read,
     output wire sch_write,
@@ -96,12 +125,14 @@ module syw_csr_bench #(
   wire    [                         ROW_W-1:0] sch_wdata;
   wire    [                         ROW_W-1:0] sch_wmask;
   reg     [                         ROW_W-1:0] sch_rdata;
+  reg                                          sch_err;
   wire    [                   `SYW_ADDR_W-1:0] pid_addr;
   wire    [                    `SYW_PID_W-1:0] pid_wdata;
   wire    [                    `SYW_PID_W-1:0] pid_rdata;
 
   // shadow bank with masked writes and reads one cycle later, protocol map
-  // read in the same cycle
+  // read in the same cycle; sch_fault marks the read as uncorrectable and
+  // leaves the data in place, so a read of zero shows the CSR's own masking
   reg     [                         ROW_W-1:0] rows                [  0:`SYW_SLOT_ROWS-1];
   reg     [                    `SYW_PID_W-1:0] map                 [0:`SYW_PID_ENTRIES-1];
   integer                                      i;
@@ -113,7 +144,9 @@ module syw_csr_bench #(
       for (i = 0; i < `SYW_SLOT_ROWS; i = i + 1) rows[i] <= {ROW_W{1'b0}};
       for (i = 0; i < `SYW_PID_ENTRIES; i = i + 1) map[i] <= 3'b100;
       sch_rdata <= {ROW_W{1'b0}};
+      sch_err <= 1'b0;
     end else begin
+      sch_err <= sch_read && sch_fault;
       if (sch_write) rows[sch_row] <= (rows[sch_row] & ~sch_wmask) | (sch_wdata & sch_wmask);
       if (pid_write) map[pid_addr] <= pid_wdata;
       sch_rdata <= sch_read ? rows[sch_row] : {ROW_W{1'b1}};
@@ -173,14 +206,42 @@ module syw_csr_bench #(
       .rt_wdata(rt_wdata),
       .rt_rdata(rt_rdata),
       .rt_ack(rt_ack),
+      .rt_err(rt_err),
+      .rt_ready(rt_ready),
       .sch_read(sch_read),
       .sch_write(sch_write),
       .sch_row(sch_row),
       .sch_wdata(sch_wdata),
       .sch_wmask(sch_wmask),
       .sch_rdata(sch_rdata),
+      .sch_err(sch_err),
+      .sch_ready(sch_ready),
       .swap_req(swap_req),
       .swap_pending(swap_pending),
+      .active_bank(active_bank),
+      .rt_scrub_step(rt_scrub_step),
+      .rt_scrub_busy(rt_scrub_busy),
+      .rt_scrub_wrap(rt_scrub_wrap),
+      .sch_scrub_step(sch_scrub_step),
+      .sch_scrub_busy(sch_scrub_busy),
+      .sch_scrub_wrap(sch_scrub_wrap),
+      .rt_inj_arm(rt_inj_arm),
+      .sch_inj_arm(sch_inj_arm),
+      .inj_double(inj_double),
+      .inj_copy(inj_copy),
+      .inj_bit_a(inj_bit_a),
+      .inj_bit_b(inj_bit_b),
+      .rt_inj_taken(rt_inj_taken),
+      .sch_inj_taken(sch_inj_taken),
+      .rt_ecc_corrected(rt_ecc_corrected),
+      .rt_ecc_uncorrectable(rt_ecc_uncorrectable),
+      .rt_ecc_index(rt_ecc_index),
+      .rt_ecc_found(rt_ecc_found),
+      .sch_ecc_corrected(sch_ecc_corrected),
+      .sch_ecc_uncorrectable(sch_ecc_uncorrectable),
+      .sch_ecc_row(sch_ecc_row),
+      .sch_ecc_field(sch_ecc_field),
+      .sch_ecc_found(sch_ecc_found),
       .pid_write(pid_write),
       .pid_addr(pid_addr),
       .pid_wdata(pid_wdata),

@@ -12,6 +12,7 @@ SOURCES = [
     RTL / "syw_csr_global.v",
     RTL / "syw_csr_port.v",
     RTL / "syw_csr_count.v",
+    RTL / "syw_csr_ecc.v",
     RTL / "syw_csr.v",
     RTL / "checkers" / "syw_csr_check.sv",
     HERE / "syw_csr_bench.v",
