@@ -15,9 +15,10 @@ EOP = 0x100
 EEP = 0x101
 SLOTS = 3
 SOURCE = [0, 1, N_LINKS]  # route source index of each test slot
-EV_ADDR, EV_UNMAPPED, EV_DENIED, EV_NO_MEMBER, EV_TIMEOUT, EV_WINDOW, EV_EEP = range(7)
-EV_NAMES = ["address", "unmapped", "denied", "no member", "timeout", "window", "eep"]
-LK_OK, LK_UNMAPPED, LK_DENIED, LK_NO_MEMBER = range(4)
+EV_ADDR, EV_UNMAPPED, EV_DENIED, EV_NO_MEMBER, EV_TIMEOUT, EV_WINDOW, EV_EEP, EV_TABLE = range(8)
+EV_NAMES = ["address", "unmapped", "denied", "no member", "timeout", "window", "eep", "table"]
+EV_W = len(EV_NAMES)
+LK_OK, LK_UNMAPPED, LK_DENIED, LK_NO_MEMBER, LK_TABLE = range(5)
 VERDICT_PASS = 0
 
 
@@ -48,9 +49,10 @@ class Entry:
         )
 
 
-def expected_route(address, table, allowed, running):
+def expected_route(address, table, allowed, running, table_error=False):
     """Outcome of a leading character: ('spill', reason) or
-    ('route', mask, multi, delete), from the routing rules."""
+    ('route', mask, multi, delete), from the routing rules. With table_error
+    every logical address reads an uncorrectable entry."""
     if address == 0 or (N_PORTS < address < 32):
         return ("spill", EV_ADDR)
     if 1 <= address <= N_PORTS:
@@ -58,6 +60,8 @@ def expected_route(address, table, allowed, running):
         if mask & ~allowed:
             return ("spill", EV_DENIED)
         return ("route", mask, False, True)
+    if table_error:
+        return ("spill", EV_TABLE)
     entry = table.get(address)
     if entry is None or not entry.valid or entry.mask == 0:
         return ("spill", EV_UNMAPPED)
@@ -107,6 +111,7 @@ class Env:
         self.allowed = [(1 << N_PORTS) - 1] * N_PORTS
         self.hol = [0] * SLOTS
         self.running = (1 << N_PORTS) - 1
+        self.table_error = [0] * SLOTS
         self.table = {}
         self.events = []  # (cycle, slot, bit)
         self.taken_offers = []
@@ -154,6 +159,7 @@ class Env:
         dut.cfg_allowed.value = pack(self.allowed, N_PORTS)
         dut.cfg_hol_timeout.value = pack(self.hol, 16)
         dut.port_running.value = self.running
+        dut.table_error.value = pack(self.table_error, 1)
 
     async def write_table(self, table):
         """Load entries through the table window, one write at a time."""
@@ -177,7 +183,8 @@ class Env:
         self.queue[slot].extend(chars)
 
     def expect(self, slot, address):
-        return expected_route(address, self.table, self.allowed[SOURCE[slot]], self.running)
+        return expected_route(address, self.table, self.allowed[SOURCE[slot]], self.running,
+                              bool(self.table_error[slot]))
 
     # one clock cycle
 
@@ -263,8 +270,8 @@ class Env:
                 if self.first_request[slot] is None:
                     self.first_request[slot] = self.cycle
             self.last_request[slot] = requesting
-            for bit in range(7):
-                if (evt >> (7 * slot + bit)) & 1:
+            for bit in range(EV_W):
+                if (evt >> (EV_W * slot + bit)) & 1:
                     self.events.append((self.cycle, slot, bit))
         self.request_mask = [field(req_mask, s, N_PORTS) for s in range(SLOTS)]
         self.request_multi = [bool((req_multi >> s) & 1) for s in range(SLOTS)]
@@ -289,7 +296,7 @@ class Env:
         raise AssertionError("traffic did not drain")
 
     def event_counts(self, slot):
-        counts = [0] * 7
+        counts = [0] * EV_W
         for _, event_slot, bit in self.events:
             if event_slot == slot:
                 counts[bit] += 1

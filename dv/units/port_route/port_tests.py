@@ -10,7 +10,9 @@ from port_env import (
     EV_EEP,
     EV_NAMES,
     EV_NO_MEMBER,
+    EV_TABLE,
     EV_TIMEOUT,
+    EV_W,
     EV_UNMAPPED,
     EV_WINDOW,
     N_PORTS,
@@ -26,7 +28,7 @@ ALL = (1 << N_PORTS) - 1
 def check_delivery(env, slot, sent):
     """Compare what left the port with the outcome of each sent packet."""
     expected_packets = []
-    expected_events = [0] * 7
+    expected_events = [0] * EV_W
     for chars in sent:
         outcome = env.expect(slot, chars[0])
         if outcome[0] == "spill":
@@ -38,7 +40,9 @@ def check_delivery(env, slot, sent):
     seen = [(p["mask"], p["multi"], p["chars"]) for p in env.packets[slot]]
     assert seen == expected_packets, f"slot {slot}: delivered {seen}, expected {expected_packets}"
     counts = env.event_counts(slot)
-    assert counts[:6] == expected_events[:6], f"slot {slot}: spill events {counts}, expected {expected_events}"
+    spills = [e for e in range(EV_W) if e != EV_EEP]
+    assert [counts[e] for e in spills] == [expected_events[e] for e in spills], \
+        f"slot {slot}: spill events {counts}, expected {expected_events}"
 
 
 async def standard_table(env):
@@ -80,6 +84,41 @@ async def decode_and_spill(dut):
     for reason in (EV_ADDR, EV_UNMAPPED, EV_DENIED, EV_NO_MEMBER):
         assert counts[reason] > 0, f"no {EV_NAMES[reason]} spill seen"
     assert len(env.lead_pulses[0]) == len(sent), "lead_valid count differs from packets"
+
+
+@cocotb.test()
+async def table_error_spill(dut):
+    """A lookup answered with a table error spills its packet with the
+    table-error event only; path addresses do not look up and are unaffected."""
+    env = Env(dut, seed=12)
+    await env.start()
+    await standard_table(env)
+    env.table_error = [1, 0, 1]
+    rng = random.Random(4)
+    addresses = [32, 33, 40, 41, 42, 43, 200, 255, 100, 2, 3, 0, 31]
+    sent = {0: [], 1: [], 2: []}
+    for slot in range(3):
+        for address in addresses:
+            chars = packet_chars(address, rng.randrange(1, 5), rng.choice([EOP, EEP]), rng)
+            sent[slot].append(chars)
+            env.send(slot, chars)
+    await env.run_until_idle()
+    for slot in range(3):
+        check_delivery(env, slot, sent[slot])
+    logical = len([a for a in addresses if a >= 32])
+    assert env.event_counts(0)[EV_TABLE] == logical
+    assert env.event_counts(2)[EV_TABLE] == logical
+    assert env.event_counts(1)[EV_TABLE] == 0
+    assert env.event_counts(0)[EV_UNMAPPED] == 0 and env.event_counts(1)[EV_UNMAPPED] > 0
+
+    # the fault gone, the same addresses route again
+    env.table_error = [0, 0, 0]
+    env.packets = [[] for _ in range(3)]
+    env.events = []
+    for address in addresses:
+        env.send(0, packet_chars(address, 2, EOP, rng))
+    await env.run_until_idle()
+    assert env.event_counts(0)[EV_TABLE] == 0
 
 
 @cocotb.test()
@@ -331,7 +370,7 @@ async def reset_discard(dut):
     await env.run_until_idle()
     assert [p["chars"] for p in env.packets[0]] == [[1, EOP]]
     assert env.packets[1] == [], "a packet starting on a running link after reset is discarded"
-    assert all(c == [0] * 7 for c in (env.event_counts(0), env.event_counts(1)))
+    assert all(c == [0] * EV_W for c in (env.event_counts(0), env.event_counts(1)))
 
     # a stopped link clears the discard
     env2 = Env(dut, seed=13)

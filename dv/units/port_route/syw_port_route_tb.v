@@ -1,7 +1,8 @@
 `include "syw_defs.vh"
 
 // links 1 and 2 and the local node port in front of the routing table;
-// the test drives sources 3, 4 and the tunnel directly
+// the test drives sources 3, 4 and the tunnel directly, and table_error
+// stands in for an uncorrectable entry in the lookups of a test slot
 module syw_port_route_tb #(
     parameter N_LINKS = 4
 ) (
@@ -32,6 +33,7 @@ module syw_port_route_tb #(
     input  wire [              2:0] m_ready,
 
     input  wire [(N_LINKS+2)*(N_LINKS+2)-1:0] cfg_allowed,
+    input  wire [                        2:0] table_error,
     input  wire [           3*`SYW_HOL_W-1:0] cfg_hol_timeout,
     output wire [         3*`SYW_EV_IN_W-1:0] evt,
 
@@ -98,7 +100,7 @@ module syw_port_route_tb #(
           .resp_mask(resp_mask[N_PORTS*SOURCE+:N_PORTS]),
           .resp_delete(resp_delete[SOURCE]),
           .resp_multi(resp_multi[SOURCE]),
-          .resp_status(resp_status[SW*SOURCE+:SW]),
+          .resp_status(table_error[i] ? `SYW_LK_TABLE : resp_status[SW*SOURCE+:SW]),
           .req_valid(req_valid[i]),
           .req_mask(req_mask[N_PORTS*i+:N_PORTS]),
           .req_multi(req_multi[i]),

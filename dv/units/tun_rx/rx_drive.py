@@ -109,6 +109,8 @@ class Lookups:
 
     def response(self, address):
         entry = self.table.get(address)
+        if entry is not None and getattr(entry, "table_error", False):
+            return 4, 0, 0, 0
         if entry is None or not entry.valid or entry.mask == 0:
             return 1, 0, 0, 0
         if entry.mask & ~self.allowed:
@@ -140,7 +142,7 @@ class Lookups:
 
 def count_events(dut, events):
     evt = int(dut.evt.value)
-    for i in range(10):
+    for i in range(len(events)):
         if evt >> i & 1:
             events[i] += 1
     return evt

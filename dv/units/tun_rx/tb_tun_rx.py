@@ -28,8 +28,10 @@ from tunrx_model import (
     EV_ORPHAN,
     EV_QUEUE_DROP,
     EV_SPILL,
+    EV_SPILL_TABLE,
     EV_TIMEOUT,
     MAC_LOCAL,
+    N_EVENTS,
     Route,
     RxModel,
     data_record,
@@ -49,7 +51,7 @@ class Bench:
         self.allowed = (1 << N_Q) - 1 if allowed is None else allowed
         self.model = RxModel(N_LINKS, self.table, self.limits, hold=bool(self.hold), allowed=self.allowed)
         self.frames = []
-        self.events = [0] * 10
+        self.events = [0] * N_EVENTS
         self.out = {q: [] for q in range(1, N_Q + 1)}
         self.masks = []
         self.tc = []
@@ -162,7 +164,7 @@ class Bench:
     def check(self, queues=None, events=True):
         check_delivered(self.model, self.out.get, queues)
         if events:
-            for i in range(10):
+            for i in range(N_EVENTS):
                 if i == EV_TIMEOUT:
                     continue
                 assert self.events[i] == self.model.events[i], (
@@ -709,6 +711,29 @@ async def allowed_mask(dut):
     assert bench.events[EV_SPILL] == 5 and bench.events[EV_ORPHAN] == 0
     assert len(bench.out[1]) == 2 and len(bench.out[3]) == 2
     assert bench.out[denied_path] == [] and bench.out[N_LINKS + 1] == []
+
+
+@cocotb.test()
+async def table_error_spill(dut):
+    """A lookup answered with a table error spills the packet and counts the
+    table-error spill alone; the rest of a segmented packet is dropped, not
+    an orphan, and other spills keep their own event."""
+    allowed = ((1 << N_Q) - 1) & ~(1 << 1)
+    table = {80: Route(1 << 0, table_error=True), 81: Route(1 << 0), 82: Route(0, valid=False, table_error=True)}
+    bench = Bench(dut, table=table, allowed=allowed)
+    await bench.start()
+    rng = bench.rng
+    bench.send(frame(0, [data_record(1, True, True, payload(rng, 80, 20))]))
+    bench.send(frame(1, [data_record(2, True, False, payload(rng, 80, 64))]))
+    bench.send(frame(2, [data_record(2, False, True, bytes(range(30))),
+                         data_record(3, True, True, payload(rng, 81, 12))]))
+    bench.send(frame(3, [data_record(1, True, True, payload(rng, 82, 9)),
+                         data_record(3, True, True, payload(rng, 2, 9))]))
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_SPILL_TABLE] == 3, bench.events
+    assert bench.events[EV_SPILL] == 1 and bench.events[EV_ORPHAN] == 0
+    assert len(bench.out[1]) == 1 and len(bench.out[1][0][0]) == 12
 
 
 @cocotb.test()

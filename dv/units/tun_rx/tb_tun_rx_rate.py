@@ -39,7 +39,9 @@ from tunrx_model import (
     EV_NO_CELL,
     EV_QUEUE_DROP,
     EV_SPILL,
+    EV_SPILL_TABLE,
     EV_TIMEOUT,
+    N_EVENTS,
     Route,
     RxModel,
     cells_of,
@@ -175,7 +177,7 @@ class RateBench:
         self.granting = False
         self.window_start = None
         self.window_end = None
-        self.events = [0] * 10
+        self.events = [0] * N_EVENTS
         self.lookups = Lookups(dut, self.table)
 
     # packets and frames
@@ -415,7 +417,7 @@ class RateBench:
             for i, want in enumerate(self.model.delivered(q)):
                 assert len(want[0]) == self.plans[q][i].chars
         check_routes(self.model, self.lanes[ROUTED].masks)
-        for i in (EV_QUEUE_DROP, EV_NO_CELL, EV_SPILL, EV_TIMEOUT, EV_EEP_END):
+        for i in (EV_QUEUE_DROP, EV_NO_CELL, EV_SPILL, EV_SPILL_TABLE, EV_TIMEOUT, EV_EEP_END):
             assert self.events[i] == 0, f"event {i} seen {self.events[i]} times"
         assert self.events[EV_FRAME] == self.frames_sent == self.model.events[EV_FRAME]
         assert all(p[1] in (EOP, EEP) for q in self.lanes for p in self.lanes[q].packets)

@@ -13,6 +13,8 @@ CELL_BYTES = 64
 
 EV_FRAME, EV_BAD, EV_IGNORED, EV_GAP, EV_ORPHAN = 0, 1, 2, 3, 4
 EV_QUEUE_DROP, EV_NO_CELL, EV_EEP_END, EV_SPILL, EV_TIMEOUT = 5, 6, 7, 8, 9
+EV_SPILL_TABLE = 10
+N_EVENTS = 11
 EOP, EEP = 0x100, 0x101
 
 
@@ -55,8 +57,9 @@ def cells_of(length):
 class Route:
     """Routing table entry as the lookup port returns it for source 26."""
 
-    def __init__(self, mask, delete=False, multi=False, valid=True):
+    def __init__(self, mask, delete=False, multi=False, valid=True, table_error=False):
         self.mask, self.delete, self.multi, self.valid = mask, delete, multi, valid
+        self.table_error = table_error
 
 
 class RxModel:
@@ -81,7 +84,7 @@ class RxModel:
         self.queues = {q: [] for q in range(1, self.n_q + 1)}
         self.count = {q: 1 for q in range(1, self.n_q + 1)}
         self.free = CELLS - self.n_q
-        self.events = [0] * 10
+        self.events = [0] * N_EVENTS
         self.tc = []
 
     def _end(self, src, eep, pending):
@@ -92,7 +95,7 @@ class RxModel:
                 pending[EV_EEP_END] += 1
 
     def tunnel_off(self):
-        pending = [0] * 10
+        pending = [0] * N_EVENTS
         for src in list(self.ctx):
             self._end(src, True, pending)
         self.ctx.clear()
@@ -104,7 +107,8 @@ class RxModel:
             self.events[i] += n
 
     def route(self, address):
-        """Queue, kept data offset and route, or None for a spill."""
+        """Queue, kept data offset and route, None for a spill, or "table" for
+        a spill on an uncorrectable entry."""
         if 1 <= address <= self.n_links + 1:
             if not self.allowed >> (address - 1) & 1:
                 return None
@@ -112,6 +116,8 @@ class RxModel:
         if address < 32:
             return None
         entry = self.table.get(address)
+        if entry is not None and entry.table_error:
+            return "table"
         if entry is None or not entry.valid or entry.mask == 0:
             return None
         if entry.mask & ~self.allowed:
@@ -149,7 +155,7 @@ class RxModel:
             self.events[EV_BAD] += 1
             return "bad"
         seq, restart, session, records = records
-        pending = [0] * 10
+        pending = [0] * N_EVENTS
         saved = self._save()
         # a new session is expected to start at number 0
         known = self.expected is not None
@@ -232,8 +238,8 @@ class RxModel:
             if not data:
                 return
             route = self.route(data[0])
-            if route is None:
-                pending[EV_SPILL] += 1
+            if route is None or route == "table":
+                pending[EV_SPILL if route is None else EV_SPILL_TABLE] += 1
                 if not last:
                     self.ctx[src] = {"state": "drop"}
                 return
