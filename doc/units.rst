@@ -61,7 +61,8 @@ ports is in the interface specification.
    * - ``syw_csr``
      - ``N_LINKS``
      - 1
-     - APB slave, registers, table windows, counters, interrupts
+     - APB slave, registers, table windows, counters, interrupts, scrub
+       pacer, error log and injection
    * - ``syw_fifo``, ``syw_rr_arb``, ``syw_ram_1rw``, ``syw_ram_1r1w``
      - ``WIDTH`` and ``DEPTH_LOG2``, ``N``, ``WORDS``, ``WIDTH`` and
        ``ADDR_W`` (and ``FLOP_LIMIT`` on ``syw_ram_1r1w``)
@@ -250,9 +251,101 @@ turn. A counter access takes the pipeline for its own word in its first
 access cycle. The word written in the previous cycle is forwarded, because
 the RAM read of that cycle returned the old word. An access never takes the
 pipeline in two cycles in a row, so every word is drained within twice the
-number of words (140 cycles at 24 links), and each pre-counter is as wide as
+number of words (154 cycles at 24 links), and each pre-counter is as wide as
 its largest increment per cycle times that gap needs. A valid bit per word
 makes words not yet written since reset count from zero.
+
+Table protection control
+------------------------
+
+``syw_csr`` paces the scrubbers of ``syw_route`` and ``syw_slot``, keeps the
+error log and the injection register, and counts the errors that the two
+units report. Its own logic for this sits in ``syw_csr_ecc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Direction
+     - Use
+   * - ``rt_ready``, ``sch_ready``
+     - in
+     - initialization sweeps done (TABLES_READY when both are high)
+   * - ``rt_err``, ``sch_err``
+     - in
+     - the window read was uncorrectable, with ``rt_ack`` or in the cycle
+       after ``sch_read``
+   * - ``rt_scrub_step``, ``sch_scrub_step``
+     - out
+     - start one scrub step, a one-cycle pulse from a flop
+   * - ``rt_scrub_busy``, ``sch_scrub_busy``, ``rt_scrub_wrap``,
+       ``sch_scrub_wrap``
+     - in
+     - step in progress, last step of the unit's part of a pass finished
+   * - ``rt_inj_arm``, ``sch_inj_arm``, ``inj_double``, ``inj_copy``,
+       ``inj_bit_a``, ``inj_bit_b``
+     - out
+     - ECC_INJECT fields, ARM split by STORE
+   * - ``rt_inj_taken``, ``sch_inj_taken``
+     - in
+     - the armed error was planted
+   * - ``rt_ecc_*``, ``sch_ecc_*``
+     - in
+     - errors found, per routing copy and per schedule bank
+   * - ``active_bank``
+     - in
+     - STATUS ACTIVE_BANK
+
+The routing window request and the schedule window read are held back while
+either sweep is still running, and the access waits with ``pready`` low. The
+protocol map window and the registers do not wait. A routing read
+acknowledged with ``rt_err``, or a schedule read with ``sch_err`` high in the
+following cycle, completes with ``pslverr`` and reads zero whatever data the
+unit returned.
+
+The pacer works on the routing table until ``rt_scrub_wrap``, then on the
+schedule until ``sch_scrub_wrap``, which adds one to SCRUB_PASS. A step goes
+only to the unit of the current phase, only while that unit is neither busy
+nor sweeping, and never in two cycles in a row. Because the step comes from a
+flop, the pacer decides a cycle ahead. A step that is not held up starts
+exactly INTERVAL cycles after the previous one. A step held up by a busy unit
+starts in the cycle after the first cycle with ``scrub_busy`` low, and the
+first step of a phase no earlier than the second cycle after the wrap that
+ended the other phase. The cycles since the last step are counted up to
+65,535 and kept there, so the first step after reset, or after INTERVAL was
+0 for that long, starts at once. A new INTERVAL is compared with the cycles
+already counted, so a step that is due by the new value starts in the second
+cycle after the write completes.
+
+The reports of one cycle reach the log in priority order (routing copies 0 to
+3, then banks 0 and 1), each one applied after the last. An empty log takes
+the first report, and a logged corrected error is replaced by the first
+uncorrectable report. An uncorrectable error found in the same cycle as a
+corrected one of higher priority is therefore the one logged. A report in the
+cycle in which a clear of ECC_LOG completes is logged after the clear.
+
+ARM of ECC_INJECT clears in the cycle after the ``inj_taken`` pulse of the
+store that STORE selects. A pulse from the other store leaves it set.
+
+Counter 35 adds the table-error events of all inputs 1 to 25 in a cycle,
+like counters 0 to 6. Counters 36 to 48 count one event a cycle each, and
+the SPILL counters of the inputs and of port 26 include the table-error
+spills. Interrupt bit 16 is set by a corrected report of any copy or bank,
+bit 17 by an uncorrectable one, and bit 0 by the table-error spills as well.
+
+Table errors at the inputs
+--------------------------
+
+``syw_port_in`` treats a lookup answered with ``SYW_LK_TABLE`` like an
+unmapped one. The packet is spilled, and ``SYW_EV_IN_SPILL_TABLE`` is pulsed
+in place of ``SYW_EV_IN_SPILL_UNMAPPED``.
+
+The tunnel receiver's parser queues a table-error bit with each route,
+beside the spill bit, at the same time as before. The writer spills such a
+packet like any other spilled first segment and pends
+``SYW_EV_RX_SPILL_TABLE`` instead of ``SYW_EV_RX_SPILL``. The event is held
+with the frame's other events, paid out after the frame is committed and
+dropped if the frame is rolled back.
 
 RAM wrappers
 ------------

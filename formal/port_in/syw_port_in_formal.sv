@@ -15,7 +15,7 @@ module syw_port_in_formal (
     input logic [3:0] resp_mask,
     input logic       resp_delete,
     input logic       resp_multi,
-    input logic [1:0] resp_status,
+    input logic [`SYW_LK_STATUS_W-1:0] resp_status,
     input logic       grant,
     input logic       m_ready,
     input logic [3:0] cfg_allowed,
@@ -44,7 +44,7 @@ module syw_port_in_formal (
   logic req_multi;
   logic m_valid;
   logic [CW-1:0] m_data;
-  logic [6:0] evt;
+  logic [`SYW_EV_IN_W-1:0] evt;
 
   syw_port_in #(
       .N_LINKS(N_LINKS),

@@ -119,8 +119,8 @@ module syw_tun_rx_parse_formal #(
   wire [2:0] route_count = u_parse.route_count_reg;
   wire [1:0] route_pending = u_parse.route_pending_reg;
   wire [1:0] route_read = u_parse.route_rd_reg;
-  wire [N_LINKS+9:0] route_head = u_parse.route_head_reg;
-  wire [N_LINKS+9:0] route_stored = u_parse.route_reg[route_read];
+  wire [N_LINKS+10:0] route_head = u_parse.route_head_reg;
+  wire [N_LINKS+10:0] route_stored = u_parse.route_reg[route_read];
 
   a_route_head :
   assert property (@(posedge clk) !rst_n || route_head == route_stored);
@@ -130,7 +130,7 @@ module syw_tun_rx_parse_formal #(
   assert property (@(posedge clk) !rst_n || !resp_valid || route_pending != 2'd0);
 
   // spilled or naming queue 1 to N_LINKS + 2
-  function automatic logic queue_ok(input logic [N_LINKS+9:0] route);
+  function automatic logic queue_ok(input logic [N_LINKS+10:0] route);
     queue_ok = route[N_LINKS+9] || (route[N_LINKS+8:N_LINKS+4] >= 5'd1 &&
         route[N_LINKS+8:N_LINKS+4] <= 5'(N_PORTS));
   endfunction
@@ -151,7 +151,7 @@ module syw_tun_rx_parse_formal #(
   a_route_in_flight :
   assert property (@(posedge clk) !rst_n || {1'b0, route_pending} == lookup_age[0] + lookup_age[1]);
   for (genvar k = 0; k < ROUTES; k++) begin : g_route_entry
-    wire [N_LINKS+9:0] route = u_parse.route_reg[route_read+k[1:0]];
+    wire [N_LINKS+10:0] route = u_parse.route_reg[route_read+k[1:0]];
     a_route_entry :
     assert property (@(posedge clk) !rst_n || k >= route_count || queue_ok(route));
   end
