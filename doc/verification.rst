@@ -121,7 +121,11 @@ others find up to date.
      - reset values and access types from the register header, unmapped
        addresses, clamping, pulses (including the session number write),
        counters with simultaneous events, read or clear collisions and drains of the same word, every event input
-       high with back-to-back counter writes, interrupts, table windows
+       high with back-to-back counter writes, interrupts, table windows,
+       table protection registers, scrub pacer spacing, busy units, phase
+       order, pass count and INTERVAL changes, error log priority and clear
+       against a model, injection ARM, counters 35 to 48, window errors and
+       the wait for the initialization sweeps
    * - ``dv/units/tun_tx/test_tun_tx.py``
      - single packets of 1 to 17 characters, empty packets and late end
        markers, interleaved sources with MAC backpressure, maximum frame
@@ -492,6 +496,17 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
        ``c_spill_no_member``, ``c_spill_timeout``, ``c_spill_window``: the
        input port's spill event
      - ``test_top.py::test_routing``, port_route unit
+   * - table-error spill
+     - ``c_spill_table`` in ``syw_port_in_check`` and ``syw_tun_rx_check``:
+       the table-error spill event
+     - port_route unit, tun_rx unit
+   * - table protection in the CSR
+     - ``c_log_replaced``: a logged corrected error replaced by an
+       uncorrectable one; ``c_route_read_error``, ``c_schedule_read_error``:
+       ``pslverr`` on a window read; ``c_pacer_waits_busy``: a due step held
+       by a busy unit; ``c_pass_counted``: a scrub pass completed;
+       ``c_window_waits_ready``: a table window access before the sweeps end
+     - csr unit
    * - link error and link stop mid-packet
      - ``c_link_error_mid_packet``, ``c_link_stop_mid_packet``: an error
        pulse or a stopped link while the checker's packet framing has a

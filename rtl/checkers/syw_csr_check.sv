@@ -237,7 +237,7 @@ module syw_csr_check #(
   // injection ARM falls only when the armed store takes the error
   wire inject_write = access && pready && pwrite && paddr == 16'h006C;
 
-  a_arm_clears_on_taken :
+  a_arm_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       inject_arm && !inject_write && !(inject_store ? sch_inj_taken : rt_inj_taken) |=> inject_arm);
 
