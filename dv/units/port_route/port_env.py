@@ -49,9 +49,10 @@ class Entry:
         )
 
 
-def expected_route(address, table, allowed, running):
+def expected_route(address, table, allowed, running, table_error=False):
     """Outcome of a leading character: ('spill', reason) or
-    ('route', mask, multi, delete), from the routing rules."""
+    ('route', mask, multi, delete), from the routing rules. With table_error
+    every logical address reads an uncorrectable entry."""
     if address == 0 or (N_PORTS < address < 32):
         return ("spill", EV_ADDR)
     if 1 <= address <= N_PORTS:
@@ -59,6 +60,8 @@ def expected_route(address, table, allowed, running):
         if mask & ~allowed:
             return ("spill", EV_DENIED)
         return ("route", mask, False, True)
+    if table_error:
+        return ("spill", EV_TABLE)
     entry = table.get(address)
     if entry is None or not entry.valid or entry.mask == 0:
         return ("spill", EV_UNMAPPED)
@@ -108,6 +111,7 @@ class Env:
         self.allowed = [(1 << N_PORTS) - 1] * N_PORTS
         self.hol = [0] * SLOTS
         self.running = (1 << N_PORTS) - 1
+        self.table_error = [0] * SLOTS
         self.table = {}
         self.events = []  # (cycle, slot, bit)
         self.taken_offers = []
@@ -163,6 +167,7 @@ class Env:
         dut.cfg_allowed.value = pack(self.allowed, N_PORTS)
         dut.cfg_hol_timeout.value = pack(self.hol, 16)
         dut.port_running.value = self.running
+        dut.table_error.value = pack(self.table_error, 1)
 
     async def write_table(self, table):
         """Load entries through the table window, one write at a time."""
@@ -186,7 +191,8 @@ class Env:
         self.queue[slot].extend(chars)
 
     def expect(self, slot, address):
-        return expected_route(address, self.table, self.allowed[SOURCE[slot]], self.running)
+        return expected_route(address, self.table, self.allowed[SOURCE[slot]], self.running,
+                              bool(self.table_error[slot]))
 
     # one clock cycle
 
