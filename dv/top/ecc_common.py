@@ -32,8 +32,13 @@ async def apb_access(tb, address, value=None):
     error = bool(int(dut.s_apb_pslverr.value))
     await RisingEdge(dut.clk)
     done = tb.cycle
+    # the APB host drives pwrite only for its writes, so a write left on the
+    # bus here would turn its next read into a write
     dut.s_apb_psel.value = 0
     dut.s_apb_penable.value = 0
+    dut.s_apb_pwrite.value = 0
+    dut.s_apb_pwdata.value = 0
+    dut.s_apb_paddr.value = 0
     return data, error, done
 
 

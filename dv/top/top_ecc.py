@@ -241,8 +241,8 @@ async def test_half_row_write(dut):
     for which in (MASK, PROTOCOL):
         errors += await sched_read_errors(tb, banks, row, which, "both written")
     errors += await counter_errors(tb, "end")
-    if tb.protection.counters.get(47 + banks.shadow) != 3:
-        errors.append(f"model counts {tb.protection.counters}, expected three uncorrectable reads")
+    if tb.protection.counters.get(47 + banks.shadow) != 4:
+        errors.append(f"model counts {tb.protection.counters}, expected four uncorrectable reads")
     finish(tb, errors)
 
 
@@ -396,57 +396,81 @@ async def test_scrub_repair(dut):
     finish(tb, errors)
 
 
+async def race_trial(tb, address, interval, offset=None):
+    """Reset, a single error planted in `address` of copy 0, the scrubber
+    started. With `offset`, the window write of the entry is completed that
+    many cycles after the SCRUB write. Without it, the corrected counter is
+    polled until the scrub read has found the error, and the two reads
+    around it bound the read cycle. Returns the cycles from the SCRUB write
+    to the window write, or the bounds."""
+    dut = tb.dut
+    await tb.reset()
+    await tb.flush_links()
+    await tb.inject(inject_value(4, copy=0))
+    await tb.set_route(address, [2])
+    _, _, started = await apb_access(tb, REGS.SCRUB, interval)
+    if offset is None:
+        before = started
+        for _ in range(2 * tb.protection.pass_steps * interval // 4):
+            count, _, done = await apb_access(tb, REGS.GCNT(37))
+            if count:
+                return before - started, done - started
+            before = done
+        return None
+    target = started + offset
+    # the setup phase takes one cycle, a routing write waits one more
+    while tb.cycle < target - 3:
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    _, _, written = await apb_access(tb, REGS.ROUTE(address), REGS.ROUTE_VALID | mask(3))
+    tb.router.set_entry(address, mask(3))
+    tb.protection.route_write(address)
+    return written - started
+
+
 @cocotb.test()
 async def test_scrub_write_back_race(dut):
     """A window write to a word that holds a single error, at every cycle
     offset around the scrub step that reads it.
 
-    The scrub read cycle is internal. Steps start every INTERVAL cycles from
-    a fixed point after the SCRUB write, so after a reset the step that
-    reads entry 32 + n of copy 0 starts a constant number of cycles after
-    n x INTERVAL. Each trial resets the block, plants the error, starts the
-    scrubber with a bus access of known completion cycle, and completes the
-    window write a chosen number of cycles later, one cycle further each
-    trial. The offsets span several cycles before the step to well past any
-    write-back. Writes before the read must leave nothing to count, writes
-    after it must count one corrected error, and every trial must end with
-    the window's word in copy 0, which a lookup from link 1 shows."""
+    The scrub read cycle is internal, and where the scrubber starts after a
+    reset is not specified. Every trial repeats the same sequence from a
+    reset (sweep, plant, SCRUB write), so the read falls the same number of
+    cycles after the SCRUB write in each. A first trial bounds that number
+    by polling the corrected counter. The later trials complete the window
+    write one cycle further each, from several cycles before the lower bound
+    to three scrub intervals past the upper one, well past any write-back.
+    Writes before the read must leave nothing to count, writes after it must
+    count one corrected error, and every trial must end with the window's
+    word in copy 0, which a lookup from link 1 shows."""
     tb, sb, rng = await setup(dut, seed=207)
     errors = []
-    interval = 16
-    step = 2
-    address = ROUTE_FIRST + step
-    nominal = step * interval
+    interval = 8
+    address = ROUTE_FIRST + 2
+    bounds = await race_trial(tb, address, interval)
+    if bounds is None:
+        finish(tb, [f"no scrub read of entry {address} in two passes"])
+        return
+    low, high = bounds
+    tb.log.info(f"scrub read of entry {address} between {low} and {high} cycles after the SCRUB write")
     results = []
-    for offset in range(nominal - 6, nominal + 3 * interval):
-        await tb.reset()
-        await tb.flush_links()
-        sb = type(sb)(tb)
-        await tb.inject(inject_value(4, copy=0))
-        await tb.set_route(address, [2])
-        _, _, started = await apb_access(tb, REGS.SCRUB, interval)
-        target = started + offset
-        # the setup phase takes one cycle, a routing write waits one more
-        while tb.cycle < target - 3:
-            await RisingEdge(dut.clk)
-        await FallingEdge(dut.clk)
-        _, _, written = await apb_access(tb, REGS.ROUTE(address), REGS.ROUTE_VALID | mask(3))
-        tb.router.set_entry(address, mask(3))
-        tb.protection.route_write(address)
+    for offset in range(low - 6, high + 3 * interval):
+        written = await race_trial(tb, address, interval, offset)
         await tb.clocks(4 * interval)
         await apb_access(tb, REGS.SCRUB, 0)
         corrected = await tb.read(REGS.GCNT(37))
+        sb = type(sb)(tb)
         sb.send_link(1, address, 10, rng)
         await tb.idle(timeout=20000)
         after = await tb.read(REGS.GCNT(37))
         sb.check()
         delivered = [p for e in sb.expected.values() for p in e.deliveries]
-        results.append((written - started, corrected, delivered, after - corrected))
+        results.append((written, corrected, delivered, after - corrected))
         if sb.errors or delivered != [3]:
-            errors.append(f"write {written - started} cycles after the SCRUB write: packet left at {delivered},"
+            errors.append(f"write {written} cycles after the SCRUB write: packet left at {delivered},"
                           f" the window wrote port 3 ({sb.errors[:1]})")
         if after != corrected:
-            errors.append(f"write {written - started} cycles after the SCRUB write: the lookup found an error")
+            errors.append(f"write {written} cycles after the SCRUB write: the lookup found an error")
     tb.log.info(f"(write offset, corrected count, outputs, lookup count) {results}")
 
     # the model gives 0 before the read and 1 after it: one step, both sides seen
@@ -459,7 +483,9 @@ async def test_scrub_write_back_race(dut):
         for offset, count, _, _ in results:
             if scrub_race(offset, read_cycle)[0] != count:
                 errors.append(f"offset {offset}: count {count}, model {scrub_race(offset, read_cycle)[0]}")
-        tb.log.info(f"scrub read of entry {address} taken at offset {read_cycle} of the SCRUB write")
+        tb.log.info(f"window writes from {read_cycle} cycles after the SCRUB write came after the scrub read")
+    if len({w for w, _, _, _ in results}) != len(results):
+        errors.append("two trials completed their window write at the same offset")
     finish(tb, errors)
 
 

@@ -89,8 +89,9 @@ class Testbench:
         cocotb.start_soon(self.mac_tx.run())
         await self.reset(reset_cycles)
 
-    async def reset(self, cycles=8):
-        """Assert rst_n for `cycles` and release it after a rising edge.
+    async def reset(self, cycles=8, wait_tables=True):
+        """Assert rst_n for `cycles` and release it after a rising edge, then
+        wait for the initialization sweep unless `wait_tables` is false.
 
         The codecs, node and MAC are not reset. The model state that the
         block resets returns to its reset values."""
@@ -107,6 +108,16 @@ class Testbench:
         cocotb.start_soon(self._sweep())
         await RisingEdge(self.dut.clk)
         await RisingEdge(self.dut.clk)
+        if wait_tables:
+            await self.tables_ready()
+
+    async def tables_ready(self, limit=2 * SWEEP_CYCLES):
+        """Polls STATUS until the initialization sweep has finished. Table
+        window accesses wait for it, longer than the APB host's timeout."""
+        start = self.cycle
+        while not await self.read(REGS.STATUS) & REGS.STATUS_TABLES_READY:
+            if self.cycle - start > limit:
+                raise AssertionError(f"TABLES_READY not set {limit} cycles after reset")
 
     async def _sweep(self):
         resets = self.resets
