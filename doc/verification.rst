@@ -323,6 +323,20 @@ settle and reads the counters.
        model, TX_FRAME against the frames the MAC took, no length or
        overrun cut
      - exact
+   * - table protection (with ``SYW_FULL_SCRUB``)
+     - the scrubber runs at that INTERVAL, and a single error is planted
+       every 800 to 3,000 cycles by writing a routing entry in use or a row
+       of the shadow bank again with its own value, each word once; after
+       the traffic and two more scrub passes every routing copy and bank
+       has counted at least its planted errors, nothing was uncorrectable
+       or spilled for a table error, the log holds a corrected error, and a
+       further two passes count nothing
+     - bound during the traffic, because a lookup of a bad word before the
+       scrubber repairs it counts too; exact after the repair
+
+``test_full_random_scrub_seed3`` runs seed 3 with ``SYW_FULL_SCRUB`` = 4.
+Only single errors are planted, so the model predicts no table-error spill
+and the routing checks stay exact.
 
 The test leaves out distribution routes, addresses that spill at an input,
 the maximum length and slot overrun rules, master mode and a table swap in
