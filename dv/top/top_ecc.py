@@ -363,13 +363,12 @@ async def test_scrub_repair(dut):
     uncorrectable = counters["ECC_ROUTE_UNCORRECTABLE_0"]
     if not 1 <= uncorrectable <= 3:
         errors.append(f"ECC_ROUTE_UNCORRECTABLE_0 {uncorrectable} over two passes of one bad word")
-    log = await tb.read(REGS.ECC_LOG)
-    if not log & 1 or log >> 6 & 3 != 2:
-        errors.append(f"ECC_LOG {log:#06x}, expected an error found by the scrubber")
+    # whatever the start, the uncorrectable word replaces a logged single
+    tb.protection.scrub_pass()
+    errors += await log_irq_errors(tb, "two passes")
 
     # one exact pass: counters cleared just after a pass ends, scrubber
     # stopped just after the next, and no planted word near either end
-    tb.protection.scrub_pass()
     await tb.write(REGS.SCRUB, interval)
     await scrub_passes(tb, 1, interval)
     await clear_ecc(tb)
