@@ -110,7 +110,9 @@ def run_test(work, test, timeout):
         return "no-kill", "build error", seconds
     if code == 0:
         return "survived", "", seconds
-    if code == 1:
+    # exit 1 is also what a python without pytest gives, so a kill needs a
+    # failed test in the summary
+    if code == 1 and re.search(r"\b\d+ failed\b", (work / "pytest.log").read_text(errors="replace")):
         return "killed", "", seconds
     return "no-kill", f"pytest exit {code}", seconds
 
