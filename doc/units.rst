@@ -104,8 +104,8 @@ distribution bit, valid bit, ``N_LINKS`` + 5 bits), encoded by
 ``syw_ecc_enc`` at the write port. The word read for a lookup is decoded by
 ``syw_ecc_dec`` in the cycle after the read, in front of the status logic,
 so the response timing is that of an unprotected table. A corrected word is
-used as corrected. An uncorrectable word gives TABLE, which is checked before
-every other status.
+used as corrected. An uncorrectable word gives TABLE with a zero mask, which
+is checked before every other status.
 
 The table window is a request held until a one-cycle ``tbl_ack``.
 ``tbl_addr`` carries the logical address (32 to 255), as ``lookup_addr``
@@ -127,7 +127,8 @@ After reset every copy writes the all-zero code word into one entry a cycle,
 entries 0 to 223 in cycles 0 to 223 after reset, and ``tbl_ready`` is high
 from cycle 224 until the next reset. Lookups are taken during the sweep
 with the usual ``lookup_ready`` and response timing and answered UNMAPPED
-without a RAM read. Window requests are not acknowledged before
+with a zero mask, without a RAM read, so no unknown RAM data reaches the
+inputs' request registers. Window requests are not acknowledged before
 ``tbl_ready``.
 
 Scrubber

@@ -257,6 +257,8 @@ class RouteEnv:
                 if status == LK_OK:
                     got = (status, (resp_mask >> (n * source)) & size.all, (resp_delete >> source) & 1,
                            (resp_multi >> source) & 1)
+                elif any(len(option) == 2 for option in (want if isinstance(want, list) else [want])):
+                    got = (status, (resp_mask >> (n * source)) & size.all)
                 options = want if isinstance(want, list) else [want]
                 if got not in options:
                     self.errors.append(f"cycle {self.cycle}: source {source + 1} got {got}, expected {options}")
@@ -272,10 +274,11 @@ class RouteEnv:
                     continue
                 address = self.pending[source].pop(0)
                 copy = size.copy_of(source)
+                # no read before the sweep, and no use of a bad entry: mask 0
                 if not self.ready:
-                    want = (LK_UNMAPPED,)
+                    want = (LK_UNMAPPED, 0)
                 elif self.bad[copy].get(address) == UNCORRECTABLE:
-                    want = (LK_TABLE,)
+                    want = (LK_TABLE, 0)
                 else:
                     want = self.lookup_expectation(source, address)
                 if self.ready and address in self.bad[copy]:
