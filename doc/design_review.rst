@@ -23,7 +23,8 @@ its count in a register, and rows V1 to V8 from the review of the plan that
 replaced the 26 tunnel queue readers by one read engine shared in time. Row
 V9 was found by the Murphi model of that engine. Rows E1 to E5 come from the
 review of the plan that protects the routing table copies and the schedule
-banks with a SECDED code.
+banks with a SECDED code, and rows P1 to P6 from the review of the
+specification and unit ports written from that plan.
 
 .. list-table::
    :header-rows: 1
@@ -638,3 +639,57 @@ banks with a SECDED code.
      - ``test_top.py::test_ecc_table_error_spills`` (spills from a link, the
        local node and the tunnel, each counted by reason and per port). The
        unit coverage, mutant and layout reruns are not covered by this test.
+   * - P1
+     - A read event delayed by one cycle after meeting a row use of the same
+       bank can meet a second row use there: a scrub read of bank 0 one
+       cycle before slot *k* starts, then an epoch start one cycle later
+       (entering master mode, or a late time-code), counts one of the two
+       events on bank 0 or loses it.
+     - medium
+     - A read event that meets a row use of its bank waits in a two-entry
+       queue and leaves in the first cycle with no row use of that bank. The
+       slot checker asserts that no event is lost.
+     - slot checker assertion that no event is lost, cover point of a
+       delayed event, slot unit ``test_slot_ecc``.
+   * - P2
+     - A scrub write-back of a bank word in the cycle of a row fetch or a
+       window read of the same RAM word reads the word while it is written.
+       The held next row keeps its flipped bit, and on the register-file
+       macro the read is not defined.
+     - medium
+     - The write-back waits for a cycle with no window read or write, no row
+       fetch and no scrub read, and a row fetch waits for a write-back cycle.
+     - slot unit ``test_slot_ecc`` (scrub repair of the held next row).
+   * - P3
+     - The log order was not stated for several errors found in one cycle
+       (a corrected word on copy 0 and an uncorrectable word on copy 1), nor
+       for an error in the cycle of the log's clear.
+     - low
+     - Within a cycle the log takes an uncorrectable error first, then the
+       routing table, the lower copy or bank and a row use before a read. An
+       error in the clear cycle is logged after the clear.
+     - csr unit ``test_csr`` (log priority and clear cases) and the model's
+       log rule in the top-level table protection tests.
+   * - P4
+     - A table-error spill set no spill interrupt, because the new events sit
+       above the bits that raise interrupt bit 0.
+     - medium
+     - Both table-error events raise interrupt bit 0, and port 26's SPILL
+       counter counts the tunnel receiver's table-error spills.
+     - csr unit ``test_csr`` and the top-level table-error spill cases.
+   * - P5
+     - A scrub step waits for a cycle without a lookup of its copy, so sources
+       that request a lookup in every cycle stop the scrubber and the
+       schedule is never scrubbed.
+     - low
+     - None. The links cannot request a lookup every cycle; the local node
+       and the tunnel together could with packets of one or two characters.
+       Listed as a known issue.
+     - none (listed in the verification plan)
+   * - P6
+     - The rule that every read of a bad word counts once contradicted the
+       rule that a row use counts one event for both fields.
+     - low
+     - The specification counts one event per row use, uncorrectable if
+       either field is.
+     - slot unit ``test_slot_ecc`` (row use with errors in both fields).
