@@ -369,8 +369,7 @@ why CI runs 30,000 cycles. The figures come from ``make random-soak`` and
      - passed
      - none; 15 single errors planted (4 in routing copy 1, 4 in copy 2, 7
        in schedule bank 0), each found at least once and none left after
-       the repair. Seeds 1 and 2 were not run again after the table
-       protection was merged.
+       the repair. Seeds 1 and 2 passed again on the same RTL.
    * - 101 to 120, first run
      - 11 passed, 9 failed
      - 103, 106, 107, 110 and 114: a tunnel receive reader checker
