@@ -1135,8 +1135,9 @@ is never used.
 
 Each error found is counted: corrected and uncorrectable, per routing copy
 and per schedule bank (global counters 37 to 48). Every lookup, window read
-and scrub read of a bad word counts once. A row use decodes both fields of
-the row and counts one event on its bank, uncorrectable if either field is,
+and scrub read of a bad word counts once. A row is used once at each internal slot start
+(row 0 at each epoch start), and a row use decodes both fields of the row
+and counts one event on its bank, uncorrectable if either field is,
 so a row with a corrected mask and an uncorrectable protocol field counts
 only the uncorrectable event. A read that finds no error counts nothing. A
 bank can count a row use and a read in the same cycle. The first error after
@@ -1144,7 +1145,8 @@ the log was cleared is recorded in ECC_LOG, and an uncorrectable error
 replaces a logged corrected one; nothing else replaces a logged error. Of
 several errors found in one cycle the log takes an uncorrectable one before
 a corrected one, then the routing table before the schedule, then the lower
-copy or bank, then a row use before a read. An error in the cycle of the
+copy or bank, then a row use before a read. A row use logs the first field,
+the allowed mask before the protocol field, that has the reported kind. An error in the cycle of the
 log's clear is logged after the clear. The corrected and uncorrectable
 interrupts (bits 16 and 17) are set by every error of their kind, and a
 table-error spill also sets the spill interrupt (bit 0).
@@ -1159,7 +1161,8 @@ STATUS rises when the sweep is done, and routing and schedule window accesses
 wait for it. A word is reported only when a read finds an error in it.
 
 Scrubber. With INTERVAL nonzero, the scrubber starts a step every INTERVAL
-cycles. A step reads one code word: each routing entry of copy 0 in address
+cycles. After reset the scrubber starts at the first word. A step reads one
+code word: each routing entry of copy 0 in address
 order, then copies 1, 2 and 3 (copies that exist), then for rows 0 to 63 of
 bank 0 the allowed mask and then the protocol field, then bank 1. A pass is
 224 steps per routing copy and 256 for the schedule, 1,152 at 24 links and
