@@ -553,6 +553,24 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
        by a busy unit; ``c_pass_counted``: a scrub pass completed;
        ``c_window_waits_ready``: a table window access before the sweeps end
      - csr unit
+   * - table protection in the routing table
+     - ``c_lookup_corrected``, ``c_lookup_uncorrectable``,
+       ``c_scrub_corrected``: a lookup or scrub read of each copy finds a
+       corrected or an uncorrectable word (counted over the copies);
+       ``c_window_uncorrectable``: ``tbl_err``; ``c_write_back_made``,
+       ``c_write_back_dropped``: a scrub write-back made, or dropped after a
+       window write; ``c_lookup_in_sweep``, ``c_window_waits_for_sweep``: a
+       lookup answered and a window request held during the sweep;
+       ``c_scrub_wrap``: the last word of the last copy scrubbed
+     - port_route unit (``test_route``, ``test_route_small``)
+   * - table protection in the schedule banks
+     - ``c_row_zero_uncorrectable``: row 0 uncorrectable at an epoch start;
+       ``c_row_use_corrected``: a corrected row use;
+       ``c_scrub_write_back_dropped``: a write-back dropped after a window
+       write; ``c_scrub_repair_held_row``: a write-back to row 0 or the held
+       next row; ``c_event_delayed``: a read event delayed by a row use of
+       its bank
+     - slot unit (``test_slot_ecc``)
    * - link error and link stop mid-packet
      - ``c_link_error_mid_packet``, ``c_link_stop_mid_packet``: an error
        pulse or a stopped link while the checker's packet framing has a
