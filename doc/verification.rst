@@ -1543,3 +1543,51 @@ weakness found by probing or reasoning, with its reason.
        reach internal signals by hierarchical name.
      - Checkers wait for the design's first reset edge, and the cover conditions
        are internal events with no port.
+   * - The units changed by the table protection (``syw_route``,
+       ``syw_slot``, ``syw_csr``, ``syw_port_in`` and ``syw_tun_rx``) have
+       not been laid out with it. The layout rows of ``syw_route``,
+       ``syw_slot`` and ``syw_port_in`` are of the RTL before the change.
+     - Not yet run. Each copy of the routing table now takes two
+       ``fakeram7_128x64`` (36-bit words do not fit the 32- and 34-bit
+       macros), so ``syw_route`` holds eight macros instead of four, and the
+       schedule banks take two ``fakeregfile_64x64`` instead of one.
+   * - A scrub step waits for a cycle without a lookup of its copy, so
+       sources that request a lookup of one copy in every cycle stop the
+       scrubber, and the schedule banks are then never scrubbed (review row
+       P5).
+     - Links cannot do this at line rate. The local node and the tunnel
+       together could with packets of one or two characters. Not tested.
+   * - The schedule banks hold a read event that meets a row use of its bank
+       in a two-entry queue. It cannot overflow while window reads are at
+       least three cycles apart, which the APB access timing of ``syw_csr``
+       ensures, and the slot checker asserts that no event is lost. A
+       scrub write-back can be postponed by an unbroken run of window
+       writes, which the same timing rules out.
+     - Assumptions on the CSR's access timing, asserted or reasoned, not
+       tested against a faster master.
+   * - The order in which ECC_LOG takes several errors found in one cycle is
+       tested in the csr unit bench and the model's unit tests, not at the
+       top level.
+     - Several errors in one cycle need lookups of two bad copies in the same
+       cycle, which the top-level tests do not arrange.
+   * - The top-level test of the write-back dropped after a window write
+       (``test_ecc_scrub_race``) finds the cycle of the scrub read from a
+       first trial on the design and moves the window write around it. The
+       outcome expected at each offset comes from the model, but the range of
+       offsets comes from the design's own timing.
+     - The scrub read cycle is internal. The route and slot unit tests drive
+       the write at fixed offsets from the read itself.
+   * - In the full-size random test with the scrubber on
+       (``test_full_random_scrub_seed3``), the corrected counts during traffic
+       are checked as lower bounds. They are exact only after the repair.
+     - How many lookups read a bad entry before the scrubber repairs it
+       depends on the scrub timing, which the model does not follow cycle by
+       cycle.
+   * - The SECDED proof covers the encoder and decoder alone. Their wiring
+       in the units (bit packing, copy and bank, the actions on a flag) is
+       checked by the unit and top-level tests only.
+     - The proof is of the modules used by every store.
+   * - The all-zero word is a code word, so a routing word or schedule field
+       stuck at zero reads as an empty entry or a closed row without an error
+       report.
+     - A property of the code; the sweep writes that word on purpose.

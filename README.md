@@ -55,6 +55,11 @@ cocotb on Verilator against a Python reference model.
   changes at every restart. Received frames are reassembled into a 64 KiB
   cell buffer with 26 queues, with cut-through, sequence-gap and restart
   handling and bad-frame rollback.
+- SECDED code on every word of the four routing table copies and both
+  schedule banks, with an initialization sweep after reset, a scrubber with
+  write-back, counters, an error log, interrupts and error injection. A word
+  that cannot be corrected spills the packet as a table error or closes the
+  slot of its row.
 - APB register map with 32-bit counters and interrupts. The ID register
   reads `0x53595710` (version 1.0), and `sw/syw_regs.h` is the register
   header.
