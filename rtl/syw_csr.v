@@ -338,13 +338,35 @@ module syw_csr #(
   assign rt_addr = table_index;
   assign rt_wdata = {pwdata[31], pwdata[29], pwdata[28], pwdata[NP-1:0]};
 
+  // Schedule writes leave from registers, one cycle after the access
+  // completes, because the write strobe fans out to every bit of the bank
+  // RAM's write mask behind the code and the bank select.
+  reg                   sch_write_reg;
+  reg [`SYW_SLOT_W-1:0] sch_row_reg;
+  reg [      ROW_W-1:0] sch_wdata_reg;
+  reg [      ROW_W-1:0] sch_wmask_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sch_write_reg <= 1'b0;
+    end else begin
+      sch_write_reg <= write && sel_schedule_reg;
+    end
+    if (write && sel_schedule_reg) begin
+      sch_row_reg   <= row_index;
+      sch_wdata_reg <= proto_field ? {pwdata[`SYW_PID_W-1:0], {N_LOUT{1'b0}}}
+                                   : {{`SYW_PID_W{1'b0}}, pwdata[N_LOUT-1:0]};
+      sch_wmask_reg <= proto_field ? {{`SYW_PID_W{1'b1}}, {N_LOUT{1'b0}}}
+                                   : {{`SYW_PID_W{1'b0}}, {N_LOUT{1'b1}}};
+    end
+  end
+
   assign sch_read = schedule_start && !s_apb_pwrite;
-  assign sch_write = write && sel_schedule_reg;
-  assign sch_row = row_index;
-  assign sch_wdata = proto_field ? {pwdata[`SYW_PID_W-1:0], {N_LOUT{1'b0}}}
-                                 : {{`SYW_PID_W{1'b0}}, pwdata[N_LOUT-1:0]};
-  assign sch_wmask = proto_field ? {{`SYW_PID_W{1'b1}}, {N_LOUT{1'b0}}}
-                                 : {{`SYW_PID_W{1'b0}}, {N_LOUT{1'b1}}};
+  assign sch_write = sch_write_reg;
+  assign sch_row = sch_write_reg ? sch_row_reg : row_index;
+  assign sch_wdata = sch_wdata_reg;
+  assign sch_wmask = sch_write_reg ? sch_wmask_reg : proto_field ? {{`SYW_PID_W{1'b1}}, {N_LOUT{1'b0}}}
+                                                                 : {{`SYW_PID_W{1'b0}}, {N_LOUT{1'b1}}};
 
   assign pid_write = write && sel_map_reg;
   assign pid_addr = table_index;
