@@ -1359,6 +1359,9 @@ Requests that meet
      - swaps at the next epoch start
    * - swap request in the last slot of an epoch
      - swaps at the end of that slot
+   * - schedule row write whose access completes in the cycle of an internal
+       epoch start that swaps the banks
+     - the row is written in the cycle after, into the new shadow bank
    * - two outputs offer themselves to one group-adaptive input in one cycle
      - one offer is kept by the input's rotating priority, the rest
        re-arbitrate from the next cycle
