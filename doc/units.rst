@@ -311,6 +311,10 @@ Configuration windows
 ---------------------
 
 ``sch_read``, ``sch_write`` and ``pid_write`` are one-cycle pulses.
+``sch_read`` and ``pid_write`` come in the access cycle. ``sch_write``, with
+its row, data and mask, leaves a register of ``syw_csr`` in the cycle after
+the access completes, because the strobe fans out to the whole write mask of
+the bank RAM.
 ``sch_rdata`` shows the decoded shadow row ``sch_row`` named by ``sch_read``
 in the following cycle, from the bank that was the shadow bank at the read.
 ``sch_wmask`` names the fields of an access: a field is taken when any of its
