@@ -439,6 +439,19 @@ async def injection_in_both_fields_and_banks(dut):
     assert len(b.taken) == 2 * (2 * 2 + 2)
 
 
+async def swap_then_master(b):
+    """Swap the banks while unsynchronized, so that bank 1 is active, and enter
+    master mode; returns the cycle in which master mode is entered."""
+    await b.goto(b.cycle() + 2)
+    b.dut.swap_req.value = 1
+    await b.goto(b.cycle() + 1)
+    b.dut.swap_req.value = 0
+    m = b.cycle() + 5
+    await b.goto(m)
+    b.dut.cfg_master.value = 1
+    b.active = 1
+    return m
+
 @cocotb.test()
 async def row_use_corrected_and_closed(dut):
     b = Bench(dut)
@@ -450,14 +463,7 @@ async def row_use_corrected_and_closed(dut):
     await b.write(2, PROTO, 5, flips=[0, 6])
     await b.write(3, MASK, 0x7, flips=[2, 9])
     await b.write(0, MASK, 0x3, flips=[0])
-    await b.goto(b.cycle() + 2)
-    dut.swap_req.value = 1
-    await b.goto(b.cycle() + 1)
-    dut.swap_req.value = 0
-    m = b.cycle() + 5
-    await b.goto(m)
-    dut.cfg_master.value = 1
-    b.active = 1
+    m = await swap_then_master(b)
     for e in range(2):
         await epoch(b, m + e * CTS * DTS)
     assert b.sig("active_bank") == 1
@@ -473,14 +479,7 @@ async def row_zero_of_active_bank_uncorrectable(dut):
     await b.start()
     await fill(b, range(CTS), 2)
     await b.write(0, PROTO, 2, flips=[1, 2])
-    await b.goto(b.cycle() + 2)
-    dut.swap_req.value = 1
-    await b.goto(b.cycle() + 1)
-    dut.swap_req.value = 0
-    m = b.cycle() + 5
-    await b.goto(m)
-    dut.cfg_master.value = 1
-    b.active = 1
+    m = await swap_then_master(b)
     await epoch(b, m)
     await epoch(b, m + CTS * DTS)
 
@@ -522,14 +521,7 @@ async def double_errors_in_both_fields(dut):
 
     # row use of that row in the active bank
     await fill(b, [r for r in range(CTS) if r != row], 4)
-    await b.goto(b.cycle() + 2)
-    dut.swap_req.value = 1
-    await b.goto(b.cycle() + 1)
-    dut.swap_req.value = 0
-    m = b.cycle() + 5
-    await b.goto(m)
-    dut.cfg_master.value = 1
-    b.active = 1
+    m = await swap_then_master(b)
     await epoch(b, m)
     # protocol repaired through a swap and a rewrite
     await fill(b, range(CTS), 4)
@@ -553,14 +545,7 @@ async def scrub_pass_repairs_held_rows(dut):
     await b.write(1, PROTO, 3, flips=[6])
     await b.write(2, MASK, 0x06, flips=[0, 5])
     await b.write(40, PROTO, 1, flips=[2])
-    await b.goto(b.cycle() + 2)
-    dut.swap_req.value = 1
-    await b.goto(b.cycle() + 1)
-    dut.swap_req.value = 0
-    m = b.cycle() + 5
-    await b.goto(m)
-    dut.cfg_master.value = 1
-    b.active = 1
+    m = await swap_then_master(b)
     await b.goto(m + 2)
     # errors in the new shadow bank too
     await b.write(63, PROTO, 4, flips=[1])
