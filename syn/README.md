@@ -290,13 +290,23 @@ at BC (see Layout limits). The worst BC hold path of every unit ends at an
 output.
 
 The units that are not listed have no finished layout under these
-constraints. The layout of `syw_xbar` (latency 302 ps) has reached detailed
+constraints. The layout of `syw_xbar` (latency 302 ps) reached detailed
 routing, with 46.2 % utilization and, on the global route estimate, a worst
-setup slack of 388.1 ps and a worst hold slack of 40.3 ps. 6,866 of its
-7,292 hold buffers feed an output. `syw_csr`, `syw_tun_tx` and
-`syw_tun_rx` were not laid out again and have no latency figure yet. The last layouts of `syw_csr`
-and `syw_tun_tx` timed the ports from the ideal clock, with a hold margin
-of 5 ps, and are kept here for reference only.
+setup slack of 388.1 ps and a worst hold slack of 40.3 ps, and was stopped
+in the first detailed routing pass at 60 % with 11,880 violations open.
+6,866 of its 7,292 hold buffers feed an output. `syw_csr` has a measured
+latency of 335 ps (insertion 300.0 / 335.0 / 349.9 ps after clock tree
+synthesis, `make -C syn/pnr latency UNIT=syw_csr`). Its layout at that
+latency found 3,141 endpoints with hold violations after clock tree
+synthesis, nearly all of them output ports at BC (worst -85.9 ps, 341 hold
+buffers inserted before the repair gave up at its margin). After global
+routing the same outputs (`cfg_*`) missed WC setup, and the repair was
+stopped after 730 iterations and 4,088 added buffers at a WNS of -35.5 ps
+(TNS -58,171 ps). The cause is the one given under Layout limits: the WC
+latency also times the outputs at BC, and the unit has more than 2,000
+outputs. `syw_tun_rx` was not laid out under these constraints. The last
+layouts of `syw_csr` and `syw_tun_tx` with the ports timed from the ideal
+clock and a hold margin of 5 ps are kept here for reference only.
 
 | Unit | `N_LINKS` | Cells | Macros | Area (um2) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Router violations | Unrouted nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -343,7 +353,11 @@ difference, with hold buffers that a tree shared with the neighbours would
 not need (1,003 in `syw_route` and 6,866 in `syw_xbar`). The figure is also taken from placement parasitics, and the routed tree is
 faster by 5 to 23 ps at WC (compare the latency with the median insertion
 delay of each row), so the ports of a routed unit are timed against a
-clock that is a little late.
+clock that is a little late. Port delays given relative to the clock pin of
+one of the unit's own flops (`set_input_delay -reference_pin`) would follow
+each corner's own insertion delay and remove the BC output hold buffers.
+This is not built, because every unit would have to be laid out again
+under it.
 
 The parasitics come from one extraction corner and serve both timing
 corners, and the macros are timed by the platform's example Liberty models,
