@@ -68,7 +68,7 @@ cells in 18 GB). Four stores are held in register file macros to that end.
 
 | Unit | Store | Macro |
 | --- | --- | --- |
-| `u_csr` | 137 counters of 32 bits, two to a word, fed by pre-counters of 8 to 12 bits in flops | one `fakeregfile_128x64` (70 words used) |
+| `u_csr` | 153 counters of 32 bits, two to a word, fed by pre-counters of 8 to 12 bits in flops | one `fakeregfile_128x64` (77 words used) |
 | `u_slot` | both schedule banks as SECDED code words, one row of each bank to a word | two `fakeregfile_64x64` side by side (76 of 128 bits used) |
 | `u_tun_rx` | the free list of the 1,024 receive cells, four cell numbers of 10 bits to a word | two `fakeregfile_128x64` (40 bits used) |
 | `u_tun_rx` | the read contexts of the 26 receive queues, 71 bits each | two `fakeregfile_32x46` (26 words used) |
@@ -84,25 +84,33 @@ the verification plan).
 
 ## Results
 
-Full size, `make synth`: 276,995 cells and 38 RAM macros, area 66,228 um2.
+Full size, `make synth`: 278,097 cells and 43 RAM macros, area 68,124 um2.
 Setup and hold are met (worst hold slack 2.6 ps), and every unit keeps the
-353 ps margin. The run took 18 minutes on a machine that was running a
+353 ps margin. The run took about 30 minutes on a machine that was running a
 layout and simulations beside it.
 
 | Unit | Cells | Endpoints | Near critical | Worst setup slack (ps) | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `u_tun_rx` | 72,189 | 12,153 | 0 | 407.8 | `u_parse/item_head_reg` to a queue count register of `u_state` |
-| `u_tun_tx` | 56,161 | 10,340 | 0 | 1,047.5 | a lane's write position to `u_plan/staged_sum_reg` |
-| `u_xbar` | 39,858 | 4,257 | 0 | 735.2 | `link_running` to an output's owner register |
-| `u_csr` | 34,278 | 4,736 | 0 | 892.4 | `s_apb_psel` to a counter's pending events |
-| `u_port_in` (24) | 34,177 | 4,920 | 0 | 729.1 | `s_apb_pwrite` to `hol_expired_reg` |
+| `u_tun_rx` | 71,822 | 12,178 | 0 | 439.0 | `u_parse/item_head_reg` to a queue count register of `u_state` |
+| `u_tun_tx` | 55,823 | 10,340 | 0 | 1,032.4 | a lane's released count to `u_plan/staged_sum_reg` |
+| `u_xbar` | 39,888 | 4,257 | 0 | 735.7 | `link_running` to an output's owner register |
+| `u_csr` | 36,051 | 5,026 | 0 | 419.9 | the slot engine's slot register, through a row-use error report, to the error log |
+| `u_port_in` (24) | 33,425 | 4,944 | 0 | 656.6 | `s_apb_pwrite` to `hol_expired_reg` |
 | `u_guard` (24) | 17,352 | 1,728 | 0 | 1,031.6 | `link_error` to `tokens_reg` |
-| `u_lnode` | 7,533 | 909 | 0 | 1,092.3 | `u_tx/index_reg` to `u_tx/cand_reg` |
-| `u_slot` | 7,083 | 995 | 0 | 1,104.9 | `s_apb_psel` to a held schedule row |
-| `u_route` | 5,928 | 619 | 0 | 934.5 | `s_apb_pwrite` to a lookup index register |
-| `u_tcode` | 1,736 | 269 | 0 | 1,490.0 | `tc_rx_tick` to `pending_reg` |
-| `u_port_in_ln` | 698 | 80 | 0 | 1,371.2 | `u_tun_rx/u_parse/beat_phase_reg` to `hol_expired_reg` |
-| `syw_top` (outputs) | 2 | 750 | 0 | 618.0 | `u_lnode/u_tx/index_reg` to `s_ln0_axis_tready` |
+| `u_slot` | 8,213 | 1,103 | 0 | 677.1 | the CSR's schedule write register to the bank RAM's write mask |
+| `u_lnode` | 7,769 | 909 | 0 | 1,069.5 | `u_tx/index_reg` to `u_tx/count_reg` |
+| `u_route` | 5,269 | 714 | 0 | 787.5 | `s_apb_pwrite` to a table copy's RAM enable |
+| `u_tcode` | 1,755 | 269 | 0 | 1,487.1 | `tc_rx_tick` to `pending_reg` |
+| `u_port_in_ln` | 728 | 81 | 0 | 1,336.2 | `u_xbar` output head flag to `hol_expired_reg` |
+| `syw_top` (outputs) | 2 | 750 | 0 | 588.5 | `link_running` to `s_apb_prdata` |
+
+The table protection adds the SECDED decoders in the read stages of the
+routing copies and the schedule rows, and each routing copy now takes two
+`fakeram7_128x64` because a 36-bit code word fits none of the narrower
+macros. With the schedule window write driven straight from the APB access,
+the write strobe reached the bank RAM's write mask through one unbuffered
+net of 31 loads and left `u_slot` 172.0 ps; the CSR now sends the write from
+a register in the cycle after the access completes.
 
 The crossbar's request path no longer starts at the slot engine. The schedule
 is published from registers, each guard registers its start window, and the
