@@ -101,7 +101,7 @@ limits (see `syn/README.md`).
 | tunnel transmit, 24 links saturated with 64-byte packets, MAC at 10 Gbit/s, 100 us | nothing lost | every packet delivered once, every link at 1.0000 of line rate, MAC 89% busy | `make test` | `dv/top/test_tunnel.py::test_transmit_24_links` |
 | tunnel receive, frames at 95% of the links' capacity | every transmitter busy 98% of the time from 10 us on, no drop | every transmitter 100% busy from 10 to 100 us, 1,685 of 1,685 packets, no drop, 807 of 1,024 cells free at 100 us | `make test` | `dv/top/test_tunnel.py::test_receive_target` |
 | tunnel receive read rate, every queue busy, 24 link lanes at 400 Mbit/s | every link lane at line rate, lanes 25 and 26 at one character a cycle | no link lane idle after its grant, lanes 25 and 26 idle only in their grant cycles (5,964 and 5,975 characters in 6,000 cycles) | `make test` | `dv/units/tun_rx/test_tun_rx.py::test_tun_rx_rate` |
-| latency, kept logical address, guards on | at most 10 cycles | 9 cycles | `make test` | `dv/top/test_top.py::test_latency` |
+| latency, kept logical address, guards on | at most 10 cycles | 9 cycles, unchanged by the table protection | `make test` | `dv/top/test_top.py::test_latency` |
 | latency, deleted path address, guards on | at most 10 cycles | 7 cycles | `make test` | `dv/top/test_top.py::test_latency` |
 | latency, deleted logical address, guards on | at most 10 cycles | 10 cycles, no margin (known issue) | `make test` | `dv/top/test_top.py::test_latency` |
 | slot boundaries after a 200 ppm step, 1,024-cycle slots | within 8 cycles of ideal | worst 6.9 cycles | `make test` | `dv/top/test_sched.py::test_slot_timing` |
@@ -118,11 +118,14 @@ limits (see `syn/README.md`).
 | line coverage per unit | at least 90% | lowest 98.7% (tunnel receiver), 99.3% over all units | `make coverage` | verification plan, Coverage |
 | branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.7% over all units | `make coverage` | verification plan, Coverage |
 | cover points of the test plan | every one hit | 42 of 43 hit, the read engine's `c_every_stage_busy` missed (known issue) | `make coverage` | verification plan, Cover points |
-| mutants | every one killed or proved equivalent, at most two waived | of 35, 29 killed, 5 proved equivalent (M009, M010, M017 and M029 at `N_LINKS` = 24, M030 at 4), 1 waived (M016, its writer half proved at 4 and its reader half not proved, known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
-| full-size random test, every feature on | every seed passes | 32 of 32 seeds pass (1, 2 and 101 to 130) | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
+| mutants | every one killed or proved equivalent, at most two waived | of 43, 37 killed, 5 proved equivalent (M009, M010, M017 and M029 at `N_LINKS` = 24, M030 at 4), 1 waived (M016, its writer half proved at 4 and its reader half not proved, known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
+| full-size random test, every feature on | every seed passes | 32 of 32 seeds pass (1, 2 and 101 to 130) before the table protection; seeds 1 and 2 pass with it | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
+| table protection, single and double errors planted through ECC_INJECT in every routing copy, both schedule banks and both fields of a row | single errors corrected, double errors spilled as table errors or closing the slot, each counted, logged and raising its interrupt as the model predicts | 15 cases pass (the routing copies also at 24 links), including the review cases E1 to E5 | `make test` | `dv/top/top_ecc.py` |
+| scrubber, one pass and a window write racing the write-back | bad words repaired within one pass; a write-back after a window write to the same word dropped | repair passes; the window's word is kept at every offset tried (window write 14 to 47 cycles after the SCRUB write, the scrub read at 21) | `make test` | `dv/top/test_top.py::test_ecc_scrub_repair`, `test_ecc_scrub_write_back_race` |
+| full-size random test with the scrubber on and single errors planted during traffic | passes | seed 3 passes, 15 errors planted, each found and corrected | `make test` | `dv/top/test_full.py::test_full_random_scrub_seed3` |
 | setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
-| setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 407.8 ps (tunnel receiver) | `make synth` | `syn/README.md`, Results |
-| cells per unit, full size | under about 45,000, to lay out a unit alone | 276,995 cells and 38 RAM macros in all, every unit under the limit but the tunnel receiver (72,189) and transmitter (56,161) (known issue) | `make synth` | `syn/README.md`, Results |
+| setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 419.9 ps (CSR) | `make synth` | `syn/README.md`, Results |
+| cells per unit, full size | under about 45,000, to lay out a unit alone | 278,097 cells and 43 RAM macros in all, every unit under the limit but the tunnel receiver (71,822) and transmitter (55,823) (known issue) | `make synth` | `syn/README.md`, Results |
 | layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,679 cells and 4 macros, WC setup / hold 489.8 / 59.4 ps, BC 738.3 / 20.2 ps, no violation or unrouted net, port clock latency 184 ps (routed insertion 155.9 to 169.5 ps) | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
 | layout of `syw_tcode`, `N_LINKS` = 24 | as above | 2,065 cells, WC 426.8 / 47.9 ps, BC 714.3 / 11.7 ps, no violation or unrouted net, latency 127 ps | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
 | layout of `syw_slot`, `N_LINKS` = 24 | as above | 7,345 cells and 1 macro, WC 495.0 / 55.2 ps, BC 1,053.8 / 19.6 ps, no violation or unrouted net, latency 177 ps | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
@@ -134,7 +137,7 @@ limits (see `syn/README.md`).
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start, 9 of 9 packets delivered, 5.98 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts. 7,786 flop checks per run hold the RTL value except two listed as RTL X-optimism (known issue), and no flop is X-pessimistic in this netlist | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
-The unit layouts time every port from a virtual clock whose latency is the unit's own median clock insertion delay. `syw_xbar` and `syw_tun_rx` have no finished layout, `syw_csr` and `syw_tun_tx` were not laid out again with this clock model, and the verification plan lists how far each run came.
+The unit layouts time every port from a virtual clock whose latency is the unit's own median clock insertion delay. `syw_xbar`, `syw_csr` and `syw_tun_rx` have no finished layout under it, and the verification plan lists how far each run came. The layouts are of the RTL before the table protection, which changed `syw_route`, `syw_slot`, `syw_csr`, `syw_port_in` and `syw_tun_rx`.
 The whole block is too large for one layout on this flow, so `make pnr` lays
 out each unit of `syw_top` on its own, at full size where the unit holds
 under about 45,000 cells and at `N_LINKS` = 4 otherwise. `syn/README.md`
