@@ -1315,19 +1315,25 @@ weakness found by probing or reasoning, with its reason.
    * - ``make pnr`` with the port clock model (every port timed from a
        virtual clock at the unit's own median insertion delay) has finished
        and met every check for ``syw_guard``, ``syw_port_in``, ``syw_tcode``,
-       ``syw_route``, ``syw_slot`` and ``syw_lnode``. ``syw_xbar`` (latency
-       302 ps) was still in detailed routing at the end of the runs: after
-       global routing it kept 388.1 ps of WC setup slack and 40.3 ps of hold
-       slack on the estimate, and at 60 % of the first detailed routing pass
-       it had 11,880 violations open in 10.9 GB. This was its third run.
-       ``syw_csr``, ``syw_tun_tx`` (at ``N_LINKS`` = 4) and ``syw_tun_rx``
-       were not laid out with the new model, so the layout table does not
-       come from one SDC.
-     - Every unit took two runs (one to clock tree synthesis for its latency
-       figure, one whole), and the layouts ran one at a time beside the
-       regression. The crossbar alone needs about two hours.
-   * - The last layout of ``syw_csr`` (ports timed from the ideal clock)
-       misses the BC hold target by 0.4 ps, on the path from
+       ``syw_route``, ``syw_slot`` and ``syw_lnode`` (RTL before the table
+       protection). ``syw_xbar`` (latency 302 ps) reached detailed routing
+       with 388.1 ps of WC setup slack and 40.3 ps of hold slack on the
+       global route estimate and was stopped at 60 % of the first detailed
+       routing pass with 11,880 violations open. ``syw_csr`` (latency 335
+       ps) was stopped in the setup repair after global routing at a WC
+       WNS of -35.5 ps on its ``cfg_*`` outputs, after 730 repair
+       iterations. ``syw_tun_rx`` was not laid out with the model. These
+       are listed misses after at least two layout attempts of each unit
+       (three of ``syw_xbar``, four of ``syw_csr``, three of
+       ``syw_tun_rx``), with their best figures here and in the layout notes
+       of the synthesis manual.
+     - The crossbar needs about two hours of detailed routing and 11 GB,
+       and the CSR's outputs fail for the reason of the next rows. The
+       tunnel receiver at ``N_LINKS`` = 4 (29,972 cells, 22 macros before
+       the table protection) was never given machine time under this model.
+   * - The best layout of ``syw_csr`` (ports timed from the ideal clock,
+       hold margin 5 ps) routed every net with no violation and misses the
+       BC hold target by 0.4 ps, on the path from
        ``u_count.update_word_reg[6]`` to the write address of the counter
        RAM macro.
      - The platform macros' Liberty files have a 50 ps hold time, read
@@ -1335,17 +1341,9 @@ weakness found by probing or reasoning, with its reason.
        such a path starts with almost no hold slack and repair pads it only
        to its margin over the global route estimate. The extracted wires
        then take about 9 ps of it (measured on the same macro family in
-       ``syw_slot``), and the old margin was 5 ps. ``syw_csr`` now gets a
-       40 ps hold margin, which has not been shown on ``syw_csr`` itself
-       because it was not laid out again. The port clock model does not
-       touch this path.
-   * - ``syw_tun_rx`` has no layout result. At ``N_LINKS`` = 4 the released
-       RTL was tried three times (the third kept 6.0 ps of WC setup slack
-       after clock tree synthesis with 4,523 hold buffers and was stopped in
-       detailed routing at 17.1 GB). The RTL with the read engine holds
-       29,972 cells and 22 macros at ``N_LINKS`` = 4 and keeps 711.2 ps in
-       ``make -C syn synth N_LINKS=4``, but it was not laid out.
-     - No machine time was left after the other units.
+       ``syw_slot``). ``syw_csr`` now gets a 40 ps hold margin, which was
+       not shown, because its layout under the port clock model did not
+       finish.
    * - The port clock latency of a unit is its WC median, and it serves the
        BC scene as well. At BC the unit's own tree has about half that delay,
        so every output's BC hold check is short by the difference and gets
@@ -1353,9 +1351,13 @@ weakness found by probing or reasoning, with its reason.
        ``syw_xbar``'s 7,292. The figure is taken after clock tree synthesis
        with placement parasitics and lies 5 to 23 ps above the routed
        median.
-     - A BC figure for the BC scene would remove those buffers. Each
-       layout row prints the spread of the routed insertion delays beside
-       the figure.
+     - A BC figure for the BC scene would remove those buffers, for
+       example port delays given relative to the clock pin of one of the
+       unit's flops (``-reference_pin``), which follows each corner. In
+       ``syw_csr`` (over 2,000 outputs) the same cause found 3,141 BC hold
+       violations after clock tree synthesis, and the padded outputs then
+       missed WC setup. Each layout row prints the spread of the routed
+       insertion delays beside the figure.
    * - Each unit is timed in layout against its own port budgets, and one
        parasitic extraction is used at both corners. OpenSTA warns
        (STA-1111) that some XOR, XNOR and half-adder arcs of the fast library
