@@ -146,17 +146,22 @@ gives the constraints, the floorplan and the full layout table.
 ## Known issues
 
 The release is marked 1.0 with every feature of the requirements built, but
-it does not yet pass every check of a release. Two units (`syw_xbar` and
-`syw_tun_rx`) have no finished layout, and `syw_csr` and `syw_tun_tx` have
-not been laid out again with the port clock model (the last `syw_csr` layout
-missed its fast-corner hold slack by 0.4 ps). The tunnel receiver holds
-72,189 cells and the tunnel transmitter 56,161, above the 45,000 that a unit
-layout at full size can take. Mutant M016 of the tunnel receiver is waived
-with only the writer half of its equivalence proved, one cover point of the
-tunnel read engine is missed, and the latency with a deleted logical address
-is exactly at its limit. These and every other known issue, each with its
-reason, are listed in the verification plan (`doc/verification.rst`),
-section Known issues.
+it does not yet pass every check of a release. Three units (`syw_xbar`,
+`syw_csr` and `syw_tun_rx`) have no finished layout with the port clock
+model, after at least two attempts each; the best `syw_csr` layout, with
+the ports timed from the ideal clock, missed its fast-corner hold slack by
+0.4 ps. The port clock model times the outputs at the fast corner against
+the slow corner's insertion delay, which costs hold buffers at every output
+and made the CSR's 2,000 outputs miss setup. The tunnel receiver holds
+71,822 cells and the tunnel transmitter 55,823, above the 45,000 that a unit
+layout at full size can take. The table protection, the first item of the
+later work, is built and tested, but the units it changed have not been
+laid out with it. Mutant M016 of the tunnel receiver is waived with only the
+writer half of its equivalence proved, one cover point of the tunnel read
+engine is missed, and the latency with a deleted logical address is exactly
+at its limit. These and every other known issue, each with its reason, are
+listed in the verification plan (`doc/verification.rst`), section Known
+issues.
 
 ## Documents
 
