@@ -424,8 +424,8 @@ module syw_route #(
             resp_mask_reg <= resp_mask_next;
             resp_delete_reg <= entry[DELETE_BIT];
             resp_multi_reg <= entry_multi;
-            // a cycle without a lookup reports OK, not the unknown RAM word
-            resp_status_reg <= lookup_reg ? resp_status_next : `SYW_LK_OK;
+            // a cycle without a response reports OK, not the unknown RAM word
+            resp_status_reg <= |resp_valid_next ? resp_status_next : `SYW_LK_OK;
             ecc_corrected_reg <= found_read && entry_corrected;
             ecc_uncorrectable_reg <= found_read && entry_uncorrectable;
             if (found_read) begin

@@ -3,6 +3,7 @@
 # are read as black boxes.
 
 read_verilog -sv -lib -I gold/include gold/syw_rr_arb.v gold/syw_ram_1rw.v
+read_verilog -sv -I gold/include gold/syw_ecc_enc.v gold/syw_ecc_dec.v
 read_verilog -sv -I gold/include gold/syw_route.v
 chparam -set N_LINKS 24 syw_route
 hierarchy -top syw_route
@@ -12,6 +13,7 @@ rename syw_route gold
 design -stash gold
 
 read_verilog -sv -lib -I gate/include gate/syw_rr_arb.v gate/syw_ram_1rw.v
+read_verilog -sv -I gate/include gate/syw_ecc_enc.v gate/syw_ecc_dec.v
 read_verilog -sv -I gate/include gate/syw_route.v
 chparam -set N_LINKS 24 syw_route
 hierarchy -top syw_route
