@@ -879,10 +879,13 @@ drawn across the units by ``dv/mutants/draw.py`` and planted in copies by
 ``dv/mutants/run.py``. ``make mutants`` runs the rows marked for CI. The
 first draw gave 30 rows, a second draw of one control line added M031, and a
 third draw added six rows (M032 to M037) in the tunnel receiver's read
-engine and lanes when they replaced the queue readers. Rows M005 and M008
-are dropped, because their lines are gone since the receive cell allocator
-became a free list and since the queue readers became one shared read
-engine, so 35 rows are in the set. Of these, 29 are killed by their unit's
+engine and lanes when they replaced the queue readers, and a fourth draw
+added eight rows (M038 to M045) in the protected routing table and schedule
+banks. Rows M005, M008, M002 and M023 are dropped, because their lines are
+gone since the receive cell allocator became a free list, since the queue
+readers became one shared read engine, since the schedule window read
+decodes its field, and since the table copies gained the sweep and the
+scrubber, so 41 rows are in the set. Of these, 35 are killed by their unit's
 test, five are proved equivalent (M009 on the routing table, M010 on the
 global registers, M017 on the crossbar and M029 on the tunnel receiver at
 ``N_LINKS`` = 24, M030 on the tunnel receiver at ``N_LINKS`` = 4), and M016

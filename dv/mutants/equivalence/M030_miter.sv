@@ -9,6 +9,7 @@ module m030_miter (
 
     input logic       s_route_valid,
     input logic       s_route_spill,
+    input logic       s_route_table,
     input logic [4:0] s_route_queue,
     input logic       s_route_delete,
     input logic       s_route_multi,
@@ -56,7 +57,7 @@ module m030_miter (
   logic [1:0][`SYW_TC_FLAGS_W-1:0] tc_flags;
   logic [1:0][15:0] rx_sequence;
   logic [1:0][15:0] rx_session;
-  logic [1:0][7:0] events;
+  logic [1:0][8:0] events;
   logic outputs_alike;
   logic registers_alike;
 

@@ -16,6 +16,7 @@ module tun_rx_write_side #(
 
     input  logic               s_route_valid,
     input  logic               s_route_spill,
+    input  logic               s_route_table,
     input  logic [        4:0] s_route_queue,
     input  logic               s_route_delete,
     input  logic               s_route_multi,
@@ -51,7 +52,7 @@ module tun_rx_write_side #(
     output logic [            `SYW_TC_FLAGS_W-1:0] tc_flags,
     output logic [                           15:0] rx_sequence,
     output logic [                           15:0] rx_session,
-    output logic [                            7:0] events
+    output logic [                            8:0] events
 );
 
   localparam N_SRC = N_LINKS + 1;
@@ -67,7 +68,7 @@ module tun_rx_write_side #(
   logic                         frame_rollback;
   logic                         tc_write;
   logic [                  7:0] tc_code;
-  logic [                  5:0] pend_inc;
+  logic [                  6:0] pend_inc;
   logic                         ctx_we;
   logic [                  4:0] ctx_widx;
   logic [                  1:0] ctx_wstate;
@@ -117,6 +118,7 @@ module tun_rx_write_side #(
       .ev_no_cell(events[5]),
       .ev_eep_end(events[6]),
       .ev_spill(events[7]),
+      .ev_spill_table(events[8]),
       .*
   );
 
@@ -140,6 +142,7 @@ module tun_rx_write_pair #(
 
     input logic               s_route_valid,
     input logic               s_route_spill,
+    input logic               s_route_table,
     input logic [        4:0] s_route_queue,
     input logic               s_route_delete,
     input logic               s_route_multi,
@@ -175,7 +178,7 @@ module tun_rx_write_pair #(
     output logic [1:0][`SYW_TC_FLAGS_W-1:0] tc_flags,
     output logic [1:0][15:0] rx_sequence,
     output logic [1:0][15:0] rx_session,
-    output logic [1:0][7:0] events,
+    output logic [1:0][8:0] events,
 
     output logic outputs_alike,
     output logic registers_alike
@@ -194,6 +197,7 @@ module tun_rx_write_pair #(
         .s_item_ready(s_item_ready[s]),
         .s_route_valid(s_route_valid),
         .s_route_spill(s_route_spill),
+        .s_route_table(s_route_table),
         .s_route_queue(s_route_queue),
         .s_route_delete(s_route_delete),
         .s_route_multi(s_route_multi),
@@ -294,7 +298,7 @@ module tun_rx_write_pair #(
   logic entries_alike;
   always_comb begin
     entries_alike = 1'b1;
-    for (int e = 0; e < 6; e++) begin
+    for (int e = 0; e < 7; e++) begin
       entries_alike &= `SAME(u_state.pend_reg[e]) && `SAME(u_state.owed_reg[e]);
     end
     for (int i = 0; i < N_SRC; i++) begin
