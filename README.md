@@ -134,8 +134,8 @@ limits (see `syn/README.md`).
 | layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 802 cells, WC 473.9 / 47.9 ps, BC 724.2 / 14.5 ps, no violation or unrouted net, latency 97 ps | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
 | layout of `syw_csr`, `N_LINKS` = 24 | as above | not laid out with the port clock model; its last layout, with the ports timed from the ideal clock, misses BC hold by 0.4 ps (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
 | layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | not laid out with the port clock model; its last layout, with the ports timed from the ideal clock, met every check (23,621 cells and 10 macros) | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
-| reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start, 9 of 9 packets delivered, 5.98 us simulated | `make gate` | `dv/gate/test_gate.py` |
-| reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts. 7,786 flop checks per run hold the RTL value except two listed as RTL X-optimism (known issue), and no flop is X-pessimistic in this netlist | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
+| reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with the table protection, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
+| reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with the table protection. 7,974 flop checks per run, none unknown and none different from the RTL, and no flop is X-pessimistic in this netlist | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
 The unit layouts time every port from a virtual clock whose latency is the unit's own median clock insertion delay. `syw_xbar`, `syw_csr` and `syw_tun_rx` have no finished layout under it, and the verification plan lists how far each run came. The layouts are of the RTL before the table protection, which changed `syw_route`, `syw_slot`, `syw_csr`, `syw_port_in` and `syw_tun_rx`.
 The whole block is too large for one layout on this flow, so `make pnr` lays
