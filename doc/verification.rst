@@ -1331,7 +1331,10 @@ weakness found by probing or reasoning, with its reason.
        virtual clock at the unit's own median insertion delay) has finished
        and met every check for ``syw_guard``, ``syw_port_in``, ``syw_tcode``,
        ``syw_route``, ``syw_slot`` and ``syw_lnode`` (RTL before the table
-       protection). ``syw_xbar`` (latency 302 ps) reached detailed routing
+       protection). ``syw_tun_tx`` at ``N_LINKS`` = 4 (latency 312 ps) is
+       routed with no violation and meets setup at both corners and WC hold,
+       but misses BC hold by 10.3 ps (TNS -11.5 ps) at the output ``evt[0]``,
+       for the reason of the next rows. ``syw_xbar`` (latency 302 ps) reached detailed routing
        with 388.1 ps of WC setup slack and 40.3 ps of hold slack on the
        global route estimate and was stopped at 60 % of the first detailed
        routing pass with 11,880 violations open. ``syw_csr`` (latency 335

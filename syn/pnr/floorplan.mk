@@ -11,6 +11,7 @@ LATENCY_syw_slot_n24 = 177
 LATENCY_syw_lnode_n24 = 155
 LATENCY_syw_xbar_n24 = 302
 LATENCY_syw_csr_n24 = 335
+LATENCY_syw_tun_tx_n4 = 312
 LATENCY ?= $(LATENCY_$(UNIT)_n$(N_LINKS))
 export CLOCK_LATENCY = $(LATENCY)
 

@@ -132,8 +132,8 @@ limits (see `syn/README.md`).
 | layout of `syw_lnode`, `N_LINKS` = 24 | as above | 8,161 cells, WC 175.9 / 79.6 ps, BC 557.7 / 19.6 ps, no violation or unrouted net, latency 155 ps | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
 | layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,621 cells, WC 546.5 / 46.0 ps, BC 758.2 / 11.4 ps, no violation or unrouted net, latency 120 ps | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
 | layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 802 cells, WC 473.9 / 47.9 ps, BC 724.2 / 14.5 ps, no violation or unrouted net, latency 97 ps | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
-| layout of `syw_csr`, `N_LINKS` = 24 | as above | not laid out with the port clock model; its last layout, with the ports timed from the ideal clock, misses BC hold by 0.4 ps (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
-| layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | not laid out with the port clock model; its last layout, with the ports timed from the ideal clock, met every check (23,621 cells and 10 macros) | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
+| layout of `syw_csr`, `N_LINKS` = 24 | as above | no finished layout with the port clock model (latency 335 ps; stopped after global routing at a WC setup WNS of -35.5 ps on its outputs); its best layout, with the ports timed from the ideal clock, misses BC hold by 0.4 ps (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
+| layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 22,201 cells and 10 macros, WC 548.5 / 88.5 ps, BC setup 750.5 ps, BC hold -10.3 ps at an output (missed, known issue), no violation or unrouted net, latency 312 ps (routed insertion 179.7 to 255.5 ps) | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with the table protection, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with the table protection. 7,974 flop checks per run, none unknown and none different from the RTL, and no flop is X-pessimistic in this netlist | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 

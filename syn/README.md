@@ -284,6 +284,13 @@ delays are those of the routed unit at WC.
 | `syw_route` | 24 | 7,679 | 4 | 2,228 | 43.0 % | 489.8 / 0 | 59.4 / 0 | 738.3 / 0 | 20.2 / 0 | 184 | 155.9 / 161.2 / 169.5 | 0 | 0 |
 | `syw_slot` | 24 | 7,345 | 1 | 1,195 | 42.5 % | 495.0 / 0 | 55.2 / 0 | 1,053.8 / 0 | 19.6 / 0 | 177 | 146.3 / 156.2 / 160.9 | 0 | 0 |
 | `syw_lnode` | 24 | 8,161 | 0 | 987 | 42.5 % | 175.9 / 0 | 79.6 / 0 | 557.7 / 0 | 19.6 / 0 | 155 | 129.4 / 133.8 / 137.5 | 0 | 0 |
+| `syw_tun_tx` | 4 | 22,201 | 10 | 5,871 | 41.7 % | 548.5 / 0 | 88.5 / 0 | 750.5 / 0 | -10.3 / -11.5 | 312 | 179.7 / 240.0 / 255.5 | 0 | 0 |
+
+`syw_tun_tx` misses BC hold by 10.3 ps, on the output `evt[0]`: the
+launching flop's clock arrives at 138.8 ps at BC, while the virtual clock
+of the output check stands at the WC figure of 312 ps. Its routed WC median
+insertion delay (240.0 ps) is also 72 ps below the figure taken after clock
+tree synthesis, far more than in the smaller units.
 
 The `syw_slot` row was laid out before the schedule banks were stored as
 SECDED code words in two macros, and the unit has not been laid out or
