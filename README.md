@@ -150,9 +150,11 @@ it does not yet pass every check of a release. Three units (`syw_xbar`,
 `syw_csr` and `syw_tun_rx`) have no finished layout with the port clock
 model, after at least two attempts each; the best `syw_csr` layout, with
 the ports timed from the ideal clock, missed its fast-corner hold slack by
-0.4 ps. The port clock model times the outputs at the fast corner against
-the slow corner's insertion delay, which costs hold buffers at every output
-and made the CSR's 2,000 outputs miss setup. The tunnel receiver holds
+0.4 ps. `syw_tun_tx` (at `N_LINKS` = 4) misses its fast-corner hold slack by
+10.3 ps at an output. The port clock model times the outputs at the fast
+corner against the slow corner's insertion delay, which costs hold buffers
+at every output, left that output short and made the CSR's 2,000 outputs
+miss setup. The tunnel receiver holds
 71,822 cells and the tunnel transmitter 55,823, above the 45,000 that a unit
 layout at full size can take. The table protection, the first item of the
 later work, is built and tested, but the units it changed have not been
