@@ -463,15 +463,18 @@ checker and on a missed cover point that is not listed under known issues.
 Missed lines and branches are written to ``build/cov/missed.txt``.
 
 The figures below were measured by ``make coverage`` on the RTL with the
-tunnel receiver's read engine (105 entries on four workers while the
-full-size model was built, then the nine full-size entries), over the unit,
-model and top-level entries at both sizes. The 105 entries took 666 s and
-the nine full-size entries 104 s more, with a layout, a synthesis run and
-the gate-level checks beside them on the same eight cores. Every unit is
-above both limits. Of the 43 cover points, 42 are hit, and
-``c_every_stage_busy`` of the read engine is missed (known issue). The
-remaining misses are mostly ``default`` arms of full state ``case``
-statements and rare paths of the receive parser.
+table protection (144 entries on six workers while the full-size model was
+built, then the 11 full-size entries), over the unit, model and top-level
+entries at both sizes, with the SECDED modules carrying no points
+(continuous assignments only). The 144 entries took 903 s and the full-size entries
+262 s more, with the regression's proofs running beside them on the same
+eight cores. Every unit is above both limits. Of the 64 cover points, 63 are
+hit, and ``c_every_stage_busy`` of the read engine is missed (known issue).
+The remaining misses are mostly ``default`` arms of full state ``case``
+statements and rare paths of the receive parser. The routing table's
+constant function ``copy_count``, evaluated only at elaboration, is
+excluded like the RAM wrappers' tiling functions; the report was run again
+with that exclusion on the data of the same run.
 
 .. list-table:: Coverage measured on ``make coverage``
    :header-rows: 1
@@ -480,8 +483,8 @@ statements and rare paths of the receive parser.
      - Lines hit
      - Branches hit
    * - csr
-     - 421 of 422 (99.8%)
-     - 165 of 166 (99.4%)
+     - 511 of 512 (99.8%)
+     - 215 of 216 (99.5%)
    * - fifo
      - 24 of 24 (100.0%)
      - 11 of 11 (100.0%)
@@ -492,26 +495,26 @@ statements and rare paths of the receive parser.
      - 223 of 223 (100.0%)
      - 82 of 82 (100.0%)
    * - port_in
-     - 185 of 185 (100.0%)
-     - 69 of 69 (100.0%)
+     - 186 of 186 (100.0%)
+     - 70 of 70 (100.0%)
    * - ram
      - 17 of 17 (100.0%)
      - 12 of 12 (100.0%)
    * - route
-     - 55 of 55 (100.0%)
-     - 18 of 18 (100.0%)
+     - 112 of 112 (100.0%)
+     - 61 of 61 (100.0%)
    * - rr_arb
      - 12 of 12 (100.0%)
      - 6 of 6 (100.0%)
    * - slot
-     - 290 of 293 (99.0%)
-     - 131 of 134 (97.8%)
+     - 369 of 374 (98.7%)
+     - 184 of 188 (97.9%)
    * - tcode
      - 60 of 60 (100.0%)
      - 17 of 17 (100.0%)
    * - tun_rx
-     - 987 of 1,000 (98.7%)
-     - 404 of 413 (97.8%)
+     - 989 of 1,002 (98.7%)
+     - 405 of 414 (97.8%)
    * - tun_tx
      - 683 of 687 (99.4%)
      - 194 of 196 (99.0%)
@@ -519,8 +522,8 @@ statements and rare paths of the receive parser.
      - 137 of 137 (100.0%)
      - 34 of 34 (100.0%)
    * - all units
-     - 3,163 of 3,184 (99.3%)
-     - 1,170 of 1,186 (98.7%)
+     - 3,392 of 3,415 (99.3%)
+     - 1,318 of 1,335 (98.7%)
 
 Cover points
 ------------

@@ -115,9 +115,9 @@ limits (see `syn/README.md`).
 | tunnel receive parser queue heads and queue room, from reset, 4 and 24 links | proved | unbounded k-induction proofs pass | `make formal` | `formal/tun_rx_parse` |
 | SECDED encoder and decoder, data widths 3, 5, 9, 25 and 29 | one flipped bit corrected, two flagged uncorrectable, code of the specification | complete proof (no state, BMC depth 1) passes for every data word and flip | `make formal` | `formal/ecc` |
 | crossbar progress, four ports | granted within a stated bound | unbounded k-induction proofs pass: unicast, group-adaptive and direct-lane requests granted within 22 cycles without distribution traffic and 77 with it, distribution requests within 35 | `make formal` | `formal/progress` |
-| line coverage per unit | at least 90% | lowest 98.7% (tunnel receiver), 99.3% over all units | `make coverage` | verification plan, Coverage |
+| line coverage per unit | at least 90% | lowest 98.7% (schedule engine and tunnel receiver), 99.3% over all units | `make coverage` | verification plan, Coverage |
 | branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.7% over all units | `make coverage` | verification plan, Coverage |
-| cover points of the test plan | every one hit | 42 of 43 hit, the read engine's `c_every_stage_busy` missed (known issue) | `make coverage` | verification plan, Cover points |
+| cover points of the test plan | every one hit | 63 of 64 hit, the read engine's `c_every_stage_busy` missed (known issue) | `make coverage` | verification plan, Cover points |
 | mutants | every one killed or proved equivalent, at most two waived | of 41, 35 killed, 5 proved equivalent (M009, M010, M017 and M029 at `N_LINKS` = 24, M030 at 4), 1 waived (M016, its writer half proved at 4 and its reader half not proved, known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
 | full-size random test, every feature on | every seed passes | 32 of 32 seeds pass (1, 2 and 101 to 130) before the table protection; seeds 1 and 2 pass with it | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
 | table protection, single and double errors planted through ECC_INJECT in every routing copy, both schedule banks and both fields of a row | single errors corrected, double errors spilled as table errors or closing the slot, each counted, logged and raising its interrupt as the model predicts | 15 cases pass (the routing copies also at 24 links), including the review cases E1 to E5 | `make test` | `dv/top/top_ecc.py` |
