@@ -118,6 +118,16 @@ def status_of(flips):
     return ("ok", "corrected")[len(flips)] if len(flips) < 2 else "uncorrectable"
 
 
+def flip_set(bits, width):
+    """Bits a list of flips leaves inverted in a word of `width` bits. A bit
+    past the word is dropped and a bit named twice is flipped back."""
+    flipped = set()
+    for bit in bits:
+        if bit < width:
+            flipped ^= {bit}
+    return frozenset(flipped)
+
+
 # data layout
 
 def routing_data_bits(n_links):
@@ -176,11 +186,7 @@ class Injection:
     def flips(self, width):
         bit_a = self.value >> 8 & 0x3F
         bit_b = self.value >> 16 & 0x3F
-        flipped = set()
-        for bit in [bit_a] + ([bit_b] if self.value & 2 else []):
-            if bit < width:
-                flipped ^= {bit}
-        return frozenset(flipped)
+        return flip_set([bit_a] + ([bit_b] if self.value & 2 else []), width)
 
     def disarm(self):
         self.value &= ~1

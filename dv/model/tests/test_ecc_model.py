@@ -21,6 +21,7 @@ from sywmodel.ecc import (  # noqa: E402
     data_positions,
     decode,
     encode,
+    flip_set,
     hamming_bits,
     inject_value,
     mask_data_bits,
@@ -30,6 +31,7 @@ from sywmodel.ecc import (  # noqa: E402
     routing_data_bits,
     routing_word,
     scrub_race,
+    status_of,
 )
 from sywmodel.tunnel import DataRecord, build_frame  # noqa: E402
 
@@ -91,6 +93,29 @@ def test_syndrome_naming_no_bit():
                 seen |= status == "uncorrectable"
     assert positions == [3, 5, 6]
     assert seen
+
+
+def test_flip_set():
+    assert flip_set([], 14) == set()
+    assert flip_set([3], 14) == {3}
+    assert flip_set([3, 5], 14) == {3, 5}
+    assert flip_set([4, 4], 14) == set()
+    assert flip_set([13, 14], 14) == {13}
+    assert flip_set([14, 63], 14) == set()
+
+    # the status a decode finds is the one the flips predict
+    k = 9
+    width = code_width(k)
+    rng = random.Random(5)
+    for _ in range(200):
+        data = rng.getrandbits(k)
+        bits = [rng.randrange(width + 3) for _ in range(rng.randrange(3))]
+        flips = flip_set(bits, width)
+        word = encode(data, k)
+        for bit in flips:
+            word ^= 1 << bit
+        status, _ = decode(word, k)
+        assert status == status_of(flips), (bits, status)
 
 
 def test_routing_packing():

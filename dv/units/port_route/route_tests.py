@@ -4,6 +4,8 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
+from sywmodel.ecc import code_width, encode, flip_set, routing_copies, routing_copy, routing_data_bits, status_of
+
 AW = 8
 SW = 3
 FW = 2
@@ -12,40 +14,7 @@ FIRST = 32
 LAST = FIRST + ENTRIES - 1
 LK_OK, LK_UNMAPPED, LK_DENIED, LK_NO_MEMBER, LK_TABLE = range(5)
 FOUND_USE, FOUND_WINDOW, FOUND_SCRUB = range(3)
-CLEAN, CORRECTED, UNCORRECTABLE = "clean", "corrected", "uncorrectable"
-
-
-# SECDED code model
-
-def hamming_bits(k):
-    r = 1
-    while (1 << r) < k + r + 1:
-        r += 1
-    return r
-
-
-def data_positions(k):
-    positions = []
-    position = 3
-    while len(positions) < k:
-        if position & (position - 1):
-            positions.append(position)
-        position += 1
-    return positions
-
-
-def encode(data, k):
-    r = hamming_bits(k)
-    check = 0
-    for j in range(r):
-        bit = 0
-        for i, position in enumerate(data_positions(k)):
-            if (position >> j) & 1:
-                bit ^= (data >> i) & 1
-        check |= bit << j
-    word = data | (check << k)
-    parity = bin(word).count("1") & 1
-    return word | (parity << (k + r))
+CLEAN, CORRECTED, UNCORRECTABLE = "ok", "corrected", "uncorrectable"
 
 
 class Size:
@@ -55,22 +24,19 @@ class Size:
         self.n_ports = len(dut.lookup_valid)
         self.n_links = self.n_ports - 2
         self.all = (1 << self.n_ports) - 1
-        self.data_w = self.n_ports + 3
-        self.code_w = self.data_w + hamming_bits(self.data_w) + 1
-        self.copies = [c for c in range(4) if c == 3 or self.n_links > 8 * c]
+        self.data_w = routing_data_bits(self.n_links)
+        self.code_w = code_width(self.data_w)
+        self.copies = routing_copies(self.n_links)
 
     def copy_of(self, source):
-        return source // 8 if source < self.n_links else 3
+        return routing_copy(source + 1, self.n_links)
 
     def sources(self, copy):
         return [s for s in range(self.n_ports) if self.copy_of(s) == copy]
 
     def outcome(self, bit_a, bit_b, double):
         """What a decode finds in a word stored with these flips."""
-        flips = {bit_a} if bit_a < self.code_w else set()
-        if double and bit_b < self.code_w:
-            flips ^= {bit_b}
-        return [CLEAN, CORRECTED, UNCORRECTABLE][len(flips)]
+        return status_of(flip_set([bit_a] + ([bit_b] if double else []), self.code_w))
 
     def entry_word(self, entry):
         mask, delete, multi, valid = entry

@@ -3,6 +3,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from cocotb.utils import get_sim_time
 
+from sywmodel.ecc import code_width, decode, encode, flip_set
+
 PERIOD = 10
 STEPS = PERIOD * 1000
 LEAD = 3
@@ -15,64 +17,6 @@ FRAC = 256
 MASK, PROTO = 0, 1
 USE, WINDOW, SCRUB = 0, 1, 2
 OK, FIXED, BAD = "ok", "corrected", "uncorrectable"
-
-
-# SECDED code of the interface specification, computed bit by bit
-def check_bits(k):
-    r = 1
-    while 2**r < k + r + 1:
-        r += 1
-    return r
-
-
-def positions(k):
-    out = []
-    p = 3
-    while len(out) < k:
-        if p & (p - 1):
-            out.append(p)
-        p += 1
-    return out
-
-
-def code_width(k):
-    return k + check_bits(k) + 1
-
-
-def encode(data, k):
-    r = check_bits(k)
-    pos = positions(k)
-    word = data
-    for j in range(r):
-        parity = 0
-        for i in range(k):
-            if pos[i] >> j & 1:
-                parity ^= data >> i & 1
-        word |= parity << (k + j)
-    overall = bin(word).count("1") & 1
-    return word | overall << (k + r)
-
-
-def decode(word, k):
-    """(data, status) of a stored code word."""
-    r = check_bits(k)
-    pos = positions(k)
-    data = word & ((1 << k) - 1)
-    syndrome = 0
-    for j in range(r):
-        parity = word >> (k + j) & 1
-        for i in range(k):
-            if pos[i] >> j & 1:
-                parity ^= data >> i & 1
-        syndrome |= parity << j
-    odd = bin(word).count("1") & 1
-    if not odd:
-        return (data, OK) if syndrome == 0 else (0, BAD)
-    if syndrome > k + r:
-        return 0, BAD
-    if syndrome in pos:
-        data ^= 1 << pos.index(syndrome)
-    return data, FIXED
 
 
 class Tables:
@@ -91,13 +35,14 @@ class Tables:
 
     def write(self, bank, row, field, data, flips=()):
         word = encode(data, self.width[field])
-        for bit in flips:
-            if bit < code_width(self.width[field]):
-                word ^= 1 << bit
+        for bit in flip_set(flips, code_width(self.width[field])):
+            word ^= 1 << bit
         self.code[bank][row][field] = word
 
     def read(self, bank, row, field):
-        return decode(self.code[bank][row][field], self.width[field])
+        """(data, status) of a stored word, data zero when uncorrectable."""
+        status, data = decode(self.code[bank][row][field], self.width[field])
+        return (0 if data is None else data), status
 
     def use(self, bank, row):
         """Published row and the one event of a row use, or None."""

@@ -4,7 +4,8 @@ from pathlib import Path
 import pytest
 
 HERE = Path(__file__).resolve().parent
-sys.path.insert(0, str(HERE.parents[1]))
+for path in (HERE.parents[1], HERE.parents[1] / "model"):
+    sys.path.insert(0, str(path))
 
 from sywrun import RTL, run  # noqa: E402
 
