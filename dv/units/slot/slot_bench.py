@@ -21,6 +21,10 @@ EV_LATE = 4
 EV_RANGE = 5
 EV_NAMES = ["irrelevant", "sync_lost", "sync_gained", "early", "late", "range"]
 
+# inputs cleared at setup
+ZEROED_INPUTS = ("cfg_dts_write", "tc_seq", "tc_jump", "sch_read", "sch_write", "swap_req", "sch_row", "sch_wdata",
+                 "scrub_step", "inj_arm", "inj_double", "inj_bit_a", "inj_bit_b")
+
 
 def fix(cycles):
     """D_TS in 1/256 cycle from a cycle count, which may be fractional."""
@@ -62,9 +66,7 @@ class Bench:
             now = int(get_sim_time(unit="step"))
             await Timer(STEPS - now % STEPS + STEPS, unit="step")
             cocotb.start_soon(Clock(d.clk, PERIOD, unit="ns", impl="gpi").start())
-        for name in ["cfg_dts_write", "tc_seq", "tc_jump", "sch_read", "sch_write", "swap_req",
-                     "sch_row", "sch_wdata", "scrub_step", "inj_arm", "inj_double", "inj_bit_a",
-                     "inj_bit_b"]:
+        for name in ZEROED_INPUTS:
             getattr(d, name).value = 0
         d.sch_wmask.value = (1 << 28) - 1
         d.cfg_master.value = master

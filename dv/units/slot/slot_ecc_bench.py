@@ -3,6 +3,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
 from cocotb.utils import get_sim_time
 
+from slot_bench import ZEROED_INPUTS
 from sywmodel.ecc import code_width, decode, encode, flip_set
 
 PERIOD = 10
@@ -91,9 +92,7 @@ class Bench:
         now = int(get_sim_time(unit="step"))
         await Timer(STEPS - now % STEPS + STEPS, unit="step")
         cocotb.start_soon(Clock(d.clk, PERIOD, unit="ns", impl="gpi").start())
-        for name in ["cfg_dts_write", "tc_seq", "tc_jump", "sch_read", "sch_write", "swap_req",
-                     "sch_row", "sch_wdata", "scrub_step", "inj_arm", "inj_double", "inj_bit_a",
-                     "inj_bit_b"]:
+        for name in ZEROED_INPUTS:
             getattr(d, name).value = 0
         d.sch_wmask.value = 0
         d.cfg_master.value = 0
