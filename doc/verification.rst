@@ -106,7 +106,7 @@ others find up to date.
      - the slot engine against the reference model: slot starts, rows,
        closing, synced, events, D_TS and watchdog flags
    * - ``dv/units/slot/test_slot_ecc.py``
-     - protected schedule banks against an independent SECDED computation
+     - protected schedule banks against the reference model's SECDED code
        (4 and 24 links): stored code words bit for bit, sweep with rows
        read as zero and the timeline
        running through it, window reads and writes of both fields,

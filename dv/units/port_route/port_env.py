@@ -21,6 +21,10 @@ EV_W = len(EV_NAMES)
 LK_OK, LK_UNMAPPED, LK_DENIED, LK_NO_MEMBER, LK_TABLE = range(5)
 VERDICT_PASS = 0
 
+# table window, scrub and injection inputs
+TABLE_INPUTS = ("tbl_req", "tbl_write", "tbl_addr", "tbl_wdata", "scrub_step", "inj_arm", "inj_double", "inj_copy",
+                "inj_bit_a", "inj_bit_b")
+
 
 def pack(values, width):
     word = 0
@@ -134,16 +138,8 @@ class Env:
         dut.m_ready.value = 0
         dut.ext_lookup_valid.value = 0
         dut.ext_lookup_addr.value = 0
-        dut.tbl_req.value = 0
-        dut.tbl_write.value = 0
-        dut.tbl_addr.value = 0
-        dut.tbl_wdata.value = 0
-        dut.scrub_step.value = 0
-        dut.inj_arm.value = 0
-        dut.inj_double.value = 0
-        dut.inj_copy.value = 0
-        dut.inj_bit_a.value = 0
-        dut.inj_bit_b.value = 0
+        for name in TABLE_INPUTS:
+            getattr(dut, name).value = 0
         for _ in range(cycles):
             await FallingEdge(dut.clk)
         self.last_request = [False] * SLOTS

@@ -4,6 +4,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, Timer
 
+from port_env import TABLE_INPUTS
 from sywmodel.ecc import code_width, encode, flip_set, routing_copies, routing_copy, routing_data_bits, status_of
 
 AW = 8
@@ -109,16 +110,8 @@ class RouteEnv:
         dut.rst_n.value = 0
         dut.lookup_valid.value = 0
         dut.lookup_addr.value = 0
-        dut.tbl_req.value = 0
-        dut.tbl_write.value = 0
-        dut.tbl_addr.value = 0
-        dut.tbl_wdata.value = 0
-        dut.scrub_step.value = 0
-        dut.inj_arm.value = 0
-        dut.inj_double.value = 0
-        dut.inj_copy.value = 0
-        dut.inj_bit_a.value = 0
-        dut.inj_bit_b.value = 0
+        for name in TABLE_INPUTS:
+            getattr(dut, name).value = 0
         self.drive_config()
         for _ in range(4):
             await FallingEdge(dut.clk)
