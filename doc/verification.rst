@@ -1177,18 +1177,22 @@ earlier one fails, and both checks run even when one of them fails.
 Results
 ~~~~~~~
 
-The netlist of the RTL with the table protection passes every check of
-``make gate`` with seed 1: the harness (54 tests), the cocotb test (9 of 9
-packets, 6,277.49 ns simulated) and the reset bench from the unknown state
-and from seeds 1 and 2 (21 control outputs known in each of the 200 cycles,
-7,974 flop checks per run, none unknown and none with a value other than the
-RTL value). That run was made on the RTL in which the route lookup's
-response status is cleared in cycles without a lookup register set. Without
-that clearing the status register loaded the decode of the unknown RAM word
-after reset, and the reset check failed on bits of ``resp_status_reg`` of
-copies 0 and 3 (X-pessimistic from the unknown state, and different from
-the RTL from the random starts). The released form clears it in cycles
-without a response, which differs only in cycles where no source is picked.
+The netlist of the released RTL with the table protection passes every
+check of ``make gate`` with seed 1: the harness (54 tests), the cocotb test
+(9 of 9 packets, 6,277.49 ns simulated) and the reset bench from the unknown
+state and from seeds 1 and 2 (21 control outputs known in each of the 200
+cycles, 7,974 flop checks per run, none with a value other than the RTL
+value). From the unknown state one flop, bit 0 of the local node
+receiver's ``pack_count_reg``, stays unknown at both checks and is listed
+as X-pessimistic. It takes the RTL value from both random starts. An
+earlier netlist of the table protection, whose route lookup cleared its
+response status in cycles without a lookup register set, passed the same
+checks with no flop unknown. Without any clearing the status register
+loaded the decode of the unknown RAM word after reset, and the reset check
+failed on bits of ``resp_status_reg`` of copies 0 and 3 (X-pessimistic from
+the unknown state, and different from the RTL from the random starts). The
+released form clears it in cycles without a response, which differs only in
+cycles where no source is picked.
 The netlist of the RTL with the tunnel receiver's read engine (121,749
 cells) passed every check of ``make gate`` with seed 1: the harness (54
 tests), the cocotb test (9 of 9 packets, 5,983.49 ns simulated) and the

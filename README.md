@@ -135,7 +135,7 @@ limits (see `syn/README.md`).
 | layout of `syw_csr`, `N_LINKS` = 24 | as above | no finished layout with the port clock model (latency 335 ps; stopped after global routing at a WC setup WNS of -35.5 ps on its outputs); its best layout, with the ports timed from the ideal clock, misses BC hold by 0.4 ps (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
 | layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 22,201 cells and 10 macros, WC 548.5 / 88.5 ps, BC setup 750.5 ps, BC hold -10.3 ps at an output (missed, known issue), no violation or unrouted net, latency 312 ps (routed insertion 179.7 to 255.5 ps) | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with the table protection, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
-| reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with the table protection. 7,974 flop checks per run, none unknown and none different from the RTL, and no flop is X-pessimistic in this netlist | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
+| reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with the table protection. 7,974 flop checks per run, none different from the RTL. One flop (bit 0 of the local node receiver's `pack_count_reg`) stays unknown from the unknown state alone and is listed as X-pessimistic | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
 The unit layouts time every port from a virtual clock whose latency is the unit's own median clock insertion delay. `syw_xbar`, `syw_csr` and `syw_tun_rx` have no finished layout under it, and the verification plan lists how far each run came. The layouts are of the RTL before the table protection, which changed `syw_route`, `syw_slot`, `syw_csr`, `syw_port_in` and `syw_tun_rx`.
 The whole block is too large for one layout on this flow, so `make pnr` lays
