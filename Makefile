@@ -8,10 +8,26 @@ LINT_SIZES := 24 4
 COVERAGE_JOBS ?= 6
 COVERAGE_BUILD_JOBS ?= 2
 COVERAGE_BUILD_TIMEOUT ?= 40m
+TEST_BUILD_JOBS ?= 6
+MUTANT_JOBS ?= 8
 SEEDS ?= 20
 SOAK_JOBS ?= 2
 
 export TMPDIR := /tmp
+
+# Stages given together, as CI gives them, run as one parallel make. Lint,
+# elab and the proofs run beside the tests, mutants waits for the tests and
+# coverage for mutants. A stage given alone runs as before.
+STAGES := $(filter lint test elab formal mutants coverage,$(MAKECMDGOALS))
+ifneq ($(word 2,$(STAGES)),)
+MAKEFLAGS += -j5 --output-sync=target
+endif
+ifneq ($(filter test,$(STAGES)),)
+mutants coverage: | test
+endif
+ifneq ($(filter mutants,$(STAGES)),)
+coverage: | mutants
+endif
 
 .PHONY: lint lint-verilator lint-slang test test-units test-top random-soak coverage elab formal model synth pnr gate mutants clean
 
@@ -37,7 +53,24 @@ lint-slang:
 	    --error-limit 50 -Wextra || exit 1; \
 	done
 
-test: test-units test-top
+# The full-size model is built in the background from the start, and its
+# entries wait for that build. The tests run at a lower priority, because
+# that build is the longest path of the stage.
+test:
+	mkdir -p $(BUILD_DIR)
+	rm -f $(BUILD_DIR)/top24_build.status
+	{ $(PYTHON) dv/sywrun.py --build-top 24 --jobs $(TEST_BUILD_JOBS); \
+	  echo $$? > $(BUILD_DIR)/top24_build.code; \
+	  mv $(BUILD_DIR)/top24_build.code $(BUILD_DIR)/top24_build.status; } > $(BUILD_DIR)/top24_build.log 2>&1 & \
+	SYW_BACKGROUND_BUILD=top24:$(abspath $(BUILD_DIR))/top24_build.status \
+	  nice -n 10 $(PYTEST) -q -n 8 --dist loadgroup dv/units dv/model/tests dv/top; \
+	tests=$$?; \
+	wait; \
+	if [ "$$(cat $(BUILD_DIR)/top24_build.status)" != 0 ]; then \
+	  echo "full-size model failed to build, see $(BUILD_DIR)/top24_build.log"; \
+	  tests=1; \
+	fi; \
+	exit $$tests
 
 test-units:
 	$(PYTEST) -q -n 8 --dist loadgroup dv/units dv/model/tests
@@ -71,7 +104,7 @@ elab:
 	@mkdir -p $(BUILD_DIR)
 	yosys -q -l $(BUILD_DIR)/elab.log syn/elab.ys
 
-# the proofs are independent, and the longest takes about eight minutes
+# the proofs are independent, and the 8-cell one takes by far the longest
 formal:
 	$(MAKE) -C formal -j 3
 
@@ -88,7 +121,7 @@ gate:
 	$(MAKE) -k -C dv/gate gate
 
 mutants:
-	$(PYTHON) dv/mutants/run.py --ci
+	$(PYTHON) dv/mutants/run.py --ci --jobs $(MUTANT_JOBS)
 
 clean:
 	rm -rf $(BUILD_DIR)

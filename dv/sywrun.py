@@ -1,6 +1,7 @@
 import argparse
 import fcntl
 import os
+import time
 import uuid
 from pathlib import Path
 
@@ -39,6 +40,7 @@ def build(name, toplevel, sources, parameters=None, extra_args=(), jobs=None):
     turns, and every one after the first finds the model up to date."""
     build_dir = ROOT / "build" / ("cov" if COVERAGE else "") / name
     build_dir.mkdir(parents=True, exist_ok=True)
+    wait_for_background_build(name)
     if COVERAGE:
         # Verilator 5.052 records branch points under --coverage-line
         extra_args = [*COVERAGE_ARGS, *extra_args]
@@ -67,6 +69,21 @@ def build(name, toplevel, sources, parameters=None, extra_args=(), jobs=None):
             always=False,
         )
     return runner
+
+
+def wait_for_background_build(name):
+    """Wait for the background build of make test or make coverage, named by
+    SYW_BACKGROUND_BUILD=<name>:<file of its exit code>. A failed build fails
+    the run here, so that no run starts a second build of its own."""
+    model, _, status = os.environ.get("SYW_BACKGROUND_BUILD", "").partition(":")
+    if model != name or not status:
+        return
+    status = Path(status)
+    while not status.is_file():
+        time.sleep(5)
+    code = status.read_text().strip()
+    if code != "0":
+        raise RuntimeError(f"background build of {name} failed (exit {code or 'unknown'}), see its log beside {status}")
 
 
 def run(

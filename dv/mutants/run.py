@@ -247,7 +247,7 @@ def main():
     parser.add_argument("--ci", action="store_true", help="rows marked ci=yes")
     parser.add_argument("--unit", nargs="*", default=[], help="rows of these units")
     parser.add_argument("--baseline", action="store_true", help="run each selected test on an unmutated copy")
-    parser.add_argument("--jobs", type=int, default=4, choices=range(1, 5), help="rows at a time, at most 4")
+    parser.add_argument("--jobs", type=int, default=4, choices=range(1, 9), help="rows at a time, at most 8")
     parser.add_argument("--build-jobs", type=int, default=1, help="make jobs of each Verilator compile")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of one test run in s")
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants")

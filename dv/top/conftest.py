@@ -1,6 +1,10 @@
+from pathlib import Path
+
 import pytest
 
 from known_failing import KNOWN_FAILING
+
+HERE = Path(__file__).resolve().parent
 
 
 def pytest_configure(config):
@@ -12,3 +16,11 @@ def pytest_collection_modifyitems(config, items):
         name = f"{item.path.name}::{item.name}"
         if name in KNOWN_FAILING:
             item.add_marker(pytest.mark.xfail(reason=KNOWN_FAILING[name], strict=False))
+
+    # the full-size entries are the longest, so they start ahead of the other
+    # top-level entries; entries of other folders keep their places
+    places = [index for index, item in enumerate(items) if item.path.parent == HERE]
+    top = [items[index] for index in places]
+    top.sort(key=lambda item: item.get_closest_marker("full_size") is None)
+    for index, item in zip(places, top):
+        items[index] = item

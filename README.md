@@ -75,9 +75,9 @@ make lint test elab formal mutants coverage
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang at full size (`N_LINKS` = 24) and reduced size (`N_LINKS` = 4), and the checkers under `--assert` at both sizes, failing on any warning. Waivers are in `rtl/syw_lint.vlt`, each with its reason. |
-| `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in parallel |
+| `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in one session on eight workers, with the full-size model built in the background from the start |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
-| `make formal` | SymbiYosys proofs at small sizes (crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership at 4 and 8 cells, the tunnel receive parser's queue heads and queue room, the SECDED encoder and decoder at every data width in use), three at a time, about 9 minutes on a loaded machine. `make -C formal known-failing` runs the proofs that fail on the current RTL, none at present. |
+| `make formal` | SymbiYosys proofs at small sizes (crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership at 4 and 8 cells, the tunnel receive parser's queue heads and queue room, the SECDED encoder and decoder at every data width in use), three at a time. Every proof but the one at 8 cells ends within 2 minutes, and that one ran for more than 20 minutes on a loaded machine. `make -C formal known-failing` runs the proofs that fail on the current RTL, none at present. |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy of the RTL and run against its test, or against its proof of equivalence (a Yosys equivalence script or an sby miter) when the row is marked equivalent. A proof that a row names as part of its reason runs too and must pass |
 | `make coverage` | the tests of `make test` again with line, branch and cover-property counters, merged by `verilator_coverage`. The full-size model is built in the background while the other tests run, and a build that fails or exceeds 40 minutes fails the target. It also fails below 90% of the lines or branches of a unit or on a missed cover point that is not a known issue. Exclusions are in `dv/coverage/exclusions.txt`, each with its reason. |
 | `make random-soak SEEDS=20` | the full-size random test of `dv/top/test_full.py`, every feature on at once, on seeds 101 onward, two at a time (`SOAK_JOBS`), not in CI |
@@ -85,6 +85,11 @@ make lint test elab formal mutants coverage
 | `make synth` | ASAP7 synthesis at full size and OpenSTA at the slow corner, about 25 minutes, not in CI |
 | `make pnr UNIT=<unit>` | ASAP7 layout of one unit of `syw_top` to the final routed design, timed at the slow and fast corners, not in CI |
 | `make gate` | the reduced-size netlist of `make -C syn synth N_LINKS=4` in Icarus with the ASAP7 cell models: one top-level test from a random start and a reset check from the unknown state and two random starts (`SYW_GATE_SEED`, default 1), not in CI |
+
+Given together, as in the test command, the stages run as one parallel make
+with the output of each stage printed when it ends. Lint, elab and formal
+run beside test, mutants starts when test has passed and coverage when
+mutants has passed. Each target given alone runs as the table says.
 
 Python packages are listed in `requirements.txt`. `.ci/run` installs them in
 a virtual environment under `build/` and runs the test command.
