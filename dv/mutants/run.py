@@ -284,10 +284,15 @@ def main():
             if not row["status"].startswith("equivalent") and PART_PROOF.search(row["status"])
         ]
 
+    # a waived row survives and runs its whole test, so it starts first
+    order = sorted(range(len(selected)), key=lambda index: not selected[index]["status"].startswith("waived"))
+
     args.out.mkdir(parents=True, exist_ok=True)
+    outcomes = [None] * len(selected)
     try:
         with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            outcomes = list(pool.map(lambda row: run_row(row, args), selected))
+            for index, outcome in zip(order, pool.map(lambda index: run_row(selected[index], args), order)):
+                outcomes[index] = outcome
     except KeyboardInterrupt:
         with live_lock:
             for process in live:
