@@ -1039,10 +1039,10 @@ middle of a record, which no assertion or proof covers.
 
 A complete ``make mutants`` run of the final table passed in 566 s, with
 four rows at a time on eight cores that a layout and other simulations
-shared. The proof times above come from the earlier runs. A later run with eight rows at a time passed in 562 s on a machine
-that layouts shared. The waived row M016 took 494 s of it, because a row
-that survives runs its whole test file, so the runner starts waived rows
-first.
+shared. The proof times above come from the earlier runs. A later run with
+eight rows at a time passed in 562 s on a machine that layouts shared. The
+waived row M016 took 494 s of it, because a row that survives runs its whole
+test file, so the runner starts waived rows first.
 
 Gate-level checks
 -----------------
