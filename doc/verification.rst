@@ -733,7 +733,8 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
      - as ``cells``
      - as ``cells``, with 8 cells in two list words of four lanes, as the
        receiver packs them
-     - k-induction, length 2, bitwuzla, unbounded, passes (about 8 minutes)
+     - k-induction, length 2, bitwuzla, unbounded, passes (more than 20
+       minutes of one core in ``make formal`` on a loaded machine)
    * - ``progress-posted``
      - a unicast, group-adaptive or direct-lane request is granted at most
        22 cycles after it is first presented
@@ -1038,7 +1039,10 @@ middle of a record, which no assertion or proof covers.
 
 A complete ``make mutants`` run of the final table passed in 566 s, with
 four rows at a time on eight cores that a layout and other simulations
-shared. The proof times above come from the earlier runs.
+shared. The proof times above come from the earlier runs. A later run with
+eight rows at a time passed in 562 s on a machine that layouts shared. The
+waived row M016 took 494 s of it, because a row that survives runs its whole
+test file, so the runner starts waived rows first.
 
 Gate-level checks
 -----------------
