@@ -1,6 +1,7 @@
 import argparse
 import fcntl
 import os
+import sys
 import time
 import uuid
 from pathlib import Path
@@ -97,6 +98,7 @@ def run(
     seed=1,
     extra_args=(),
     extra_env=None,
+    python_path=(),
 ):
     """Build `toplevel` into build/<name> and run `test_module` from `test_dir`.
 
@@ -114,8 +116,10 @@ def run(
         coverage_file = coverage_dir / f"{stem}.dat"
         (coverage_dir / f"{stem}.expected").write_text(f"{toplevel} {test_module} {testcase or 'all'}\n")
         plusargs.append(f"+verilator+coverage+file+{coverage_file}")
-    env = {"PYTHONPATH": os.pathsep.join([str(test_dir), str(ROOT / "dv")])}
-    env.update(extra_env or {})
+    # the runner gives the simulator this process's sys.path as PYTHONPATH
+    for path in (test_dir, ROOT / "dv", *python_path):
+        if str(path) not in sys.path:
+            sys.path.append(str(path))
     results = runner.test(
         test_module=test_module,
         hdl_toplevel=toplevel,
@@ -125,7 +129,7 @@ def run(
         seed=seed,
         results_xml=str(build_dir / f"{test_module}.{os.getpid()}.results.xml"),
         plusargs=plusargs,
-        extra_env=env,
+        extra_env=extra_env or {},
     )
     if COVERAGE:
         assert coverage_file.is_file(), f"{test_module}: no coverage file {coverage_file}"
@@ -148,7 +152,6 @@ def run_top(test_module, test_dir, n_links, seed=1, testcase=None):
     model and testbench packages on the path. Every module of one size shares
     the model in build/top<n_links>."""
     dv = ROOT / "dv"
-    path = os.pathsep.join(str(p) for p in (test_dir, dv, dv / "model", dv / "tb"))
     run(
         name=f"top{n_links}",
         toplevel="syw_top",
@@ -158,7 +161,8 @@ def run_top(test_module, test_dir, n_links, seed=1, testcase=None):
         parameters={"N_LINKS": n_links},
         testcase=testcase,
         seed=seed,
-        extra_env={"PYTHONPATH": path, "SYW_N_LINKS": str(n_links)},
+        extra_env={"SYW_N_LINKS": str(n_links)},
+        python_path=(dv / "model", dv / "tb"),
     )
 
 

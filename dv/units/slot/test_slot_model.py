@@ -1,4 +1,3 @@
-import os
 import sys
 from pathlib import Path
 
@@ -17,7 +16,6 @@ def sources():
 
 
 def run_bench(testcase=None):
-    path = os.pathsep.join(str(p) for p in (HERE, DV, DV / "model", DV / "top"))
     sywrun.run(
         name="slotmodel",
         toplevel="syw_slot",
@@ -26,7 +24,7 @@ def run_bench(testcase=None):
         test_dir=HERE,
         parameters={"N_LINKS": 4},
         testcase=testcase,
-        extra_env={"PYTHONPATH": path},
+        python_path=(DV / "model", DV / "top"),
     )
 
 
