@@ -23,10 +23,16 @@ pnr: start
 	$(ORFS) run RUN_SCRIPT=$(PNR_DIR)/unit_report.tcl RUN_LOG_NAME_STEM=7_unit_report
 	python3 $(PNR_DIR)/table.py $(REPORTS) | tee $(REPORTS)/table.txt
 
+# to clock tree synthesis, then the flop at the median insertion delay
+# becomes the unit's port clock reference in clock_reference.txt
+latency: export CLOCK_REFERENCE_REQUIRED = 0
 latency: start
 	$(ORFS) cts
 	$(ORFS) run RUN_SCRIPT=$(PNR_DIR)/latency.tcl RUN_LOG_NAME_STEM=4_latency
 	cat $(REPORTS)/4_latency.txt
+	flock $(PNR_DIR)/clock_reference.txt python3 $(PNR_DIR)/record_reference.py \
+	  $(PNR_DIR)/clock_reference.txt $(NICKNAME) \
+	  $(REPORTS)/4_latency.txt
 
 start:
 	@test -n "$(FLOW_HOME)" -a -f "$(FLOW_HOME)/Makefile" || \
@@ -36,15 +42,16 @@ start:
 	@# the flow tracks neither its configuration nor the floorplan settings
 	if [ $(PNR_DIR)/config.mk -nt $(RESULTS)/1_synth.odb -o \
 	     $(ROOT)/syn/platform.mk -nt $(RESULTS)/1_synth.odb -o \
-	     $(PNR_DIR)/constraint.sdc -nt $(RESULTS)/1_synth.odb ]; then \
+	     $(PNR_DIR)/constraint.sdc -nt $(RESULTS)/1_synth.odb -o \
+	     $(PNR_DIR)/insertion.tcl -nt $(RESULTS)/1_synth.odb ]; then \
 	  $(ORFS) clean_all; fi
 	$(ORFS) print-CORE_UTILIZATION print-PLACE_DENSITY print-CORE_ASPECT_RATIO \
-	  print-MACRO_PLACE_HALO print-CLOCK_LATENCY print-HOLD_SLACK_MARGIN \
-	  > $(RESULTS)/floorplan.new
-	@grep -q '^CLOCK_LATENCY: [0-9]' $(RESULTS)/floorplan.new || \
-	  { echo "no clock latency for $(NICKNAME) in floorplan.mk, give LATENCY=<ps>"; exit 1; }
+	  print-MACRO_PLACE_HALO print-HOLD_SLACK_MARGIN > $(RESULTS)/floorplan.new
+	@grep '^$(NICKNAME) ' $(PNR_DIR)/clock_reference.txt >> $(RESULTS)/floorplan.new || \
+	  [ "$(CLOCK_REFERENCE_REQUIRED)" = 0 ] || \
+	  { echo "no clock reference for $(NICKNAME) in clock_reference.txt, run make latency"; exit 1; }
 	@# The SDC is evaluated when the netlist is read into the first database,
-	@# so a new latency redoes that step as well as the floorplan.
+	@# so a new reference redoes that step as well as the floorplan.
 	if ! cmp -s $(RESULTS)/floorplan.new $(RESULTS)/floorplan.txt; then \
 	  rm -f $(RESULTS)/1_synth.odb $(RESULTS)/1_synth.sdc; \
 	  $(ORFS) clean_floorplan; mv $(RESULTS)/floorplan.new $(RESULTS)/floorplan.txt; fi

@@ -2,18 +2,12 @@ UTILIZATION ?= $(or $(UTILIZATION_$(UNIT)),40)
 DENSITY ?= $(or $(DENSITY_$(UNIT)),0.60)
 ASPECT ?= $(or $(ASPECT_$(UNIT)),1)
 
-# clock latency at the ports (ps), per unit and size
-LATENCY_syw_guard_n24 = 97
-LATENCY_syw_port_in_n24 = 120
-LATENCY_syw_tcode_n24 = 127
-LATENCY_syw_route_n24 = 184
-LATENCY_syw_slot_n24 = 177
-LATENCY_syw_lnode_n24 = 155
-LATENCY_syw_xbar_n24 = 302
-LATENCY_syw_csr_n24 = 335
-LATENCY_syw_tun_tx_n4 = 312
-LATENCY ?= $(LATENCY_$(UNIT)_n$(N_LINKS))
-export CLOCK_LATENCY = $(LATENCY)
+# port clock reference (see constraint.sdc): the flop clock pin per unit
+# and size, written into clock_reference.txt by make latency; make pnr
+# needs one
+export SYW_PNR_DIR = $(SYW_ROOT)/syn/pnr
+export CLOCK_REFERENCE_FILE = $(SYW_PNR_DIR)/clock_reference.txt
+export CLOCK_REFERENCE_REQUIRED ?= 1
 
 # hold repair margin (ps), wider in the units with longer clock trees and
 # port wires, where the estimates are further off

@@ -11,7 +11,8 @@ PATTERNS = {
     "timing": re.compile(r"timing (WC|BC) (setup|hold) wns " + NUMBER + r" tns " + NUMBER + r"$"),
     "unrouted": re.compile(r"unrouted (\S+)$"),
     "nets": re.compile(r"nets (\d+) unrouted (\d+)$"),
-    "latency": re.compile(r"latency " + NUMBER + r" applied ((?:-?[0-9.]+ ?)+)$"),
+    "reference": re.compile(r"reference (\S+) WC " + NUMBER + ":" + NUMBER + r" applied (\S+) BC " + NUMBER +
+                           ":" + NUMBER + r" applied (\S+)$"),
     "insertion": re.compile(r"insertion WC sinks (\d+) min " + NUMBER + r" median " + NUMBER + r" max " +
                             NUMBER + r"$"),
 }
@@ -42,12 +43,16 @@ def read_unit(directory):
             unit["cell_area"], unit["macro_area"], unit["core_area"] = map(float, match.groups()[2:])
         elif key == "timing":
             unit["timing"][match.group(1), match.group(2)] = (float(match.group(3)), float(match.group(4)))
-        elif key == "latency":
-            unit["latency"] = float(match.group(1))
-            applied = [float(value) for value in match.group(2).split()]
-            if any(abs(value - unit["latency"]) > 0.05 for value in applied):
-                fail(f"{path}: the output checks see a clock latency of {match.group(2)} ps, "
-                     f"not the configured {match.group(1)} ps")
+        elif key == "reference":
+            # every output check takes the clock at the reference pin of its corner
+            unit["reference"] = {}
+            for corner, (early, late, applied) in zip(("WC", "BC"), (match.groups()[1:4], match.groups()[4:7])):
+                early, late = float(early), float(late)
+                for value in applied.split(","):
+                    if not early - 0.05 <= float(value) <= late + 0.05:
+                        fail(f"{path}: an output check at {corner} takes the clock at {value} ps, "
+                             f"not the reference's arrival of {early}:{late} ps")
+                unit["reference"][corner] = late
         elif key == "insertion":
             unit["sinks"] = int(match.group(1))
             unit["insertion"] = tuple(map(float, match.groups()[1:]))
@@ -55,7 +60,7 @@ def read_unit(directory):
             unit["unrouted_names"].append(match.group(1))
         else:
             unit["nets"], unit["unrouted"] = int(match.group(1)), int(match.group(2))
-    for key in ("name", "cells", "nets", "latency", "insertion"):
+    for key in ("name", "cells", "nets", "reference", "insertion"):
         if key not in unit:
             fail(f"{path}: no {key} line")
     for check in CHECKS:
@@ -79,7 +84,7 @@ def main():
 
     header = ["unit", "cells", "macros", "area um2", "util %"]
     header += [f"{corner} {check} wns/tns ps" for corner, check in CHECKS]
-    header += ["latency ps", "insertion min/median/max ps", "drc", "unrouted", "result"]
+    header += ["port clock WC/BC ps", "insertion min/median/max ps", "drc", "unrouted", "result"]
     rows = []
     misses = 0
     for unit in units:
@@ -91,7 +96,7 @@ def main():
             wns, tns = unit["timing"][check]
             row.append(f"{wns:.1f} / {tns:.1f}")
             met = met and wns >= 0
-        row += [f"{unit['latency']:.0f}", " / ".join(f"{delay:.1f}" for delay in unit["insertion"])]
+        row += [f"{unit['reference']['WC']:.1f} / {unit['reference']['BC']:.1f}", " / ".join(f"{delay:.1f}" for delay in unit["insertion"])]
         row += [str(unit["drc"]), str(unit["unrouted"]), "met" if met else "MISSED"]
         misses += not met
         rows.append(row)

@@ -48,21 +48,25 @@ foreach scene {WC BC} {
   }
 }
 
-# port clock latency as configured and as the timer applies it to the
-# output checks, and the unit's own insertion delays
-set applied {}
+# the port clock reference's arrival per corner (early:late), and the
+# clock arrival that the timer applies to the output checks
+set reference [clock_reference_pin]
+set line "reference [get_full_name $reference]"
 foreach scene {WC BC} {
+  append line " $scene [join [clock_arrival $reference $scene] :] applied"
+  set applied {}
   foreach min_max {min max} {
     foreach end [find_timing_paths -to [all_outputs] -path_delay $min_max \
                    -scenes [sta::find_scene $scene]] {
       lappend applied [format "%.1f" [sta::time_sta_ui [$end target_clk_delay]]]
     }
   }
+  if { $applied == {} } {
+    error "unit report: no timed output at $scene"
+  }
+  append line " [join [lsort -unique -real $applied] ,]"
 }
-if { $applied == {} } {
-  error "unit report: no timed output"
-}
-puts $out "latency $::env(CLOCK_LATENCY) applied [lsort -unique -real $applied]"
+puts $out $line
 puts $out [insertion_line [clock_insertion_delays]]
 
 # unrouted nets, any signal net with two or more pins and no wire

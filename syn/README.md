@@ -147,19 +147,19 @@ from synthesis to the final report, with `syn/pnr/config.mk` and
 the corners come from `syn/platform.mk`, which synthesis reads too, and the
 slang front end is that of synthesis, except that each unit is flattened.
 A change to the configuration or the constraints starts the unit over, and
-a change to its floorplan settings or its clock latency starts it over from
-the floorplan.
+a change to its floorplan settings or its port clock reference starts it
+over from the floorplan.
 
 After the flow, `syn/pnr/unit_report.tcl` reads the final design and its
 extracted parasitics and reports the cells, the area, the setup and hold
-slack at both corners, the clock latency at the ports, the spread of the
+slack at both corners, the port clock reference's arrival per corner, the spread of the
 unit's own clock insertion delays and the unrouted nets. `syn/pnr/table.py`
 adds the router's violation count and prints one row per unit. `make -C
 syn/pnr table` prints the rows of every unit started so far, or of the units
 named in `UNITS` (for example `UNITS="syw_route_n24 syw_tcode_n24"`), and
 fails on a unit whose layout has not finished. The target fails when a
 report or a line of it is missing or cannot be parsed, when the output
-checks are timed with another clock latency than the configured one, and
+checks are timed with another clock than the reference's, and
 when a unit has negative slack, a router violation or an unrouted net.
 
 ### Constraints for layout
@@ -171,47 +171,50 @@ placement, before the clock tree is built, and every figure below is taken
 after routing. There is no timing exception.
 
 In the block, the flops that drive and capture a unit's ports sit on the
-same clock tree as the unit's own flops. The port delays are therefore
-measured from a virtual clock `clk_virtual` of the same period, whose
-source latency is the unit's own insertion delay, and not from the ideal
-edge at the `clk` port. Measured from the ideal edge, every flop loaded from
-a port needed a chain of hold buffers as long as the insertion delay (17,040
-hold buffers in the crossbar, 979 in `syw_tcode` and 4,523 in the tunnel
-receiver).
+same clock tree as the unit's own flops. Every port delay is therefore
+measured from the clock as it arrives at a reference pin inside the unit
+(`-reference_pin` of `set_input_delay` and `set_output_delay`), and not
+from the ideal edge at the `clk` port. The reference is the clock pin of the
+flop whose insertion delay is the unit's median at WC after clock tree
+synthesis. OpenSTA takes the arrival at that pin at each corner, so the
+checks at BC see the BC clock, and before the tree is built the clock is
+ideal and the reference arrives at zero like every other flop.
 
 | Setting | Value |
 | --- | --- |
-| `clk_virtual` source latency | `LATENCY_<unit>_n<N_LINKS>` in `syn/pnr/floorplan.mk`, passed to the SDC as `CLOCK_LATENCY` |
+| reference pin | one line per unit and size in `syn/pnr/clock_reference.txt`, read by the SDC through `syn/pnr/insertion.tcl` |
 | used for | the minimum and maximum delays of every port, at both corners |
-| figure | the median insertion delay over the unit's clock sinks (flop and macro clock pins) after clock tree synthesis, at WC, rounded to 1 ps |
+| chosen as | the register clock pin whose rising arrival, in the late analysis at WC after clock tree synthesis, is nearest the median over all clock sinks (flop and macro clock pins), the first by name among equals |
 
-The latency is given with `set_clock_latency -source`, because OpenROAD
-drops the network latency of a virtual clock once the clock tree is built.
+Measured from the ideal edge, every flop loaded from a port needed a chain
+of hold buffers as long as the insertion delay (17,040 hold buffers in the
+crossbar, 979 in `syw_tcode` and 4,523 in the tunnel receiver). An earlier
+model measured the ports from a virtual clock whose source latency was the
+WC median. It served BC as well, where the unit's own tree is about half as
+fast, so every output was held back at BC by the difference (3,141 hold
+violations at the outputs of `syw_csr` after clock tree synthesis, and a BC
+hold miss of 10.3 ps at an output of `syw_tun_tx`).
+
 The SDC is evaluated only once, when the netlist is read into the first
 database (`1_synth.odb`), and the later steps read the constraints written
-by that step. A new figure therefore removes `1_synth.odb` and
-`1_synth.sdc` together with the floorplan, so that the netlist is read
-again without a new synthesis. A unit that has no figure stops before the
-flow starts, and a first guess can be given on the command line
-(`LATENCY=<ps>`).
+by that step, which name the reference pin. A new reference therefore
+removes `1_synth.odb` and `1_synth.sdc` together with the floorplan, so
+that the netlist is read again without a new synthesis. `make pnr` stops
+before the flow starts for a unit that has no reference.
 
-Each figure is found in two runs. `make -C syn/pnr latency UNIT=<unit>
-LATENCY=<guess>` runs the flow to clock tree synthesis with a first guess,
-reads `4_cts.odb` with placement parasitics and writes `4_latency.txt`
-with the spread and the median of the rising clock arrival at every clock
-sink, in the late analysis at WC. The median is entered in `floorplan.mk`,
-and `make pnr` then starts the unit over from the floorplan. The guess
-moves only the port timing before the tree is built. Repeated runs to
-clock tree synthesis gave medians 1 to 4 ps apart, well inside the spread
-of the sinks.
+Each reference is found in two runs. `make -C syn/pnr latency UNIT=<unit>`
+runs the flow to clock tree synthesis, with the unit's recorded reference
+or, if there is none, the clock pin of its first register by name. It reads
+`4_cts.odb` with placement parasitics, writes `4_latency.txt` with the
+spread and the median of the rising clock arrival at every clock sink and
+the chosen pin, and records the pin in `clock_reference.txt`. `make pnr`
+then starts the unit over from the floorplan.
 
-The unit report checks that the figure reaches the timing: it takes the
-clock latency that OpenSTA applies to every output check at both corners,
-minimum and maximum, and `table.py` fails when any of them differs from the
-configured figure. The written constraints (`2_floorplan.sdc`,
-`4_cts.sdc` and `6_final.sdc`) each hold the `set_clock_latency -source`
-line, and the input paths of `7_unit_paths.txt` start at the figure plus
-the input delay.
+The unit report checks that the reference reaches the timing: it reports
+the reference's early and late arrival at each corner and the clock
+arrival that OpenSTA applies to every output check at that corner, minimum
+and maximum, and `table.py` fails when any applied arrival lies outside the
+reference's arrival at that corner.
 
 Timing is repaired for setup and hold at both corners, slow (WC, 0.63 V,
 100 C) and fast (BC, 0.77 V, 25 C). Setup repair aims 5 ps past zero, and
@@ -220,8 +223,8 @@ hold repair aims past zero by a margin that is set per unit in
 The final figures use the wires extracted by OpenRCX, and the estimates
 that repair works with make the long clock and port wires slower than the
 extraction does. A launching flop's clock and its data therefore arrive
-earlier in the final timing than during repair, and a hold check captured
-by the virtual clock loses the whole difference.
+earlier in the final timing than during repair, and an output hold check
+loses whatever the reference pin does not gain with them.
 
 | Unit | Hold margin | Slack lost on the worst output at BC from the global route estimate to the extraction |
 | --- | --- | --- |
@@ -258,10 +261,10 @@ therefore given a halo of 4 um (`HALO_syw_tun_rx` in
 
 | File in `build/pnr/reports/asap7/<unit>_n<N_LINKS>/base` | Contents |
 | --- | --- |
-| `7_unit_report.txt` | cells, area, setup and hold slack per corner, clock latency as configured and as applied, insertion delay spread at WC, unrouted nets |
+| `7_unit_report.txt` | cells, area, setup and hold slack per corner, the port clock reference and its arrival per corner as measured and as applied to the outputs, insertion delay spread at WC, unrouted nets |
 | `7_unit_paths.txt` | the worst setup and hold path at each corner |
 | `5_route_drc.rpt` | the detailed router's violations |
-| `4_latency.txt` | insertion delay spread and median after clock tree synthesis, written by `make -C syn/pnr latency` |
+| `4_latency.txt` | insertion delay spread and median after clock tree synthesis and the chosen reference pin, written by `make -C syn/pnr latency` |
 | `table.txt` | the row printed by `make pnr` |
 | `6_finish.rpt` and the other flow reports | the flow's own reports of each step |
 
