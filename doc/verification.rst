@@ -1338,55 +1338,46 @@ weakness found by probing or reasoning, with its reason.
        minimum-record case of ``test_tunnel.py`` measures line rate at the
        inputs, but no test runs every queue busy at one byte a cycle against
        minimum records for other queues.
-   * - ``make pnr`` with the port clock model (every port timed from a
-       virtual clock at the unit's own median insertion delay) has finished
-       and met every check for ``syw_guard``, ``syw_port_in``, ``syw_tcode``,
-       ``syw_route``, ``syw_slot`` and ``syw_lnode`` (RTL before the table
-       protection). ``syw_tun_tx`` at ``N_LINKS`` = 4 (latency 312 ps) is
-       routed with no violation and meets setup at both corners and WC hold,
-       but misses BC hold by 10.3 ps (TNS -11.5 ps) at the output ``evt[0]``,
-       for the reason of the next rows. ``syw_xbar`` (latency 302 ps) reached detailed routing
-       with 388.1 ps of WC setup slack and 40.3 ps of hold slack on the
-       global route estimate and was stopped at 60 % of the first detailed
-       routing pass with 11,880 violations open. ``syw_csr`` (latency 335
-       ps) was stopped in the setup repair after global routing at a WC
-       WNS of -35.5 ps on its ``cfg_*`` outputs, after 730 repair
-       iterations. ``syw_tun_rx`` was not laid out with the model. These
-       are listed misses after at least two layout attempts of each unit
-       (three of ``syw_xbar``, four of ``syw_csr``, three of
-       ``syw_tun_rx``), with their best figures here and in the layout notes
-       of the synthesis manual.
-     - The crossbar needs about two hours of detailed routing and 11 GB,
-       and the CSR's outputs fail for the reason of the next rows. The
-       tunnel receiver at ``N_LINKS`` = 4 (29,972 cells, 22 macros before
-       the table protection) was never given machine time under this model.
-   * - The best layout of ``syw_csr`` (ports timed from the ideal clock,
-       hold margin 5 ps) routed every net with no violation and misses the
-       BC hold target by 0.4 ps, on the path from
-       ``u_count.update_word_reg[6]`` to the write address of the counter
-       RAM macro.
-     - The platform macros' Liberty files have a 50 ps hold time, read
-       unchanged at BC, which is about a flop's BC clock-to-output delay, so
-       such a path starts with almost no hold slack and repair pads it only
-       to its margin over the global route estimate. The extracted wires
-       then take about 9 ps of it (measured on the same macro family in
-       ``syw_slot``). ``syw_csr`` now gets a 40 ps hold margin, which was
-       not shown, because its layout under the port clock model did not
-       finish.
-   * - The port clock latency of a unit is its WC median, and it serves the
-       BC scene as well. At BC the unit's own tree has about half that delay,
-       so every output's BC hold check is short by the difference and gets
-       hold buffers: 1,003 of ``syw_route``'s 1,064 and 6,866 of
-       ``syw_xbar``'s 7,292. The figure is taken after clock tree synthesis
-       with placement parasitics and lies 5 to 23 ps above the routed
-       median.
-     - A BC figure for the BC scene would remove those buffers, for
-       example port delays given relative to the clock pin of one of the
-       unit's flops (``-reference_pin``), which follows each corner. In
-       ``syw_csr`` (over 2,000 outputs) the same cause found 3,141 BC hold
-       violations after clock tree synthesis, and the padded outputs then
-       missed WC setup. Each layout row prints the spread of the routed
-       insertion delays beside the figure.
+   * - ``make pnr`` times every port of a unit from the clock at a
+       reference flop of the unit, at each corner. Under these constraints
+       ``syw_guard``, ``syw_port_in``, ``syw_tcode``, ``syw_route``,
+       ``syw_slot`` and ``syw_lnode`` met every check on the RTL with the
+       table protection. ``syw_csr`` met setup (270.3 ps) and hold (41.0
+       ps) on the global route estimate but did not finish detailed routing
+       (10,860 violations after the first pass, 8,134 in the second).
+       ``syw_xbar``, ``syw_tun_tx`` (at ``N_LINKS`` = 4) and
+       ``syw_tun_rx`` were not laid out under them. Under the
+       earlier model, which timed the ports from a virtual clock at the
+       unit's WC median insertion delay at both corners, the crossbar
+       (latency 302 ps) reached detailed routing with 388.1 ps of WC setup
+       slack and 40.3 ps of hold slack on the global route estimate and was
+       stopped at 60 % of the first detailed routing pass with 11,880
+       violations open, and ``syw_tun_tx`` (latency 312 ps, RTL before the
+       table protection) missed BC hold by 10.3 ps at the output
+       ``evt[0]``. ``syw_tun_rx`` has had no finished layout in three
+       attempts. These are listed misses, with their best figures here and
+       in the layout notes of the synthesis manual.
+     - Machine time: the first detailed routing pass of ``syw_csr`` took
+       about 45 minutes on a shared machine, the crossbar needs about two
+       hours of detailed routing and 11 GB, ``syw_tun_tx`` at ``N_LINKS`` =
+       4 about two hours, and the tunnel receiver more. The earlier model's WC latency
+       at BC held every output back at BC, which cost the crossbar 6,866
+       hold buffers on its outputs and ``syw_tun_tx`` its output hold.
+   * - The port clock reference of a unit is the flop at its median WC
+       insertion delay after clock tree synthesis, so a flop whose own
+       insertion delay differs from the reference gains or loses the
+       difference at its ports.
+     - Each layout row prints the spread of the routed insertion delays
+       beside the reference's arrival. The routed reference lies within 3
+       ps of the routed median in every unit laid out.
+   * - ``syw_slot`` has a combinational path from its input ``cfg_master``
+       through the decode of a held row to its output ``ecc_row``. In its
+       layout that path gets the period less both port budgets (941 ps) and
+       is the unit's worst WC setup path, with 30.8 ps of slack.
+     - It meets. In the block the path runs between CSR registers, and
+       the full-size synthesis times it whole with more than 419.9 ps of
+       slack. A register on ``ecc_row`` would remove it, at one cycle more
+       of error report latency, and has not been built.
    * - Each unit is timed in layout against its own port budgets, and one
        parasitic extraction is used at both corners. OpenSTA warns
        (STA-1111) that some XOR, XNOR and half-adder arcs of the fast library
@@ -1574,11 +1565,10 @@ weakness found by probing or reasoning, with its reason.
        reach internal signals by hierarchical name.
      - Checkers wait for the design's first reset edge, and the cover conditions
        are internal events with no port.
-   * - The units changed by the table protection (``syw_route``,
-       ``syw_slot``, ``syw_csr``, ``syw_port_in`` and ``syw_tun_rx``) have
-       not been laid out with it. The layout rows of ``syw_route``,
-       ``syw_slot`` and ``syw_port_in`` are of the RTL before the change.
-     - Not yet run. Each copy of the routing table now takes two
+   * - ``syw_csr`` and ``syw_tun_rx``, changed by the table protection,
+       have no finished layout with it. ``syw_route``, ``syw_slot`` and
+       ``syw_port_in`` were laid out with it and met every check.
+     - See the layout row above. Each copy of the routing table takes two
        ``fakeram7_128x64`` (36-bit words do not fit the 32- and 34-bit
        macros), so ``syw_route`` holds eight macros instead of four, and the
        schedule banks take two ``fakeregfile_64x64`` instead of one.

@@ -131,18 +131,18 @@ limits (see `syn/README.md`).
 | setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
 | setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 419.9 ps (CSR) | `make synth` | `syn/README.md`, Results |
 | cells per unit, full size | under about 45,000, to lay out a unit alone | 278,097 cells and 43 RAM macros in all, every unit under the limit but the tunnel receiver (71,822) and transmitter (55,823) (known issue) | `make synth` | `syn/README.md`, Results |
-| layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,679 cells and 4 macros, WC setup / hold 489.8 / 59.4 ps, BC 738.3 / 20.2 ps, no violation or unrouted net, port clock latency 184 ps (routed insertion 155.9 to 169.5 ps) | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
-| layout of `syw_tcode`, `N_LINKS` = 24 | as above | 2,065 cells, WC 426.8 / 47.9 ps, BC 714.3 / 11.7 ps, no violation or unrouted net, latency 127 ps | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
-| layout of `syw_slot`, `N_LINKS` = 24 | as above | 7,345 cells and 1 macro, WC 495.0 / 55.2 ps, BC 1,053.8 / 19.6 ps, no violation or unrouted net, latency 177 ps | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
-| layout of `syw_lnode`, `N_LINKS` = 24 | as above | 8,161 cells, WC 175.9 / 79.6 ps, BC 557.7 / 19.6 ps, no violation or unrouted net, latency 155 ps | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
-| layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,621 cells, WC 546.5 / 46.0 ps, BC 758.2 / 11.4 ps, no violation or unrouted net, latency 120 ps | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
-| layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 802 cells, WC 473.9 / 47.9 ps, BC 724.2 / 14.5 ps, no violation or unrouted net, latency 97 ps | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
-| layout of `syw_csr`, `N_LINKS` = 24 | as above | no finished layout with the port clock model (latency 335 ps; stopped after global routing at a WC setup WNS of -35.5 ps on its outputs); its best layout, with the ports timed from the ideal clock, misses BC hold by 0.4 ps (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
-| layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 22,201 cells and 10 macros, WC 548.5 / 88.5 ps, BC setup 750.5 ps, BC hold -10.3 ps at an output (missed, known issue), no violation or unrouted net, latency 312 ps (routed insertion 179.7 to 255.5 ps) | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
+| layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,567 cells and 8 macros, WC setup / hold 310.0 / 80.6 ps, BC 640.6 / 33.7 ps, no violation or unrouted net, port clock 193.2 / 115.3 ps at WC / BC | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
+| layout of `syw_tcode`, `N_LINKS` = 24 | as above | 1,980 cells, WC 436.4 / 32.6 ps, BC 719.6 / 25.5 ps, no violation or unrouted net | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
+| layout of `syw_slot`, `N_LINKS` = 24 | as above | 8,019 cells and 2 macros, WC 30.8 / 71.6 ps, BC 511.6 / 32.2 ps, no violation or unrouted net | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
+| layout of `syw_lnode`, `N_LINKS` = 24 | as above | 7,737 cells, WC 190.8 / 72.6 ps, BC 575.3 / 42.6 ps, no violation or unrouted net | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
+| layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,436 cells, WC 613.0 / 29.7 ps, BC 795.5 / 25.9 ps, no violation or unrouted net | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
+| layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 785 cells, WC 475.6 / 37.2 ps, BC 724.8 / 28.9 ps, no violation or unrouted net | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
+| layout of `syw_csr`, `N_LINKS` = 24 | as above | not finished: reached detailed routing with a WC setup slack of 270.3 ps and a hold slack of 41.0 ps on the global route estimate, 8,134 router violations open in the second pass (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
+| layout of `syw_xbar`, `syw_tun_tx` (`N_LINKS` = 4) and `syw_tun_rx` | as above | not laid out under the present constraints (known issue). Under the earlier virtual-clock model the crossbar stopped in detailed routing and `syw_tun_tx` missed BC hold by 10.3 ps at an output | `make pnr UNIT=<unit>` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with the table protection, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with the table protection. 7,974 flop checks per run, none different from the RTL. One flop (bit 0 of the local node receiver's `pack_count_reg`) stays unknown from the unknown state alone and is listed as X-pessimistic | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
-The unit layouts time every port from a virtual clock whose latency is the unit's own median clock insertion delay. `syw_xbar`, `syw_csr` and `syw_tun_rx` have no finished layout under it, and the verification plan lists how far each run came. The layouts are of the RTL before the table protection, which changed `syw_route`, `syw_slot`, `syw_csr`, `syw_port_in` and `syw_tun_rx`.
+The unit layouts time every port from the clock at a reference flop of the unit, at each corner, and the rows above are of the RTL with the table protection. `syw_csr` reached detailed routing without finishing, and `syw_xbar`, `syw_tun_tx` and `syw_tun_rx` have not been laid out under these constraints, and the verification plan lists how far their earlier runs came.
 The whole block is too large for one layout on this flow, so `make pnr` lays
 out each unit of `syw_top` on its own, at full size where the unit holds
 under about 45,000 cells and at `N_LINKS` = 4 otherwise. `syn/README.md`
@@ -152,18 +152,20 @@ gives the constraints, the floorplan and the full layout table.
 
 The release is marked 1.0 with every feature of the requirements built, but
 it does not yet pass every check of a release. Three units (`syw_xbar`,
-`syw_csr` and `syw_tun_rx`) have no finished layout with the port clock
-model, after at least two attempts each; the best `syw_csr` layout, with
-the ports timed from the ideal clock, missed its fast-corner hold slack by
-0.4 ps. `syw_tun_tx` (at `N_LINKS` = 4) misses its fast-corner hold slack by
-10.3 ps at an output. The port clock model times the outputs at the fast
-corner against the slow corner's insertion delay, which costs hold buffers
-at every output, left that output short and made the CSR's 2,000 outputs
-miss setup. The tunnel receiver holds
-71,822 cells and the tunnel transmitter 55,823, above the 45,000 that a unit
-layout at full size can take. The table protection, the first item of the
-later work, is built and tested, but the units it changed have not been
-laid out with it. Mutant M016 of the tunnel receiver is waived with only the
+`syw_tun_tx` at `N_LINKS` = 4 and `syw_tun_rx`) have not been laid out
+under the present port constraints, which time every port from the clock at
+a reference flop of the unit at each corner. Under the earlier constraints,
+which used the slow corner's insertion delay at the fast corner as well,
+the crossbar stopped in detailed routing and `syw_tun_tx` missed its
+fast-corner hold slack by 10.3 ps at an output, and `syw_tun_rx` has had no
+finished layout. The layout of `syw_csr` under the present constraints
+meets timing on the global route estimate but did not finish detailed
+routing (8,134 router violations open in the second pass). The tunnel receiver holds 71,822 cells and the
+tunnel transmitter 55,823, above the 45,000 that a unit layout at full size
+can take. The table protection, the first item of the later work, is built,
+tested and laid out in the units it changed except the CSR and the tunnel
+receiver.
+Mutant M016 of the tunnel receiver is waived with only the
 writer half of its equivalence proved, one cover point of the tunnel read
 engine is missed, and the latency with a deleted logical address is exactly
 at its limit. These and every other known issue, each with its reason, are

@@ -273,80 +273,64 @@ The insertion delays of `7_unit_report.txt` are taken like those of
 
 ### Layout results
 
-Each row was produced by `make pnr UNIT=<unit>` with the latency figure
-of `syn/pnr/floorplan.mk` and printed by `syn/pnr/table.py`. Slack and TNS
-are in ps. Area includes the RAM macros, and utilization is that area over
-the core area. The latency is the figure of the SDC, and the insertion
-delays are those of the routed unit at WC.
+Each row was produced by `make pnr UNIT=<unit>` with the reference pin of
+`syn/pnr/clock_reference.txt` (found by `make -C syn/pnr latency
+UNIT=<unit>` on the same RTL) and printed by `syn/pnr/table.py`, on the RTL
+with the table protection. Slack and TNS are in ps. Area includes the RAM
+macros, and utilization is that area over the core area. The port clock is
+the late arrival at the reference pin in the routed unit at each corner,
+and the insertion delays are those of the routed unit at WC.
 
-| Unit | `N_LINKS` | Cells | Macros | Area (um2) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Latency (ps) | Insertion min / median / max (ps) | Router violations | Unrouted nets |
+| Unit | `N_LINKS` | Cells | Macros | Area (um2) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Port clock WC / BC (ps) | Insertion min / median / max (ps) | Router violations | Unrouted nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `syw_guard` (link 1) | 24 | 802 | 0 | 97 | 43.5 % | 473.9 / 0 | 47.9 / 0 | 724.2 / 0 | 14.5 / 0 | 97 | 91.2 / 92.2 / 93.3 | 0 | 0 |
-| `syw_port_in` (link 1) | 24 | 1,621 | 0 | 208 | 43.9 % | 546.5 / 0 | 46.0 / 0 | 758.2 / 0 | 11.4 / 0 | 120 | 113.4 / 114.7 / 116.0 | 0 | 0 |
-| `syw_tcode` | 24 | 2,065 | 0 | 260 | 45.5 % | 426.8 / 0 | 47.9 / 0 | 714.3 / 0 | 11.7 / 0 | 127 | 119.8 / 121.3 / 123.1 | 0 | 0 |
-| `syw_route` | 24 | 7,679 | 4 | 2,228 | 43.0 % | 489.8 / 0 | 59.4 / 0 | 738.3 / 0 | 20.2 / 0 | 184 | 155.9 / 161.2 / 169.5 | 0 | 0 |
-| `syw_slot` | 24 | 7,345 | 1 | 1,195 | 42.5 % | 495.0 / 0 | 55.2 / 0 | 1,053.8 / 0 | 19.6 / 0 | 177 | 146.3 / 156.2 / 160.9 | 0 | 0 |
-| `syw_lnode` | 24 | 8,161 | 0 | 987 | 42.5 % | 175.9 / 0 | 79.6 / 0 | 557.7 / 0 | 19.6 / 0 | 155 | 129.4 / 133.8 / 137.5 | 0 | 0 |
-| `syw_tun_tx` | 4 | 22,201 | 10 | 5,871 | 41.7 % | 548.5 / 0 | 88.5 / 0 | 750.5 / 0 | -10.3 / -11.5 | 312 | 179.7 / 240.0 / 255.5 | 0 | 0 |
+| `syw_guard` (link 1) | 24 | 785 | 0 | 96 | 42.9 % | 475.6 / 0 | 37.2 / 0 | 724.8 / 0 | 28.9 / 0 | 92.4 / 45.6 | 90.9 / 92.2 / 93.0 | 0 | 0 |
+| `syw_port_in` (link 1) | 24 | 1,436 | 0 | 193 | 42.3 % | 613.0 / 0 | 29.7 / 0 | 795.5 / 0 | 25.9 / 0 | 114.5 / 59.2 | 113.0 / 114.9 / 117.1 | 0 | 0 |
+| `syw_tcode` | 24 | 1,980 | 0 | 253 | 44.3 % | 436.4 / 0 | 32.6 / 0 | 719.6 / 0 | 25.5 / 0 | 120.7 / 61.7 | 118.8 / 121.1 / 123.1 | 0 | 0 |
+| `syw_route` | 24 | 7,567 | 8 | 3,735 | 41.5 % | 310.0 / 0 | 80.6 / 0 | 640.6 / 0 | 33.7 / 0 | 193.2 / 115.3 | 148.6 / 190.4 / 207.6 | 0 | 0 |
+| `syw_slot` | 24 | 8,019 | 2 | 1,539 | 40.8 % | 30.8 / 0 | 71.6 / 0 | 511.6 / 0 | 32.2 / 0 | 163.2 / 87.7 | 156.9 / 164.1 / 171.8 | 0 | 0 |
+| `syw_lnode` | 24 | 7,737 | 0 | 958 | 41.3 % | 190.8 / 0 | 72.6 / 0 | 575.3 / 0 | 42.6 / 0 | 134.5 / 74.2 | 129.3 / 133.6 / 137.8 | 0 | 0 |
 
-`syw_tun_tx` misses BC hold by 10.3 ps, on the output `evt[0]`: the
-launching flop's clock arrives at 138.8 ps at BC, while the virtual clock
-of the output check stands at the WC figure of 312 ps. Its routed WC median
-insertion delay (240.0 ps) is also 72 ps below the figure taken after clock
-tree synthesis, far more than in the smaller units.
+The reference pins lie at the routed median within 3 ps at WC in every
+unit, although they were chosen after clock tree synthesis, because the
+pin follows the routed tree. At BC the port clock is between 0.49 and 0.60
+of the WC figure. Hold buffers in the final netlists number none in `syw_guard`,
+`syw_port_in` and `syw_tcode`, 266 in `syw_route`, 25 in `syw_slot` and 5
+in `syw_lnode` (under the virtual-clock model of the previous layouts 17,
+137, 85, 1,064, 706 and 434, most of them on outputs). The worst BC hold path of
+`syw_guard`, `syw_port_in` and `syw_tcode` runs from an input to a flop, of
+`syw_route` and `syw_slot` from a flop to an input of a table macro, and
+of `syw_lnode` from a flop to an output.
 
-The `syw_slot` row was laid out before the schedule banks were stored as
-SECDED code words in two macros, and the unit has not been laid out or
-synthesized again since.
-
-The hold buffers of these layouts, counted in the final netlists, number
-17 in `syw_guard`, 137 in `syw_port_in`, 85 in `syw_tcode` (979 with the
-ports timed from the ideal clock), 1,064 in `syw_route`, 706 in `syw_slot`
-and 434 in `syw_lnode`. Of these, 16, 132, 38, 1,003, 692 and 193 feed an
-output port through nothing but buffers, where they hold the output back
-at BC (see Layout limits). The worst BC hold path of every unit ends at an
-output.
+The worst WC setup path of `syw_slot` (30.8 ps) runs from the input
+`cfg_master` through the decode of a held row to the output `ecc_row`, the
+row-use error report to the CSR. Such a path through the unit gets only
+941 ps, the period less both port budgets. In the block it runs from a
+CSR register through the slot engine back to a CSR register, and the
+full-size synthesis, which times it whole, finds no path of `u_slot` or
+`u_csr` under 419.9 ps of slack.
 
 The units that are not listed have no finished layout under these
-constraints. The layout of `syw_xbar` (latency 302 ps) reached detailed
-routing, with 46.2 % utilization and, on the global route estimate, a worst
-setup slack of 388.1 ps and a worst hold slack of 40.3 ps, and was stopped
-in the first detailed routing pass at 60 % with 11,880 violations open.
-6,866 of its 7,292 hold buffers feed an output. `syw_csr` has a measured
-latency of 335 ps (insertion 300.0 / 335.0 / 349.9 ps after clock tree
-synthesis, `make -C syn/pnr latency UNIT=syw_csr`). Its layout at that
-latency found 3,141 endpoints with hold violations after clock tree
-synthesis, nearly all of them output ports at BC (worst -85.9 ps, 341 hold
-buffers inserted before the repair gave up at its margin). After global
-routing the same outputs (`cfg_*`) missed WC setup, and the repair was
-stopped after 730 iterations and 4,088 added buffers at a WNS of -35.5 ps
-(TNS -58,171 ps). The cause is the one given under Layout limits: the WC
-latency also times the outputs at BC, and the unit has more than 2,000
-outputs. `syw_tun_rx` was not laid out under these constraints. The last
-layouts of `syw_csr` and `syw_tun_tx` with the ports timed from the ideal
-clock and a hold margin of 5 ps are kept here for reference only.
-
-| Unit | `N_LINKS` | Cells | Macros | Area (um2) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Router violations | Unrouted nets |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `syw_csr` | 24 | 43,306 | 1 | 5,550 | 46.7 % | 72.7 / 0 | 40.6 / 0 | 576.0 / 0 | -0.4 / -0.4 | 0 | 0 |
-| `syw_tun_tx` | 4 | 23,621 | 10 | 5,974 | 42.5 % | 291.5 / 0 | 66.5 / 0 | 647.7 / 0 | 12.1 / 0 | 0 | 0 |
-
-The BC hold miss of `syw_csr` is on the path from
-`u_count.update_word_reg[6]` straight to the write address of the counter
-RAM macro (`fakeregfile_128x64`). The Liberty models of the platform's
-macros give a hold time of 50 ps at both corners, about the clock-to-output
-delay of a flop at BC, so a flop that drives a macro input directly has
-almost no hold slack of its own at BC, and hold repair delays the path by
-just enough to reach its margin on the global route estimate. The
-extraction then takes more than that margin away, because the launching
-flop's clock and data speed up more than the macro's clock pin. On the
-same kind of path in `syw_slot` (`u_bank.prefetch_slot_reg` to a read
-address of its `fakeregfile_64x64`), the BC hold slack is 50.3 ps on the
-global route estimate and 41.2 ps extracted, a loss of 9.1 ps, more than
-the 5 ps margin of the last `syw_csr` layout. `syw_csr` therefore gets the 40 ps hold
-margin, which has not been shown on `syw_csr` itself, because it was not
-laid out again. The virtual port clock alone does not change this path,
-because the flop and the macro are both clocked by the unit's own tree.
+constraints. `syw_csr` (reference at 346.4 ps after clock tree synthesis)
+reached detailed routing. After global routing, with 40,947 instances at
+43.2 % utilization, the estimates give it a worst setup slack of 270.3 ps
+and a worst hold slack of 41.0 ps, with 48 hold buffers, where the earlier
+virtual-clock model had found 3,141 hold violations at its outputs after
+clock tree synthesis and then a WC setup miss of -35.5 ps after global
+routing. Its detailed routing left 10,860 violations after the first pass
+and 8,134 in the second, and the run did not finish in the time it was
+given. `syw_xbar`, `syw_tun_tx` and `syw_tun_rx` were not laid out
+again under the reference pin for lack of machine time (each needs two
+hours or more). Under the virtual-clock model of the previous layouts the
+crossbar (latency 302 ps) reached detailed routing, with 46.2 % utilization
+and, on the global route estimate, a worst setup slack of 388.1 ps and a
+worst hold slack of 40.3 ps, and was stopped in the first detailed routing
+pass at 60 % with 11,880 violations open, while 6,866 of its 7,292 hold
+buffers fed an output. `syw_tun_tx` at `N_LINKS` = 4 (latency 312 ps, RTL
+before the table protection) routed with no violation and no unrouted net
+and missed BC hold by 10.3 ps at the output `evt[0]`, whose launching
+flop's clock arrived at 138.8 ps at BC while the virtual clock stood at the
+WC figure, with WC setup / hold 548.5 / 88.5 ps and BC setup 750.5 ps
+(22,201 cells, 10 macros). `syw_tun_rx` has had no finished layout.
 
 The following units are laid out at `N_LINKS` = 4, because their
 synthesized size at `N_LINKS` = 24 is above about 45,000 cells, more than a
@@ -354,28 +338,21 @@ layout on this machine can route in memory and time.
 
 | Unit | Cells at `N_LINKS` = 24 after synthesis (`make synth`) |
 | --- | --- |
-| `syw_tun_rx` | 72,189 |
-| `syw_tun_tx` | 56,161 |
+| `syw_tun_rx` | 71,822 |
+| `syw_tun_tx` | 55,823 |
 
 ### Layout limits
 
 Each unit is timed on its own, against budgets at its ports, so the paths
 between units are only as good as the budgets. The ports are timed against
-the unit's own median insertion delay, so a clock tree for the whole block
-has to bring the clock to each unit's neighbours at that delay, and every
-flop of a unit whose insertion delay differs from the median gains or loses
-the difference at its ports. The figure is that of WC after clock tree
-synthesis and serves BC as well, where the delay of the unit's own tree is
-about half as long. Every output is therefore held back at BC by the
-difference, with hold buffers that a tree shared with the neighbours would
-not need (1,003 in `syw_route` and 6,866 in `syw_xbar`). The figure is also taken from placement parasitics, and the routed tree is
-faster by 5 to 23 ps at WC (compare the latency with the median insertion
-delay of each row), so the ports of a routed unit are timed against a
-clock that is a little late. Port delays given relative to the clock pin of
-one of the unit's own flops (`set_input_delay -reference_pin`) would follow
-each corner's own insertion delay and remove the BC output hold buffers.
-This is not built, because every unit would have to be laid out again
-under it.
+the clock at one flop of the unit, the one at the median insertion delay,
+so a clock tree for the whole block has to bring the clock to each unit's
+neighbours when it reaches that flop, and every flop of the unit whose
+insertion delay differs from the reference's gains or loses the difference
+at its ports. The spread of each row's insertion delays bounds that
+difference. The reference is chosen once, after clock tree synthesis, and
+in the routed unit it can lie off the median (3 ps at most in the rows
+above).
 
 The parasitics come from one extraction corner and serve both timing
 corners, and the macros are timed by the platform's example Liberty models,
