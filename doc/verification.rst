@@ -1375,7 +1375,7 @@ weakness found by probing or reasoning, with its reason.
        layout that path gets the period less both port budgets (941 ps) and
        is the unit's worst WC setup path, with 30.8 ps of slack.
      - It meets. In the block the path runs between CSR registers, and
-       the full-size synthesis times it whole with more than 419.9 ps of
+       the full-size synthesis times it whole with at least 419.9 ps of
        slack. A register on ``ecc_row`` would remove it, at one cycle more
        of error report latency, and has not been built.
    * - Each unit is timed in layout against its own port budgets, and one
