@@ -733,8 +733,8 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
      - as ``cells``
      - as ``cells``, with 8 cells in two list words of four lanes, as the
        receiver packs them
-     - k-induction, length 2, bitwuzla, unbounded, passes (more than 20
-       minutes of one core in ``make formal`` on a loaded machine)
+     - k-induction, length 2, bitwuzla, unbounded, passes (28 minutes of
+       one core in a regression run beside layouts)
    * - ``progress-posted``
      - a unicast, group-adaptive or direct-lane request is granted at most
        22 cycles after it is first presented
