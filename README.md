@@ -142,7 +142,7 @@ limits (see `syn/README.md`).
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with the table protection, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with the table protection. 7,974 flop checks per run, none different from the RTL. One flop (bit 0 of the local node receiver's `pack_count_reg`) stays unknown from the unknown state alone and is listed as X-pessimistic | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
-The unit layouts time every port from the clock at a reference flop of the unit, at each corner, and the rows above are of the RTL with the table protection. `syw_csr` reached detailed routing without finishing, and `syw_xbar`, `syw_tun_tx` and `syw_tun_rx` have not been laid out under these constraints, and the verification plan lists how far their earlier runs came.
+The unit layouts time every port from the clock at a reference flop of the unit, at each corner, and the rows above are of the RTL with the table protection. `syw_csr` reached detailed routing without finishing. `syw_xbar`, `syw_tun_tx` and `syw_tun_rx` have not been laid out under these constraints, and the verification plan lists how far their earlier runs came.
 The whole block is too large for one layout on this flow, so `make pnr` lays
 out each unit of `syw_top` on its own, at full size where the unit holds
 under about 45,000 cells and at `N_LINKS` = 4 otherwise. `syn/README.md`
