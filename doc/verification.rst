@@ -1344,7 +1344,7 @@ weakness found by probing or reasoning, with its reason.
        ``syw_slot`` and ``syw_lnode`` met every check on the RTL with the
        table protection. ``syw_csr`` met setup (270.3 ps) and hold (41.0
        ps) on the global route estimate but did not finish detailed routing
-       (10,860 violations after the first pass, 8,134 in the second).
+       (10,860 violations after the first pass, 1,408 after the second).
        ``syw_xbar``, ``syw_tun_tx`` (at ``N_LINKS`` = 4) and
        ``syw_tun_rx`` were not laid out under them. Under the
        earlier model, which timed the ports from a virtual clock at the

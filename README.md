@@ -137,7 +137,7 @@ limits (see `syn/README.md`).
 | layout of `syw_lnode`, `N_LINKS` = 24 | as above | 7,737 cells, WC 190.8 / 72.6 ps, BC 575.3 / 42.6 ps, no violation or unrouted net | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
 | layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,436 cells, WC 613.0 / 29.7 ps, BC 795.5 / 25.9 ps, no violation or unrouted net | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
 | layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 785 cells, WC 475.6 / 37.2 ps, BC 724.8 / 28.9 ps, no violation or unrouted net | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
-| layout of `syw_csr`, `N_LINKS` = 24 | as above | not finished: reached detailed routing with a WC setup slack of 270.3 ps and a hold slack of 41.0 ps on the global route estimate, 8,134 router violations open in the second pass (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
+| layout of `syw_csr`, `N_LINKS` = 24 | as above | not finished: reached detailed routing with a WC setup slack of 270.3 ps and a hold slack of 41.0 ps on the global route estimate, 1,408 router violations left after the second pass (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
 | layout of `syw_xbar`, `syw_tun_tx` (`N_LINKS` = 4) and `syw_tun_rx` | as above | not laid out under the present constraints (known issue). Under the earlier virtual-clock model the crossbar stopped in detailed routing and `syw_tun_tx` missed BC hold by 10.3 ps at an output | `make pnr UNIT=<unit>` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with the table protection, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with the table protection. 7,974 flop checks per run, none different from the RTL. One flop (bit 0 of the local node receiver's `pack_count_reg`) stays unknown from the unknown state alone and is listed as X-pessimistic | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
@@ -160,7 +160,7 @@ the crossbar stopped in detailed routing and `syw_tun_tx` missed its
 fast-corner hold slack by 10.3 ps at an output, and `syw_tun_rx` has had no
 finished layout. The layout of `syw_csr` under the present constraints
 meets timing on the global route estimate but did not finish detailed
-routing (8,134 router violations open in the second pass). The tunnel receiver holds 71,822 cells and the
+routing (1,408 router violations left after the second pass). The tunnel receiver holds 71,822 cells and the
 tunnel transmitter 55,823, above the 45,000 that a unit layout at full size
 can take. The table protection, the first item of the later work, is built,
 tested and laid out in the units it changed except the CSR and the tunnel

@@ -317,7 +317,7 @@ and a worst hold slack of 41.0 ps, with 48 hold buffers, where the earlier
 virtual-clock model had found 3,141 hold violations at its outputs after
 clock tree synthesis and then a WC setup miss of -35.5 ps after global
 routing. Its detailed routing left 10,860 violations after the first pass
-and 8,134 in the second, and the run did not finish in the time it was
+and 1,408 after the second, and the run did not finish in the time it was
 given. `syw_xbar`, `syw_tun_tx` and `syw_tun_rx` were not laid out
 again under the reference pin for lack of machine time (each needs two
 hours or more). Under the virtual-clock model of the previous layouts the
