@@ -46,7 +46,7 @@ start:
 	     $(PNR_DIR)/insertion.tcl -nt $(RESULTS)/1_synth.odb ]; then \
 	  $(ORFS) clean_all; fi
 	$(ORFS) print-CORE_UTILIZATION print-PLACE_DENSITY print-CORE_ASPECT_RATIO \
-	  print-MACRO_PLACE_HALO print-HOLD_SLACK_MARGIN > $(RESULTS)/floorplan.new
+	  print-MACRO_PLACE_HALO print-HOLD_SLACK_MARGIN print-PLACE_PINS_ARGS > $(RESULTS)/floorplan.new
 	@grep '^$(NICKNAME) ' $(PNR_DIR)/clock_reference.txt >> $(RESULTS)/floorplan.new || \
 	  [ "$(CLOCK_REFERENCE_REQUIRED)" = 0 ] || \
 	  { echo "no clock reference for $(NICKNAME) in clock_reference.txt, run make latency"; exit 1; }

@@ -1,3 +1,16 @@
+# The csr has about 4,000 port bits and the crossbar about 2,000. At 40 %
+# the csr's pins filled every second M4 and M5 track of all four edges, so
+# both get a larger core and pins at least three tracks apart, and the csr
+# a lower placement density that spreads its cells towards the pins.
+UTILIZATION_syw_csr = 20
+DENSITY_syw_csr = 0.40
+UTILIZATION_syw_xbar = 30
+PIN_DISTANCE_syw_csr = 3
+PIN_DISTANCE_syw_xbar = 3
+ifneq ($(PIN_DISTANCE_$(UNIT)),)
+export PLACE_PINS_ARGS = -min_distance $(PIN_DISTANCE_$(UNIT)) -min_distance_in_tracks
+endif
+
 UTILIZATION ?= $(or $(UTILIZATION_$(UNIT)),40)
 DENSITY ?= $(or $(DENSITY_$(UNIT)),0.60)
 ASPECT ?= $(or $(ASPECT_$(UNIT)),1)
