@@ -531,8 +531,9 @@ Schedule tables
 ~~~~~~~~~~~~~~~
 
 The schedule has 64 rows in two banks. A row holds the allowed mask of ports
-1 to 25 and the local node's whole-slot protocol field (valid bit and stream
-number). APB reads and writes the shadow bank. The physical bank that is
+1 to 25, the local node's whole-slot protocol field (valid bit and stream
+number) and a class mask of four bits for every link port (see Per-protocol
+guarding). APB reads and writes the shadow bank. The physical bank that is
 active reads in STATUS, and the banks are numbered 0 and 1 in the ECC
 registers and counters; bank 0 is active after reset. A swap request takes effect at
 the next internal epoch start, whatever its cause, and the current row is
@@ -602,6 +603,139 @@ unsynchronized. The rules in force in the cycle in which the grant takes
 effect decide it, with no exception for sync changes or mode writes. A guard
 rule uses the configuration in force in the cycle in which it is evaluated,
 with the mode bits as stated in Run-time mode changes.
+
+Per-protocol guarding
+~~~~~~~~~~~~~~~~~~~~~
+
+A link port can be switched at run time to per-protocol guarding
+(``PORT_CTRL.PER_PROTOCOL``). Its packets are then sorted into four protocol
+classes (0 to 3) by their protocol identifier, and each schedule row gives
+every link port a class mask of four bits beside its allowed bit. A packet of
+class *c* from a per-protocol port is in an allowed slot when the row's
+allowed bit for the port and its class bit *c* are both set. This is the
+switch form of the scheduling table for nodes and transport protocols in the
+reference "Protocol for Deterministic Data Delivery in SpaceWire Networks",
+section on the STP-ISS scheduling mechanism. Ports in the released mode are
+handled exactly as described above.
+
+The mode is taken for each packet when its leading character is accepted,
+and stored with that character in the FIFO. ``PORT_CTRL.LA_TWO`` is taken at
+the same time. A packet whose leading character was stored in the
+per-protocol mode is a per-protocol packet, whatever the mode later.
+
+Identifier. The guard follows the characters that its port accepts into the
+FIFO, including the EEP that the port inserts on a link error or stop. The
+characters of a per-protocol packet are numbered from 0, the leading
+character. Data characters with a value of 0 to 31 at the start of the packet
+are path addresses. The first data character of 32 or more is the logical
+address, and with ``LA_TWO`` set the data character after it, of any value,
+is a second logical address. The next data character is the protocol
+identifier. This is the header as it arrives at this router, so header
+deletion here or further on does not change it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header as it arrives
+     - ``LA_TWO``
+     - Identifier
+   * - [40] [PID] ...
+     - 0
+     - character 1
+   * - [3] [7] [40] [PID] ...
+     - 0
+     - character 3
+   * - [40] [200] [PID] ...
+     - 1
+     - character 2
+   * - [2] [40] [200] [PID] ...
+     - 1
+     - character 3
+
+A packet is unclassified when an end marker (EOP or EEP, including an
+inserted EEP) comes before its identifier, when its character 7 is accepted
+and is not its identifier, or when its identifier maps to no class. The
+bound of eight characters is the FIFO depth, so the character that decides
+the class can always enter the FIFO while the leading character waits at its
+head.
+
+Guard protocol map. The identifier is looked up in the guard protocol map,
+256 entries of a class number and a valid bit, written and read through its
+own window. It is separate from the local node's protocol map. The map is
+not double-buffered: a write takes effect for the next identifier looked up.
+Software must change an entry only while per-protocol guarding is off on
+every port whose traffic uses that identifier. The links are served in
+groups of six (links 1 to 6, 7 to 12, and so on), each group by one read
+port that takes one identifier a cycle in round-robin, so an identifier waits
+at most six cycles for its lookup.
+
+A port holds one identifier at a time. While its lookup is outstanding and
+the leading character of a later per-protocol packet has been accepted, the
+port accepts no further character (``s_link_ready`` low) until the result is
+in. A link at 400 Mbit/s is never held, because a lookup ends at most eight
+cycles after its identifier and a later packet's second character follows
+that identifier by more than 20 cycles.
+
+Verdict. At the leading character the guard keeps the state of that cycle:
+whether the slot rules apply and the engine is published as synchronized,
+whether the port fails open, and the published current row's allowed bit and
+four class bits of the port. When the packet's class is known, or the packet
+is known to be unclassified, the guard gives the packet exactly one result,
+in packet order, taking the first rule that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Result
+   * - slot rules applied at the leading character, the engine was
+       unsynchronized and the port fails closed
+     - discarded, closed while unsynchronized
+   * - slot rules applied and the engine was synchronized, and the packet is
+       unclassified
+     - discarded, unclassified
+   * - slot rules applied and the engine was synchronized, and the allowed
+       bit or the class bit of the packet's class was clear
+     - discarded, class not allowed
+   * - the bucket is active and holds no token
+     - discarded, no token
+   * - otherwise
+     - passed, with its class or as unclassified
+
+The leaky bucket is checked and charged when the result is given, only for a
+packet that passed every other rule, so a packet discarded for its class or
+while unsynchronized takes no token. Packets in the released mode still take
+their token at the leading character, so around a change of mode the two
+kinds can take tokens out of packet order. A discarded packet is dropped whole
+at the FIFO head and counted by its reason when its result is given.
+
+The leading character of a per-protocol packet waits at the FIFO head,
+neither routed nor requested, until its result is there, whatever the
+synchronized state and the scheduling and guard enables. A change of mode
+therefore never leaves a waiting packet without a result.
+
+Start window. A passed per-protocol packet carries its class to the grant.
+It can be granted only so that the grant takes effect in a cycle whose
+published row allows the port and the packet's class, or, in a cycle
+published as unsynchronized, on a fail-open port. This also holds for a
+packet that passed with no class check, while unsynchronized or with the
+slot rules off, and is granted after synchronization returns or the rules
+were turned on. An unclassified packet that passed has a closed window
+whenever the slot rules apply, so it is spilled as a missed window. The slot
+overrun rule counts from the last cycle whose window, for the flowing
+packet's class, was open. For an unclassified packet that is the last cycle
+in which the slot rules did not apply.
+
+Latency. On an idle path, with no other identifier waiting at the port's
+classifier read port, the first character of a per-protocol packet is valid
+at the output at most 12 cycles after its identifier is accepted. Each
+identifier of the same group served first adds one cycle.
+
+The guard invariant on a per-protocol packet is that it is granted in no
+cycle in which the slot rules apply, the engine is published as
+synchronized, and the published row does not allow both its port and its
+class, and, if it passed unclassified, in no cycle in which the slot rules
+apply.
 
 Ethernet tunnel
 ---------------
@@ -929,8 +1063,10 @@ Global registers
        [2] STORE (0 routing table, 1 schedule), [4:3] COPY (routing) or BANK
        (schedule), [5] FIELD (schedule: 0 allowed mask, 1 protocol field),
        [7:6] FOUND (0 lookup or row use, 1 window read, 2 scrubber),
-       [15:8] INDEX (routing: logical address; schedule: row); writing 1 to
-       bit 0 clears the log (0)
+       [15:8] INDEX (routing: logical address; schedule: row), [18:16] WORD
+       (schedule: 0 allowed mask, 1 protocol field, 2 + *g* class mask word
+       *g*); FIELD is 1 for the protocol field and 0 for every other word;
+       writing 1 to bit 0 clears the log (0)
    * - 0x06C
      - ECC_INJECT
      - RW
@@ -1019,7 +1155,8 @@ Port *p* (1 to 26) has a block at 0x400 + 0x20 (*p* - 1).
    * - 0x00
      - PORT_CTRL
      - [0] GUARD_EN (0), [1] FAIL_OPEN (0), [2] TC_RX_EN (1),
-       [3] TC_TX_EN (1)
+       [3] TC_TX_EN (1), [4] PER_PROTOCOL (0), [5] LA_TWO (0: one logical
+       address before the identifier, 1: two)
    * - 0x04
      - ALLOWED
      - allowed destination mask (all ports)
@@ -1061,13 +1198,25 @@ Table windows
    * - 0x2004 + 8 *r*
      - shadow schedule row *r*, protocol field
      - [1:0] stream, [2] VALID
+   * - 0x2400 + 0x10 *r* + 4 *g*, *g* = 0 to *G* - 1
+     - shadow schedule row *r*, class mask word *g*
+     - [4\ *k* + 3:4\ *k*] class mask of link 6\ *g* + *k* + 1, *k* = 0
+       to 5, bit *c* for class *c*
    * - 0x3000 + 4 *i*, *i* = 0 to 255
      - protocol map entry for identifier *i*
      - [1:0] stream, [2] VALID
+   * - 0x3400 + 4 *i*, *i* = 0 to 255
+     - guard protocol map entry for identifier *i*
+     - [1:0] CLASS, [2] VALID
 
-Mask fields are as wide as the port count. Routing entries are not valid
-after the initialization sweep. Schedule and protocol map accesses take
-exactly one wait state. Routing table reads and writes wait for a free cycle
+Mask fields are as wide as the port count. *G* is the number of class mask
+words of a row, one per group of six links (4 at 24 links, 1 at four). Class
+mask bits of links above ``N_LINKS`` read zero and are not stored, and a class
+mask address with *g* of *G* or more is not mapped. Routing entries are not
+valid after the initialization sweep, and a swept schedule row allows no
+port and no class. The guard protocol map resets to not valid for every
+identifier. Schedule and both protocol map accesses take exactly one wait
+state. Routing table reads and writes wait for a free cycle
 of the table and complete in the cycle after its acknowledge. Routing and
 schedule window accesses also wait until the initialization sweep after reset
 has finished (TABLES_READY), 224 cycles after reset. A routing or schedule
@@ -1106,6 +1255,11 @@ data word is the all-zero code word.
      - one per row
      - stream, VALID
      - 3 + 4 = 7
+   * - schedule banks 0 and 1, class masks
+     - *G* per row, word *g* for links 6\ *g* + 1 to 6\ *g* + 6
+     - the class masks of the six links as in the window, zero above
+       ``N_LINKS``
+     - 24 + 6 = 30
 
 Routing copy *c* serves the lookups of links 8\ *c* + 1 to 8\ *c* + 8 for
 *c* = 0 to 2, and copy 3 those of the local node and the tunnel and the
@@ -1125,9 +1279,14 @@ is never used.
      - the packet is spilled with reason table error and counted; the entry
        is not used
    * - schedule row use (the row of a starting slot, the row held for the
-       next slot and row 0 held for the epoch start, decoded where used)
+       next slot and row 0 held for the epoch start, decoded where used),
+       allowed mask or protocol field
      - the slot allows no port and no protocol: guards refuse leading
        characters and the local node starts nothing in it
+   * - schedule row use, class mask word *g*
+     - every class bit of links 6\ *g* + 1 to 6\ *g* + 6 reads zero for
+       that slot; the allowed mask, the protocol field and the other class
+       words are used as decoded
    * - routing or schedule window read
      - ``pslverr``, reads zero
    * - scrubber
@@ -1137,16 +1296,18 @@ Each error found is counted: corrected and uncorrectable, per routing copy
 and per schedule bank (global counters 37 to 48). Every lookup, window read
 and scrub read of a bad word counts once. A row is used once at each internal slot start
 (row 0 at each epoch start), and a row use decodes both fields of the row
-and counts one event on its bank, uncorrectable if either field is,
+and counts one event on its bank, uncorrectable if any word of the row is,
 so a row with a corrected mask and an uncorrectable protocol field counts
-only the uncorrectable event. A read that finds no error counts nothing. A
+only the uncorrectable event. A row use decodes every word of the row: the
+allowed mask, the protocol field and the *G* class mask words. A read that finds no error counts nothing. A
 bank can count a row use and a read in the same cycle. The first error after
 the log was cleared is recorded in ECC_LOG, and an uncorrectable error
 replaces a logged corrected one; nothing else replaces a logged error. Of
 several errors found in one cycle the log takes an uncorrectable one before
 a corrected one, then the routing table before the schedule, then the lower
-copy or bank, then a row use before a read. A row use logs the first field,
-the allowed mask before the protocol field, that has the reported kind. An error in the cycle of the
+copy or bank, then a row use before a read. A row use logs the first word,
+in the order allowed mask, protocol field, class mask words 0 to *G* - 1,
+that has the reported kind. An error in the cycle of the
 log's clear is logged after the clear. The corrected and uncorrectable
 interrupts (bits 16 and 17) are set by every error of their kind, and a
 table-error spill also sets the spill interrupt (bit 0).
@@ -1164,16 +1325,17 @@ Scrubber. With INTERVAL nonzero, the scrubber starts a step every INTERVAL
 cycles. After reset the scrubber starts at the first word. A step reads one
 code word: each routing entry of copy 0 in address
 order, then copies 1, 2 and 3 (copies that exist), then for rows 0 to 63 of
-bank 0 the allowed mask and then the protocol field, then bank 1. A pass is
-224 steps per routing copy and 256 for the schedule, 1,152 at 24 links and
-704 at four, and SCRUB_PASS counts completed passes. A step reads its word in
+bank 0 the allowed mask, the protocol field and the class mask words 0 to
+*G* - 1, then bank 1. A pass is 224 steps per routing copy and 128 (2 + *G*)
+for the schedule, 1,664 at 24 links and 832 at four, and SCRUB_PASS counts
+completed passes. A step reads its word in
 the first cycle that no lookup of that copy, window access, row fetch or
 write to that store uses, and a step that is still waiting delays the next.
 A word with one flipped bit is written back corrected in a later cycle that
 no lookup of that copy, window access, row fetch or scrub read uses,
 and a copy of that row held for the slot engine (row 0 or the next row) is
 reloaded with it. The write-back is dropped if a window write to the same
-word (the same entry, or the same field of the same row and bank) came after
+word (the same entry, or the same word of the same row and bank) came after
 the scrub read, because the new word already carries its own check bits. An
 uncorrectable word is counted and left alone. A change of INTERVAL takes
 effect from the next step; setting it to 0 lets a started step finish.
@@ -1204,7 +1366,8 @@ counted after the read. A write of any value clears the counter in its first
 access cycle, without a wait state, and an event in that cycle is counted
 after the clear.
 
-Per-port counters sit at 0x800 + 0x10 (*p* - 1) for ports 1 to 26.
+Per-port counters sit at 0x800 + 0x10 (*p* - 1) for ports 1 to 26, and
+the per-protocol discard counters of link *l* at 0xC00 + 8 (*l* - 1).
 
 .. list-table::
    :header-rows: 1
@@ -1226,6 +1389,22 @@ Per-port counters sit at 0x800 + 0x10 (*p* - 1) for ports 1 to 26.
    * - 0xC
      - DRAIN
      - packets drained at this output, and distribution members removed
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Counts
+   * - 0xC00 + 8 (*l* - 1)
+     - CLASS
+     - per-protocol packets of link *l* discarded for a class not allowed in
+       their arrival slot
+   * - 0xC04 + 8 (*l* - 1)
+     - UNCLASSIFIED
+     - per-protocol packets of link *l* discarded as unclassified
+
+Both discards also count in the port's GUARD counter.
 
 Global counters sit at 0xA00 + 4 *n*.
 
@@ -1267,6 +1446,9 @@ Global counters sit at 0xA00 + 4 *n*.
      - corrected errors in schedule banks 0 and 1
    * - 47, 48
      - uncorrectable errors in schedule banks 0 and 1
+   * - 49, 50
+     - guard: per-protocol packets discarded for their class, and as
+       unclassified
 
 Interrupts
 ~~~~~~~~~~
@@ -1284,7 +1466,7 @@ cycle of the clear sets it again.
    * - 1
      - EEP appended at an input
    * - 2
-     - guard discard
+     - guard discard, per-protocol discards included
    * - 3
      - guard cut
    * - 4

@@ -270,6 +270,100 @@ packet ready to request while ``start_ok`` is low is spilled as a missed
 window on link ports. The local node port has no guard: its ``start_ok``
 comes from ``syw_lnode`` and a low ``start_ok`` only holds the request back.
 
+Per-protocol hooks
+------------------
+
+The guard of a link port follows the characters its port accepts and looks
+identifiers up in ``syw_classifier``. Its results wait in a queue of four,
+the most packets that an 8-entry FIFO holds, because every packet has at
+least a leading character and an end marker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - Meaning
+   * - ``char_valid``, ``char_data``
+     - port_in
+     - a character is accepted from the codec into the FIFO in this cycle
+       (``lead_valid`` marks a leading one)
+   * - ``char_close``
+     - port_in
+     - an EEP is inserted for a link error or stop in this cycle, ahead of
+       any character accepted in the same cycle
+   * - ``lead_pp``
+     - guard
+     - mode stamp for the leading character of this cycle, stored with it in
+       the FIFO: the packet is a per-protocol packet
+   * - ``input_hold``
+     - guard
+     - flop output; the port keeps ``s_ready`` low while it is high
+   * - ``res_valid``, ``res_verdict``, ``res_win``
+     - guard
+     - head of the result queue: the verdict of the oldest per-protocol
+       packet without a used result, and its window select
+   * - ``res_pop``
+     - port_in
+     - the head packet took the result in this cycle
+   * - ``start_window``
+     - guard
+     - registered start windows of the next cycle, one bit per window select
+   * - ``pkt_win``
+     - port_in
+     - window select of the granted packet, with ``pkt_grant``
+   * - ``lk_req``, ``lk_pid``
+     - guard
+     - flop outputs: an identifier waits for its lookup; held until
+       ``lk_ack``
+   * - ``lk_ack``, ``lk_result``
+     - classifier
+     - flop outputs: one-cycle acknowledge with ``{valid, class}`` of the
+       map entry
+
+A window select (``SYW_WIN_*``) is 0 to 3 for a passed packet of that class,
+``SYW_WIN_PORT`` for a packet in the released mode and ``SYW_WIN_NONE`` for
+an unclassified packet that passed. Bit *s* of ``start_window`` is the window
+of select *s*. The port uses the select of its head packet, and the guard's
+overrun rule the select of the flowing packet. A port whose head leading
+character carries the per-protocol stamp waits in its idle state until
+``res_valid`` is high, takes the result with ``res_pop`` in the same cycle,
+drops a discarded packet whole without an event of its own, and otherwise
+handles the packet as in the released mode, with the result's window select.
+The local node port has no guard, and every bit of its ``start_window`` is
+the local node's ``start_ok``.
+
+The classifier drops a link from its arbitration in the cycle of the link's
+acknowledge, because ``lk_req`` falls only in the cycle after it. A link's
+request is taken within six cycles, and its acknowledge follows one cycle
+later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``syw_classifier`` port
+     - Meaning
+   * - ``map_write``, ``map_addr``, ``map_wdata``
+     - guard protocol map window write, one-cycle pulse in the access cycle,
+       ``{valid, class}``
+   * - ``map_rdata``
+     - map entry ``map_addr`` in the same cycle
+   * - ``lk_req``, ``lk_pid``, ``lk_ack``, ``lk_result``
+     - one bit, identifier and result per link, link *l* in slice *l* - 1
+
+Schedule class masks
+--------------------
+
+``row_cur_class`` and ``row_next_class`` carry the class masks of links 1 to
+``N_LINKS``, four bits per link with link *l* in bits 4\ *l* - 1 to 4\ *l* - 4,
+published like ``row_cur`` and ``row_next`` from flops. The window's
+``sch_class_sel`` names class mask words (bit *g* for word *g*) beside the
+fields of ``sch_wmask``, with their data in ``sch_class_wdata`` and
+``sch_class_rdata`` in the layout of the class mask outputs. The csr names
+exactly one word or field per access, and ``sch_err`` covers every word
+named. ``ecc_field`` is ``SYW_SCH_FIELD_W`` bits per bank and names the word
+as in ECC_LOG.WORD.
+
 Local node offer
 ----------------
 

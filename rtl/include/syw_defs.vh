@@ -40,12 +40,38 @@
 `define SYW_ECC_FOUND_SCRUB 2'd2
 `define SYW_SCRUB_W 16
 
-// guard verdict on a leading character
-`define SYW_VERDICT_W 2
-`define SYW_VERDICT_PASS 2'd0
-`define SYW_VERDICT_SLOT 2'd1
-`define SYW_VERDICT_UNSYNC 2'd2
-`define SYW_VERDICT_TOKEN 2'd3
+// guard verdict on a leading character, or result of a classified packet
+`define SYW_VERDICT_W 3
+`define SYW_VERDICT_PASS 3'd0
+`define SYW_VERDICT_SLOT 3'd1
+`define SYW_VERDICT_UNSYNC 3'd2
+`define SYW_VERDICT_TOKEN 3'd3
+`define SYW_VERDICT_CLASS 3'd4
+`define SYW_VERDICT_UNCLASSIFIED 3'd5
+
+// per-protocol guarding: protocol classes, guard protocol map entries
+// {valid, class}, links per classifier read port and per class mask word
+`define SYW_CLASS_W 2
+`define SYW_CLASSES 4
+`define SYW_GMAP_W 3
+`define SYW_CLASS_GROUP 6
+`define SYW_CLASS_WORD_W 24
+`define SYW_CLASS_GROUPS(n) (((n) + 5) / 6)
+`define SYW_PID_SEARCH 8
+
+// start window select of a packet: its class, the port's window in the
+// released mode, or the closed window of an unclassified packet
+`define SYW_WIN_W 3
+`define SYW_WINDOWS 6
+`define SYW_WIN_PORT 3'd4
+`define SYW_WIN_NONE 3'd5
+
+// schedule code word named in error reports: allowed mask, protocol field,
+// then class mask word g as 2 + g
+`define SYW_SCH_FIELD_W 3
+`define SYW_SCH_FIELD_MASK 3'd0
+`define SYW_SCH_FIELD_PROTO 3'd1
+`define SYW_SCH_FIELD_CLASS 3'd2
 
 // time-codes
 `define SYW_TC_VALUE_W 6
@@ -117,12 +143,14 @@
 `define SYW_EV_IN_SPILL_TABLE 7
 
 // guard events
-`define SYW_EV_GUARD_W 5
+`define SYW_EV_GUARD_W 7
 `define SYW_EV_GUARD_SLOT 0
 `define SYW_EV_GUARD_UNSYNC 1
 `define SYW_EV_GUARD_TOKEN 2
 `define SYW_EV_GUARD_LENGTH 3
 `define SYW_EV_GUARD_OVERRUN 4
+`define SYW_EV_GUARD_CLASS 5
+`define SYW_EV_GUARD_UNCLASSIFIED 6
 
 // crossbar output events
 `define SYW_EV_OUT_W 2
