@@ -4,7 +4,11 @@ ROUTING = 0
 SCHEDULE = 1
 MASK = 0
 PROTOCOL = 1
+CLASS = 2
 PROTOCOL_BITS = 3
+CLASS_WORD_BITS = 24
+LINKS_PER_GROUP = 6
+CLASS_BITS = 4
 COPIES = 4
 LINKS_PER_COPY = 8
 LOCAL_COPY = 3
@@ -150,6 +154,43 @@ def routing_word(data, n_links):
     return mask | (data >> ports & 1) << 28 | (data >> ports + 1 & 1) << 29 | (data >> ports + 2 & 1) << 31
 
 
+def class_groups(n_links):
+    return (n_links + LINKS_PER_GROUP - 1) // LINKS_PER_GROUP
+
+
+def class_field(group):
+    return CLASS + group
+
+
+def row_fields(n_links):
+    """Code words of a schedule row in the order a row use names them."""
+    return [MASK, PROTOCOL] + [class_field(g) for g in range(class_groups(n_links))]
+
+
+def class_links_mask(n_links):
+    """Class bits of a row that exist, link l in bits 4l-1 to 4l-4."""
+    return (1 << CLASS_BITS * n_links) - 1
+
+
+def class_word(classes, group, n_links):
+    """Window value of class mask word `group` from the class bits of a row."""
+    word_bits = (1 << CLASS_WORD_BITS) - 1
+    return (classes & class_links_mask(n_links)) >> CLASS_WORD_BITS * group & word_bits
+
+
+def with_class_word(classes, group, word, n_links):
+    """Class bits of a row after a window write of word `group`. Bits of
+    links above `n_links` are not stored."""
+    shift = CLASS_WORD_BITS * group
+    word_bits = (1 << CLASS_WORD_BITS) - 1
+    classes &= ~(word_bits << shift)
+    return (classes | (word & word_bits) << shift) & class_links_mask(n_links)
+
+
+def link_classes(classes, link):
+    return classes >> CLASS_BITS * (link - 1) & (1 << CLASS_BITS) - 1
+
+
 def routing_copies(n_links):
     return [c for c in range(3) if LINKS_PER_COPY * c < n_links] + [LOCAL_COPY]
 
@@ -229,6 +270,7 @@ class Finding:
             | (key.store == SCHEDULE and key.field == PROTOCOL) << 5
             | self.found << 6
             | (key.index & 0xFF) << 8
+            | (key.field & 7 if key.store == SCHEDULE else 0) << 16
         )
 
 
@@ -257,12 +299,21 @@ class TableProtection:
     def copies(self):
         return routing_copies(self.n_links)
 
+    @property
+    def groups(self):
+        return class_groups(self.n_links)
+
     def width(self, key):
         if key.store == ROUTING:
             return code_width(routing_data_bits(self.n_links))
         if key.field == MASK:
             return code_width(mask_data_bits(self.n_links))
-        return code_width(PROTOCOL_BITS)
+        if key.field == PROTOCOL:
+            return code_width(PROTOCOL_BITS)
+        return code_width(CLASS_WORD_BITS)
+
+    def class_word_mapped(self, group):
+        return 0 <= group < self.groups
 
     def status(self, key):
         return status_of(self.flips.get(key, frozenset()))
@@ -372,22 +423,24 @@ class TableProtection:
         key = WordKey(SCHEDULE, 1 - self.active_bank, row, which)
         return self.read(key, FOUND_WINDOW) == "uncorrectable"
 
-    def row_status(self, bank, row):
-        statuses = {self.status(WordKey(SCHEDULE, bank, row, f)) for f in (MASK, PROTOCOL)}
+    def row_status(self, bank, row, fields=None):
+        fields = row_fields(self.n_links) if fields is None else fields
+        statuses = {self.status(WordKey(SCHEDULE, bank, row, f)) for f in fields}
         for status in ("uncorrectable", "corrected"):
             if status in statuses:
                 return status
         return "ok"
 
     def row_use(self, row, bank=None):
-        """A row of the active bank taken into use. Both fields are decoded
-        and at most one event is counted, uncorrectable if either field is.
-        The log names the field that decided the event, the mask first."""
+        """A row of the active bank taken into use. Every word of the row is
+        decoded and at most one event is counted, uncorrectable if any word
+        is. The log names the first word of that kind in the order allowed
+        mask, protocol field, class mask words."""
         bank = self.active_bank if bank is None else bank
         status = self.row_status(bank, row)
         if status == "ok":
             return status
-        for which in (MASK, PROTOCOL):
+        for which in row_fields(self.n_links):
             key = WordKey(SCHEDULE, bank, row, which)
             if self.status(key) == status:
                 self.record([Finding(key, status, FOUND_USE)])
@@ -395,8 +448,17 @@ class TableProtection:
         return status
 
     def effective_row(self, bank, row, value):
-        """Row value (mask, protocol field above it) the slot engine uses."""
-        return 0 if self.row_status(bank, row) == "uncorrectable" else value
+        """Row value (mask, protocol field above it) the slot engine uses.
+        A bad class mask word leaves it alone."""
+        return 0 if self.row_status(bank, row, (MASK, PROTOCOL)) == "uncorrectable" else value
+
+    def effective_classes(self, bank, row, classes):
+        """Class bits of a row as the slot engine uses them: the links of an
+        uncorrectable class mask word read zero."""
+        for group in range(self.groups):
+            if self.status(WordKey(SCHEDULE, bank, row, class_field(group))) == "uncorrectable":
+                classes &= ~(((1 << CLASS_WORD_BITS) - 1) << CLASS_WORD_BITS * group)
+        return classes & class_links_mask(self.n_links)
 
     # scrubber
     def scrub_order(self):
@@ -405,12 +467,12 @@ class TableProtection:
             order += [WordKey(ROUTING, copy, a) for a in range(ROUTE_FIRST, ROUTE_FIRST + ROUTE_ENTRIES)]
         for bank in (0, 1):
             for row in range(ROWS):
-                order += [WordKey(SCHEDULE, bank, row, MASK), WordKey(SCHEDULE, bank, row, PROTOCOL)]
+                order += [WordKey(SCHEDULE, bank, row, f) for f in row_fields(self.n_links)]
         return order
 
     @property
     def pass_steps(self):
-        return ROUTE_ENTRIES * len(self.copies) + 2 * 2 * ROWS
+        return ROUTE_ENTRIES * len(self.copies) + 2 * ROWS * (2 + self.groups)
 
     def scrub_step(self, key, rewritten=False):
         """One scrub read. A corrected word is written back unless a window

@@ -1,5 +1,7 @@
 from dataclasses import dataclass, field
 
+from .ecc import link_classes
+
 FRACTION = 256
 SLOT_LEAD = 3
 DTS_CFG_MIN = 1024 * FRACTION
@@ -50,6 +52,7 @@ class Epoch:
     rows: tuple
     synced: bool
     stop: int = None
+    classes: tuple = ()
 
     def boundary(self, k):
         return self.start + k * self.dts // FRACTION
@@ -103,6 +106,8 @@ class SlotEngine:
         self.sync_changes = []
         self.active = [0] * ROWS
         self.shadow = [0] * ROWS
+        self.active_classes = [0] * ROWS
+        self.shadow_classes = [0] * ROWS
         self.swap_request = None
         self.swaps = []
         if self.master:
@@ -126,6 +131,10 @@ class SlotEngine:
 
     def write_row(self, row, value):
         self.shadow[row] = value
+
+    def write_classes(self, row, classes):
+        """Class bits of a shadow row, link l in bits 4l-1 to 4l-4."""
+        self.shadow_classes[row] = classes
 
     def request_swap(self, cycle):
         self.advance(cycle)
@@ -174,6 +183,7 @@ class SlotEngine:
         self.config.k = self.k
         if self.swap_request is not None and self.swap_request < cycle:
             self.active, self.shadow = list(self.shadow), list(self.active)
+            self.active_classes, self.shadow_classes = list(self.shadow_classes), list(self.active_classes)
             self.swaps.append(cycle)
             self.swap_request = None
         self.timer = True
@@ -181,7 +191,8 @@ class SlotEngine:
         self.window_seen = not timer
         self.window_fired = False
         self.epochs.append(
-            Epoch(cycle, cause, self.dts, self.cts, self.k, tuple(self.active), self.synced)
+            Epoch(cycle, cause, self.dts, self.cts, self.k, tuple(self.active), self.synced,
+                  classes=tuple(self.active_classes))
         )
 
     def _stop(self, cycle):
@@ -328,6 +339,16 @@ class SlotEngine:
         if epoch is None:
             return 0
         return epoch.rows[self.slot_at(cycle, published)]
+
+    def classes_at(self, cycle, published=True):
+        epoch = self.epoch_at(cycle, published)
+        if epoch is None or not epoch.classes:
+            return 0
+        return epoch.classes[self.slot_at(cycle, published)]
+
+    def link_classes_at(self, cycle, link, published=True):
+        """Class mask of a link in the row in force, bit c for class c."""
+        return link_classes(self.classes_at(cycle, published), link)
 
     def slot_starts(self, until=None, published=True):
         """(cycle, slot, row) of every slot start up to `until`, slot 0 of

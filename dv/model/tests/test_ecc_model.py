@@ -11,12 +11,18 @@ from sywmodel.ecc import (  # noqa: E402
     FOUND_SCRUB,
     FOUND_USE,
     FOUND_WINDOW,
+    CLASS,
+    CLASS_WORD_BITS,
     MASK,
     PROTOCOL,
     PROTOCOL_BITS,
     ROUTING,
     SCHEDULE,
+    Finding,
     Injection,
+    class_field,
+    class_groups,
+    class_word,
     code_width,
     data_positions,
     decode,
@@ -30,9 +36,12 @@ from sywmodel.ecc import (  # noqa: E402
     routing_data,
     routing_data_bits,
     routing_word,
+    row_fields,
     scrub_race,
     status_of,
+    with_class_word,
 )
+from sywmodel.slot import SlotConfig, SlotEngine  # noqa: E402
 from sywmodel.tunnel import DataRecord, build_frame  # noqa: E402
 
 
@@ -247,13 +256,13 @@ def test_log_priority_and_replacement():
     assert protection.log == first
     protection.read(k2, FOUND_WINDOW)
     assert protection.log & 0b111 == 0b111
-    assert protection.log >> 5 & 1 == 1 and protection.log >> 8 == 7 and protection.log >> 6 & 3 == 1
+    assert protection.log >> 5 & 1 == 1 and protection.log >> 8 & 0xFF == 7 and protection.log >> 6 & 3 == 1
+    assert protection.log >> 16 == PROTOCOL
     after = protection.log
     protection.read(k0, FOUND_USE)
     assert protection.log == after
 
     # several in one cycle: the routing table, then the lower copy
-    from sywmodel.ecc import Finding
     protection.clear_log()
     protection.record([Finding(k2, "corrected", 0), Finding(k0, "corrected", 0), Finding(k1, "corrected", 0)])
     assert protection.log >> 3 & 3 == 1 and protection.log >> 2 & 1 == 0
@@ -265,7 +274,8 @@ def test_log_priority_and_replacement():
     row = WordKey(SCHEDULE, 0, 9, MASK)
     protection.clear_log()
     protection.record([Finding(k2, "uncorrectable", FOUND_WINDOW), Finding(row, "uncorrectable", FOUND_USE)])
-    assert protection.log >> 8 == 9 and protection.log >> 6 & 3 == FOUND_USE
+    assert protection.log >> 8 & 0xFF == 9 and protection.log >> 6 & 3 == FOUND_USE
+    assert protection.log >> 16 == MASK
     assert protection.counters[47] == 4
 
 
@@ -308,15 +318,16 @@ def test_window_reads():
 
 def test_scrub_pass():
     protection = TableProtection(4)
-    assert protection.pass_steps == 704
-    assert TableProtection(24).pass_steps == 1152
+    assert protection.pass_steps == 832
+    assert TableProtection(24).pass_steps == 1664
     order = protection.scrub_order()
-    assert len(order) == 704
+    assert len(order) == 832
     assert order[0] == WordKey(ROUTING, 0, 32)
     assert order[224] == WordKey(ROUTING, 3, 32)
-    assert order[448:451] == [WordKey(SCHEDULE, 0, 0, MASK), WordKey(SCHEDULE, 0, 0, PROTOCOL),
-                              WordKey(SCHEDULE, 0, 1, MASK)]
-    assert order[576] == WordKey(SCHEDULE, 1, 0, MASK)
+    assert order[448:452] == [WordKey(SCHEDULE, 0, 0, MASK), WordKey(SCHEDULE, 0, 0, PROTOCOL),
+                              WordKey(SCHEDULE, 0, 0, CLASS), WordKey(SCHEDULE, 0, 1, MASK)]
+    assert order[640] == WordKey(SCHEDULE, 1, 0, MASK)
+    assert order[-1] == WordKey(SCHEDULE, 1, 63, CLASS)
 
     protection.write_inject(inject_value(3, copy=0))
     protection.route_write(40)
@@ -355,3 +366,145 @@ def test_reset_and_sweep():
     assert not protection.ready and protection.active_bank == 0 and not protection.counters
     protection.sweep()
     assert protection.ready and not protection.bad_words()
+
+
+# class mask words
+
+def test_class_word_layout():
+    assert [class_groups(n) for n in (2, 4, 6, 7, 12, 13, 24)] == [1, 1, 1, 2, 2, 3, 4]
+    assert code_width(CLASS_WORD_BITS) == 30
+    assert row_fields(24) == [MASK, PROTOCOL, CLASS, CLASS + 1, CLASS + 2, CLASS + 3]
+    assert row_fields(4) == [MASK, PROTOCOL, CLASS]
+    assert TableProtection(4).width(WordKey(SCHEDULE, 0, 0, class_field(0))) == 30
+
+    # link l in bits 4l-1 to 4l-4, word g holds links 6g+1 to 6g+6
+    classes = 0
+    for link in range(1, 25):
+        classes |= (link % 16) << 4 * (link - 1)
+    assert class_word(classes, 0, 24) == classes & 0xFFFFFF
+    assert class_word(classes, 1, 24) & 0xF == 7
+    assert class_word(classes, 3, 24) >> 20 == 24 % 16
+    assert with_class_word(0, 2, 0xABCDEF, 24) == 0xABCDEF << 48
+    assert with_class_word(classes, 1, 0, 24) == classes & ~(0xFFFFFF << 24)
+
+    # links above N_LINKS are not stored and read zero
+    assert with_class_word(0, 0, 0xFFFFFF, 4) == 0xFFFF
+    assert class_word(0xFFFFFF, 0, 4) == 0xFFFF
+
+
+def test_class_word_injection_and_window_read():
+    protection = TableProtection(4)
+    assert protection.class_word_mapped(0)
+    assert not protection.class_word_mapped(1)
+    word = WordKey(SCHEDULE, 1, 6, CLASS)
+
+    # the word is 30 bits wide at every size, so bit 29 is its parity bit
+    protection.write_inject(inject_value(29, schedule=True))
+    protection.sched_write(6, CLASS)
+    assert protection.bad_words() == {word: "corrected"}
+    protection.write_inject(inject_value(30, schedule=True))
+    protection.sched_write(6, CLASS)
+    assert not protection.bad_words() and not protection.injection.armed
+
+    protection.write_inject(inject_value(3, 17, schedule=True))
+    protection.sched_write(6, CLASS)
+    assert protection.window_read_sched(6, CLASS)
+    assert not protection.window_read_sched(6, MASK)
+    assert protection.counters == {48: 1}
+    log = protection.log
+    assert (log & 1, log >> 1 & 1, log >> 2 & 1, log >> 3 & 3, log >> 5 & 1, log >> 6 & 3, log >> 8 & 0xFF,
+            log >> 16) == (1, 1, 1, 1, 0, FOUND_WINDOW, 6, 2)
+    assert protection.irq == 1 << 17
+
+
+def test_row_use_class_words():
+    protection = TableProtection(24)
+    keys = {f: WordKey(SCHEDULE, 0, 5, f) for f in row_fields(24)}
+
+    # a lone class word names itself
+    for group in range(4):
+        protection.flips = {keys[class_field(group)]: frozenset({group})}
+        protection.clear_log()
+        assert protection.row_use(5) == "corrected"
+        assert protection.log >> 16 == 2 + group and not protection.log >> 5 & 1
+    assert protection.counters == {45: 4}
+
+    # the first word of the reported kind
+    cases = [
+        ({class_field(1): {0}, class_field(3): {0, 1}}, "uncorrectable", 5),
+        ({MASK: {4}, class_field(0): {2, 9}}, "uncorrectable", 2),
+        ({PROTOCOL: {1}, class_field(0): {7}}, "corrected", 1),
+        ({class_field(2): {1, 2}, PROTOCOL: {0, 3}}, "uncorrectable", 1),
+        ({class_field(3): {1}, MASK: {0, 6}}, "uncorrectable", 0),
+    ]
+    for flips, status, word in cases:
+        protection.counters = {}
+        protection.flips = {keys[f]: frozenset(bits) for f, bits in flips.items()}
+        protection.clear_log()
+        assert protection.row_use(5) == status
+        assert protection.counters == {45 if status == "corrected" else 47: 1}
+        assert protection.log >> 16 == word, (flips, protection.log)
+        assert protection.log >> 5 & 1 == (word == PROTOCOL)
+
+
+def test_uncorrectable_class_word_in_use():
+    protection = TableProtection(24)
+    classes = (1 << 96) - 1
+    row = 0x1234 | 0b101 << 25
+    protection.flips = {WordKey(SCHEDULE, 0, 2, class_field(1)): frozenset({3, 4})}
+    assert protection.effective_row(0, 2, row) == row
+    assert protection.effective_classes(0, 2, classes) == classes & ~(0xFFFFFF << 24)
+    assert protection.effective_classes(1, 2, classes) == classes
+    assert protection.effective_classes(0, 3, classes) == classes
+
+    # a corrected class word is used as corrected
+    protection.flips = {WordKey(SCHEDULE, 0, 2, class_field(1)): frozenset({3})}
+    assert protection.effective_classes(0, 2, classes) == classes
+
+    # a bad mask closes the slot whatever the class words hold
+    protection.flips = {WordKey(SCHEDULE, 0, 2, MASK): frozenset({3, 4})}
+    assert protection.effective_row(0, 2, row) == 0
+    assert protection.effective_classes(0, 2, classes) == classes
+
+    # bits of links above N_LINKS never count
+    assert TableProtection(4).effective_classes(0, 0, classes) == 0xFFFF
+
+
+def test_scrub_class_words():
+    protection = TableProtection(4)
+    protection.write_inject(inject_value(11, schedule=True))
+    protection.sched_write(9, CLASS)
+    protection.write_inject(inject_value(0, 1, schedule=True))
+    protection.sched_write(10, CLASS)
+    protection.swap()
+    protection.write_inject(inject_value(28, schedule=True))
+    protection.sched_write(63, CLASS)
+    protection.scrub_pass()
+    assert protection.counters == {46: 1, 45: 1, 48: 1}
+    assert protection.bad_words() == {WordKey(SCHEDULE, 1, 10, CLASS): "uncorrectable"}
+    assert protection.log >> 6 & 3 == FOUND_SCRUB and protection.log >> 16 == CLASS
+    protection.counters = {}
+    protection.scrub_pass()
+    assert protection.counters == {48: 1}
+
+
+def test_slot_engine_class_rows():
+    cycles = 1024
+    engine = SlotEngine(SlotConfig(dts=cycles * 256, cts=2), master=True)
+    engine.write_row(0, 0b11)
+    engine.write_row(1, 0b01)
+    engine.write_classes(0, 0x21)
+    engine.write_classes(1, 0x40)
+    assert engine.classes_at(100) == 0
+    engine.request_swap(500)
+    engine.advance(3 * cycles)
+
+    # published three cycles after the internal epoch start that swaps
+    swap = 2 * cycles
+    assert engine.swaps == [swap]
+    assert engine.classes_at(swap + 2) == 0
+    assert engine.classes_at(swap + 3) == 0x21
+    assert engine.link_classes_at(swap + 3, 1) == 1 and engine.link_classes_at(swap + 3, 2) == 2
+    assert engine.classes_at(swap + cycles + 3) == 0x40
+    assert engine.link_classes_at(swap + cycles + 3, 2) == 4
+    assert engine.shadow_classes[:2] == [0, 0]
