@@ -1,9 +1,92 @@
 from cocotb.triggers import FallingEdge, RisingEdge
 
 from sywmodel import REGS
-from sywmodel.ecc import COUNTER_NAMES, IRQ_CORRECTED, IRQ_UNCORRECTABLE, MASK, PROTOCOL
+from sywmodel.ecc import (
+    CLASS,
+    COUNTER_NAMES,
+    IRQ_CORRECTED,
+    IRQ_UNCORRECTABLE,
+    MASK,
+    PROTOCOL,
+    class_groups,
+    class_word,
+    with_class_word,
+)
 
 ECC_IRQ = IRQ_CORRECTED | IRQ_UNCORRECTABLE
+ECC_LOG_BITS = 0x7FFFF
+
+
+# per-protocol guarding registers
+
+PORT_CTRL_PER_PROTOCOL = 1 << 4
+PORT_CTRL_LA_TWO = 1 << 5
+GMAP_VALID = 1 << 2
+GCNT_GUARD_CLASS = 49
+GCNT_GUARD_UNCLASSIFIED = 50
+
+
+def sched_class(row, group):
+    return 0x2400 + 0x10 * row + 4 * group
+
+
+def gmap(identifier):
+    return 0x3400 + 4 * identifier
+
+
+def pcnt_class(link):
+    return 0xC00 + 8 * (link - 1)
+
+
+def pcnt_unclassified(link):
+    return 0xC04 + 8 * (link - 1)
+
+
+def sched_address(row, which):
+    if which == MASK:
+        return REGS.SCHED_MASK(row)
+    if which == PROTOCOL:
+        return REGS.SCHED_PROTO(row)
+    return sched_class(row, which - CLASS)
+
+
+async def port_mode(tb, port, guard=False, fail_open=False, per_protocol=False, la_two=False,
+                    tc_rx=True, tc_tx=True):
+    value = (
+        guard * REGS.PORT_CTRL_GUARD_EN
+        | fail_open * REGS.PORT_CTRL_FAIL_OPEN
+        | tc_rx * REGS.PORT_CTRL_TC_RX_EN
+        | tc_tx * REGS.PORT_CTRL_TC_TX_EN
+        | per_protocol * PORT_CTRL_PER_PROTOCOL
+        | la_two * PORT_CTRL_LA_TWO
+    )
+    await tb.write(REGS.PORT_CTRL(port), value)
+    tb.tcode.rx_enable[port] = tc_rx
+    tb.tcode.tx_enable[port] = tc_tx
+
+
+async def set_guard_class(tb, identifier, klass, valid=True):
+    await tb.write(gmap(identifier), klass & 3 | valid * GMAP_VALID)
+
+
+async def class_counters(tb, links):
+    """Per-link CLASS and UNCLASSIFIED counters and the two global ones."""
+    values = {
+        "GUARD_CLASS": await tb.read(REGS.GCNT(GCNT_GUARD_CLASS)),
+        "GUARD_UNCLASSIFIED": await tb.read(REGS.GCNT(GCNT_GUARD_UNCLASSIFIED)),
+    }
+    for link in links:
+        values[("CLASS", link)] = await tb.read(pcnt_class(link))
+        values[("UNCLASSIFIED", link)] = await tb.read(pcnt_unclassified(link))
+    return values
+
+
+async def clear_class_counters(tb, links):
+    await tb.write(REGS.GCNT(GCNT_GUARD_CLASS), 0)
+    await tb.write(REGS.GCNT(GCNT_GUARD_UNCLASSIFIED), 0)
+    for link in links:
+        await tb.write(pcnt_class(link), 0)
+        await tb.write(pcnt_unclassified(link), 0)
 
 
 # raw bus access
@@ -57,7 +140,7 @@ async def counter_errors(tb, label):
 async def log_irq_errors(tb, label, irq_bits=ECC_IRQ):
     errors = []
     log = await tb.read(REGS.ECC_LOG)
-    if log & 0xFFFF != tb.protection.log:
+    if log & ECC_LOG_BITS != tb.protection.log:
         errors.append(f"{label}: ECC_LOG {log:#06x}, model {tb.protection.log:#06x}")
     irq = await tb.read(REGS.IRQ_STATUS)
     if irq & irq_bits != tb.protection.irq & irq_bits:
@@ -102,8 +185,7 @@ async def route_read_errors(tb, address, label):
 
 
 async def sched_read_errors(tb, banks, row, which, label):
-    address = REGS.SCHED_MASK(row) if which == MASK else REGS.SCHED_PROTO(row)
-    data, error, _ = await apb_access(tb, address)
+    data, error, _ = await apb_access(tb, sched_address(row, which))
     failed = tb.protection.window_read_sched(row, which)
     want = 0 if failed else banks.field(banks.shadow, row, which)
     if error != failed or data != want:
@@ -122,11 +204,13 @@ async def inject_errors(tb, label):
 # schedule banks
 
 class Banks:
-    """Row contents of both physical banks as the test wrote them."""
+    """Row contents of both physical banks as the test wrote them. Class
+    bits are kept per row with link l in bits 4l-1 to 4l-4."""
 
     def __init__(self, tb):
         self.tb = tb
         self.rows = {0: [(0, 0)] * 64, 1: [(0, 0)] * 64}
+        self.classes = {0: [0] * 64, 1: [0] * 64}
 
     @property
     def shadow(self):
@@ -137,6 +221,8 @@ class Banks:
         return self.tb.protection.active_bank
 
     def field(self, bank, row, which):
+        if which >= CLASS:
+            return class_word(self.classes[bank][row], which - CLASS, self.tb.n)
         return self.rows[bank][row][which]
 
     def value(self, bank, row):
@@ -146,16 +232,26 @@ class Banks:
     def effective(self, bank, row):
         return self.tb.protection.effective_row(bank, row, self.value(bank, row))
 
+    def effective_classes(self, bank, row):
+        return self.tb.protection.effective_classes(bank, row, self.classes[bank][row])
+
     async def write(self, row, which, value, inject=None):
         tb = self.tb
         if inject is not None:
             await tb.inject(inject)
-        address = REGS.SCHED_MASK(row) if which == MASK else REGS.SCHED_PROTO(row)
-        await tb.write(address, value)
-        fields = list(self.rows[self.shadow][row])
-        fields[which] = value
-        self.rows[self.shadow][row] = tuple(fields)
+        await tb.write(sched_address(row, which), value)
+        if which >= CLASS:
+            classes = self.classes[self.shadow][row]
+            self.classes[self.shadow][row] = with_class_word(classes, which - CLASS, value, tb.n)
+        else:
+            fields = list(self.rows[self.shadow][row])
+            fields[which] = value
+            self.rows[self.shadow][row] = tuple(fields)
         tb.protection.sched_write(row, which)
+
+    async def write_classes(self, row, classes):
+        for group in range(class_groups(self.tb.n)):
+            await self.write(row, CLASS + group, class_word(classes, group, self.tb.n))
 
     async def write_all(self, rows):
         for row, (allowed, protocol) in enumerate(rows):

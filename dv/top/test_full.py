@@ -31,3 +31,10 @@ def test_full_random_seed2():
 def test_full_random_scrub_seed3(monkeypatch):
     monkeypatch.setenv("SYW_FULL_SCRUB", "4")
     run_full(3)
+
+
+# six link ports in per-protocol mode, with random class masks in every row
+@pytest.mark.full_size
+def test_full_random_per_protocol_seed4(monkeypatch):
+    monkeypatch.setenv("SYW_FULL_PER_PROTOCOL", "6")
+    run_full(4)

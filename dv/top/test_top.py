@@ -139,3 +139,43 @@ def test_ecc_scrub_repair():
 
 def test_ecc_scrub_write_back_race():
     run_top("top_ecc", 4, testcase="test_scrub_write_back_race")
+
+
+# class mask words of the schedule
+def test_ecc_class_word_errors():
+    run_top("top_ecc", 4, testcase="test_class_word_errors")
+
+
+@pytest.mark.full_size
+def test_ecc_class_word_errors_full_size():
+    run_top("top_ecc", 24, testcase="test_class_word_errors")
+
+
+def test_ecc_class_word_window():
+    run_top("top_ecc", 4, testcase="test_class_word_window")
+
+
+def test_ecc_class_word_in_use():
+    run_top("top_ecc", 4, testcase="test_class_word_in_use")
+
+
+@pytest.mark.full_size
+def test_ecc_class_word_in_use_full_size():
+    run_top("top_ecc", 24, testcase="test_class_word_in_use")
+
+
+def test_ecc_scrub_class_words():
+    run_top("top_ecc", 4, testcase="test_scrub_class_words")
+
+
+def test_ecc_scrub_pass_length():
+    run_top("top_ecc", 4, testcase="test_scrub_pass_length")
+
+
+@pytest.mark.full_size
+def test_ecc_scrub_pass_length_full_size():
+    run_top("top_ecc", 24, testcase="test_scrub_pass_length")
+
+
+def test_ecc_scrub_class_word_race():
+    run_top("top_ecc", 4, testcase="test_scrub_class_word_race")

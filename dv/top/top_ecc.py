@@ -4,29 +4,41 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from common import finish, setup, spill_checks
 from ecc_common import (
     ECC_IRQ,
+    GCNT_GUARD_CLASS,
+    GCNT_GUARD_UNCLASSIFIED,
     Banks,
     apb_access,
+    class_counters,
     clear_all,
+    clear_class_counters,
     clear_ecc,
     clear_log_irq,
     counter_errors,
     inject_errors,
     log_irq_errors,
+    port_mode,
     route_read_errors,
+    sched_class,
     sched_read_errors,
     scrub_passes,
+    set_guard_class,
     status_bank_errors,
 )
 from sched_common import SlotWatch, configure_slots
 from sywmodel import REGS, DataRecord, Router, build_frame
 from sywmodel.ecc import (
+    CLASS,
+    CLASS_WORD_BITS,
     IRQ_SPILL,
+    LINKS_PER_GROUP,
     MASK,
     PROTOCOL,
     ROUTE_FIRST,
     SWEEP_CYCLES,
+    class_groups,
     code_width,
     inject_value,
+    link_classes,
     mask_data_bits,
     routing_copies,
     routing_data_bits,
@@ -900,4 +912,565 @@ async def test_window_read_errors(dut):
         errors.append(f"clean row 13: {data:#x} pslverr {int(error)}")
     errors += await counter_errors(tb, "window reads")
     errors += await log_irq_errors(tb, "window reads")
+    finish(tb, errors)
+
+
+# class mask words
+
+def class_plant_width(tb):
+    """Bits planted at random in a class mask word. At four links they stay
+    below 22, the width the word would have if only the class bits of
+    existing links were coded, so that only test_class_word_window depends
+    on the 30-bit width of the specification."""
+    return code_width(min(CLASS_WORD_BITS, 4 * tb.n))
+
+
+def plant(rng, width, double):
+    bit_a = rng.randrange(width)
+    bit_b = (bit_a + rng.randrange(1, width)) % width if double else None
+    return inject_value(bit_a, bit_b, schedule=True)
+
+
+def word_name(which):
+    return {MASK: "mask", PROTOCOL: "protocol field"}.get(which, f"class word {which - CLASS}")
+
+
+async def class_word_round(tb, banks, watch, rng, cases, label):
+    """Four rows written into the shadow bank with the errors of `cases`
+    ({row: {word: double}}) planted, every planted word read through the
+    window, then the bank swapped in and every row use over two epochs
+    checked against the model in the middle of the slot after it."""
+    errors = []
+    cts = 4
+    widths = {MASK: code_width(mask_data_bits(tb.n)), PROTOCOL: code_width(3)}
+    bank = banks.shadow
+    for row in range(cts):
+        await banks.write(row, MASK, mask(1, 2, tb.local_port))
+        await banks.write(row, PROTOCOL, 0b100 | row)
+        await banks.write_classes(row, rng.getrandbits(4 * tb.n))
+    for row, planted in cases.items():
+        for which, double in planted.items():
+            width = widths.get(which, class_plant_width(tb))
+            await banks.write(row, which, banks.field(bank, row, which), plant(rng, width, double))
+
+    # window reads, each logged on its own
+    for row, planted in cases.items():
+        for which in planted:
+            name = f"{label}: window read of row {row} {word_name(which)}"
+            await clear_log_irq(tb)
+            errors += await sched_read_errors(tb, banks, row, which, name)
+            errors += await log_irq_errors(tb, name)
+    errors += await counter_errors(tb, f"{label}: window reads")
+
+    # row uses
+    if not await banks.swap():
+        return errors + [f"{label}: SWAP_PENDING did not fall"]
+    if banks.active != bank:
+        errors.append(f"{label}: model bank {banks.active} active, planted in {bank}")
+    await mid_slot(tb, watch)
+    await clear_ecc(tb)
+    begin = tb.cycle
+    used = {}
+    for _ in range(2 * cts + 1):
+        await mid_slot(tb, watch)
+        end = tb.cycle
+        for cycle, slot, _ in watch.slot_starts:
+            if begin <= cycle < end:
+                status = tb.protection.row_use(slot, bank)
+                used[(slot, status)] = used.get((slot, status), 0) + 1
+        errors += await counter_errors(tb, f"{label}: row uses to {end}")
+        errors += await log_irq_errors(tb, f"{label}: row uses to {end}")
+        await clear_log_irq(tb)
+        begin = end
+    tb.log.info(f"{label}: row uses {used}, counters {tb.protection.counter_values()}")
+    for row, planted in cases.items():
+        if not any(r == row and status != "ok" for r, status in used):
+            errors.append(f"{label}: row {row} with {planted} never taken into use")
+    return errors
+
+
+@cocotb.test()
+async def test_class_word_errors(dut):
+    """Single and double errors planted in class mask words of the shadow
+    bank, alone and beside errors in the allowed mask or the protocol field,
+    read through the window and then swapped in: each row use counts one
+    event on its bank and logs the first word of the reported kind, once in
+    each bank."""
+    tb, sb, rng = await setup(dut, seed=215)
+    watch = SlotWatch(dut)
+    banks = Banks(tb)
+    errors = []
+    await clear_all(tb)
+    await configure_slots(tb, DTS, 4)
+    await tb.set_ctrl(master=True)
+    last = CLASS + class_groups(tb.n) - 1
+    rounds = [
+        {1: {CLASS: False}, 2: {last: True}, 3: {MASK: False, last: True}},
+        {0: {last: False}, 1: {PROTOCOL: False, CLASS: False}, 2: {last: True, PROTOCOL: True},
+         3: {CLASS: False, MASK: True}},
+    ]
+    if class_groups(tb.n) > 2:
+        rounds.append({0: {CLASS + 1: False, CLASS + 3: True}, 1: {CLASS + 2: False},
+                       2: {CLASS + 2: True, CLASS + 1: True}, 3: {CLASS + 3: False, PROTOCOL: False}})
+    for index, cases in enumerate(rounds):
+        errors += await class_word_round(tb, banks, watch, rng, cases, f"round {index}, bank {banks.shadow}")
+    errors += await status_bank_errors(tb, "end")
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def test_class_word_window(dut):
+    """Class mask word window: links above N_LINKS read zero, an injected
+    error in the top bit of the 30-bit word, an uncorrectable word read with
+    pslverr and zero, and the words of groups that do not exist unmapped,
+    taking no injection and writing nothing."""
+    tb, sb, rng = await setup(dut, seed=216)
+    banks = Banks(tb)
+    errors = []
+    await clear_all(tb)
+    groups = class_groups(tb.n)
+    width = code_width(CLASS_WORD_BITS)
+    row = 17
+
+    # every bit written, only the links that exist stored
+    await banks.write(row, MASK, mask(*range(1, tb.local_port + 1)))
+    await banks.write(row, PROTOCOL, 0b111)
+    for group in range(groups):
+        await banks.write(row, CLASS + group, 0xFFFFFF)
+        errors += await sched_read_errors(tb, banks, row, CLASS + group, f"word {group} all ones")
+    for which in (MASK, PROTOCOL):
+        errors += await sched_read_errors(tb, banks, row, which, f"{word_name(which)} beside the class words")
+
+    # top bit of the code word, then one past it
+    for bit, label in ((width - 1, "parity bit of the class word"), (width, "bit past the class word")):
+        await clear_log_irq(tb)
+        value = rng.getrandbits(4 * min(tb.n, LINKS_PER_GROUP))
+        await banks.write(row, CLASS, value, inject_value(bit, schedule=True))
+        errors += await inject_errors(tb, label)
+        errors += await sched_read_errors(tb, banks, row, CLASS, label)
+        errors += await counter_errors(tb, label)
+        errors += await log_irq_errors(tb, label)
+
+    # uncorrectable: pslverr and zero at every read, repaired by a write
+    await clear_log_irq(tb)
+    await banks.write(row, CLASS, 0x5A5A & (1 << 4 * min(tb.n, 6)) - 1, plant(rng, class_plant_width(tb), True))
+    for _ in range(2):
+        errors += await sched_read_errors(tb, banks, row, CLASS, "uncorrectable class word")
+    errors += await sched_read_errors(tb, banks, row, MASK, "mask beside an uncorrectable class word")
+    errors += await counter_errors(tb, "uncorrectable class word")
+    errors += await log_irq_errors(tb, "uncorrectable class word")
+    await banks.write(row, CLASS, 0x1234 & (1 << 4 * min(tb.n, 6)) - 1)
+    errors += await sched_read_errors(tb, banks, row, CLASS, "class word written again")
+    errors += await counter_errors(tb, "class word written again")
+
+    # groups that do not exist, with a schedule error armed
+    arm = inject_value(1, 2, schedule=True)
+    await tb.inject(arm)
+    for group in range(groups, 4):
+        for target in (0, row, 63):
+            data, error, _ = await apb_access(tb, sched_class(target, group))
+            if not error or data:
+                errors.append(f"read of class word {group} of row {target}: {data:#x} pslverr {int(error)},"
+                              " expected pslverr and zero")
+            _, error, _ = await apb_access(tb, sched_class(target, group), 0xFFFFFF)
+            if not error:
+                errors.append(f"write of class word {group} of row {target} completed without pslverr")
+    errors += await inject_errors(tb, "after writes to unmapped class words")
+    errors += await sched_read_errors(tb, banks, row, CLASS, "class word 0 after writes to unmapped words")
+    for target in (0, 63):
+        for which in (MASK, PROTOCOL, CLASS):
+            errors += await sched_read_errors(tb, banks, target, which, f"row {target} after unmapped writes")
+    errors += await counter_errors(tb, "unmapped class words")
+    await banks.write(5, CLASS, 0)
+    errors += await inject_errors(tb, "arm taken by the next class word write")
+    errors += await sched_read_errors(tb, banks, 5, CLASS, "class word written with the arm")
+    errors += await counter_errors(tb, "end")
+    errors += await log_irq_errors(tb, "end")
+    finish(tb, errors)
+
+
+# class mask words at a row use, per-protocol traffic
+
+async def link_sender(tb, sb, rng, link, address, until, sent):
+    while tb.cycle < until:
+        entry = sb.send_link(link, address, rng.randint(3, 24), rng)
+        sent.append(entry)
+        for _ in range(2000):
+            if entry.link_packet.lead_cycle is not None or entry.link_packet.cut is not None:
+                break
+            await tb.clocks(4)
+        await tb.clocks(rng.choice([1, 20, 90, 300]))
+
+
+async def class_word_guard_run(tb, sb, rng, banks, watch, layout, bad_row, label):
+    """Per-protocol links, a guarded and a free link in the released mode
+    and the local node send in every slot of an epoch of four. Row 3 lacks
+    the class of one per-protocol link, and `bad_row` of the active bank
+    holds a double error in the class mask word of `layout['bad_group']`.
+    In a use of that row the per-protocol packets of that word's links are
+    discarded for their class, and nothing else changes."""
+    errors = []
+    cts = 4
+    local = tb.local_port
+    per_protocol = layout["per_protocol"]
+    guarded = layout["guarded"]
+    free = layout["free"]
+    routes = layout["routes"]
+    links = sorted(routes)
+    bad_group = layout["bad_group"]
+    lacking = layout["lacking"]
+
+    for link in links:
+        await port_mode(tb, link, guard=link in per_protocol or link in guarded,
+                        per_protocol=link in per_protocol)
+        await tb.set_route(40 + link, [routes[link]])
+    await tb.set_route(40 + local, [layout["local_dest"]])
+    # the identifier of a packet with one logical address is its source byte
+    for link, klass in per_protocol.items():
+        await set_guard_class(tb, link, klass)
+
+    rows = [(mask(*links, local), 0b100)] * cts
+    classes = []
+    for row in range(cts):
+        value = 0
+        for link, klass in per_protocol.items():
+            bits = rng.getrandbits(4) | 1 << klass
+            if row == 3 and link == lacking:
+                bits &= ~(1 << klass)
+            value |= bits << 4 * (link - 1)
+        classes.append(value)
+    await configure_slots(tb, DTS, cts)
+    await tb.set_ctrl(master=True)
+    await banks.write_all(rows)
+    for row in range(cts):
+        await banks.write_classes(row, classes[row])
+    word = CLASS + bad_group
+    await banks.write(bad_row, word, banks.field(banks.shadow, bad_row, word),
+                      plant(rng, class_plant_width(tb), True))
+    if not await banks.swap():
+        return [f"{label}: SWAP_PENDING did not fall"]
+    bank = banks.active
+    await tb.set_ctrl(sched=True)
+
+    def opens(link, slot):
+        bits = link_classes(banks.effective_classes(bank, slot), link)
+        return bool(banks.effective(bank, slot) >> (link - 1) & 1 and bits >> per_protocol[link] & 1)
+
+    affected = [link for link in per_protocol if not opens(link, bad_row)]
+    expected_affected = [link for link in per_protocol if (link - 1) // LINKS_PER_GROUP == bad_group]
+    if sorted(affected) != sorted(expected_affected):
+        errors.append(f"{label}: model closes slot {bad_row} to {affected}, expected {expected_affected}")
+
+    await mid_slot(tb, watch)
+    begin = tb.cycle
+    await clear_for_slots(tb, ["GUARD_SLOT", "SPILL_WINDOW"])
+    await clear_class_counters(tb, per_protocol)
+    for link in links:
+        await tb.write(REGS.PCNT_GUARD(link), 0)
+    await tb.write(REGS.IRQ_STATUS, REGS.IRQ_GUARD_DROP)
+    until = begin + 3 * cts * DTS
+    sent = []
+    tasks = [cocotb.start_soon(link_sender(tb, sb, rng, link, 40 + link, until, sent)) for link in links]
+    running = [True]
+
+    async def feed():
+        source = tb.ln_tx[0]
+        while running[0]:
+            while source.queue_occupancy_frames < 2:
+                seq, chars = sb.payload(local, 40 + local, rng.randint(4, 12), rng)
+                sb.add(local, seq, chars)
+                await tb.ln_send(0, chars)
+            await tb.clocks(8)
+
+    feeder = cocotb.start_soon(feed())
+    for task in tasks:
+        await task
+    running[0] = False
+    await feeder
+    await mid_slot(tb, watch)
+    end = tb.cycle
+    uses, use_errors = await row_use_errors(tb, watch, bad_row, bank, begin, label)
+    errors += use_errors
+    await tb.idle(timeout=50000)
+    use = RowUse(watch)
+    summary = sb.check()
+    errors += [f"{label}: {e}" for e in sb.errors]
+
+    discards = {}
+    window = 0
+    released_in_bad = 0
+    pp_in_bad = {}
+    for entry in sb.expected.values():
+        packet = entry.link_packet
+        if packet is None or packet.lead_cycle is None or packet.lead_cycle < begin:
+            continue
+        lead = packet.lead_cycle
+        slot = use.slot_at(lead)
+        link = entry.source
+        delivered = bool(entry.deliveries)
+        if link not in per_protocol:
+            released_in_bad += slot == bad_row
+            if not delivered:
+                errors.append(f"{label}: released-mode packet {entry.key} accepted in {lead}, slot {slot},"
+                              " never left")
+            continue
+        if slot == bad_row:
+            pp_in_bad[link] = pp_in_bad.get(link, 0) + 1
+        if not opens(link, slot):
+            discards[link] = discards.get(link, 0) + 1
+            if delivered:
+                errors.append(f"{label}: packet {entry.key} of class {per_protocol[link]} accepted in {lead},"
+                              f" slot {slot} without its class, left at {list(entry.deliveries)}")
+        elif not delivered:
+            closing = [c for c, k, _ in watch.slot_starts if not opens(link, k) and 0 < c - lead <= WINDOW_REACH]
+            if closing:
+                window += 1
+            else:
+                errors.append(f"{label}: packet {entry.key} accepted in {lead} in slot {slot}, never left")
+    for link in expected_affected:
+        if not pp_in_bad.get(link):
+            errors.append(f"{label}: no leading character of link {link} fell into slot {bad_row}")
+    if not released_in_bad:
+        errors.append(f"{label}: no released-mode leading character fell into slot {bad_row}")
+
+    # the local node keeps sending in the slot
+    local_firsts = sorted(seen.cycle for e in sb.expected.values() if e.source == local
+                          for seen in e.deliveries.values() if seen.cycle is not None)
+    for start in use.starts(bad_row, begin, end):
+        following = [c for c, _, _ in watch.slot_starts if c > start]
+        stop = following[0] if following else start + DTS
+        if not any(start + LEAVE_SLACK <= c < stop for c in local_firsts):
+            errors.append(f"{label}: no local packet left in slot {bad_row} from {start}")
+    if summary["whole_missing"].get(local):
+        errors.append(f"{label}: {summary['whole_missing'][local]} local packets never left")
+
+    counters = await tb.global_counters()
+    found = await class_counters(tb, per_protocol)
+    total = sum(discards.values())
+    tb.log.info(f"{label}: {len(sent)} link packets, class discards {discards}, {window} missed the window,"
+                f" {uses} uses of row {bad_row}, counters {found}")
+    if counters["GUARD_SLOT"]:
+        errors.append(f"{label}: GUARD_SLOT {counters['GUARD_SLOT']}, no allowed bit is clear")
+    if counters["SPILL_WINDOW"] != window:
+        errors.append(f"{label}: SPILL_WINDOW {counters['SPILL_WINDOW']}, model {window}")
+    if found["GUARD_CLASS"] != total or found["GUARD_UNCLASSIFIED"]:
+        errors.append(f"{label}: counters {GCNT_GUARD_CLASS} and {GCNT_GUARD_UNCLASSIFIED} read"
+                      f" {found['GUARD_CLASS']} and {found['GUARD_UNCLASSIFIED']}, model {total} and 0")
+    for link in links:
+        want = discards.get(link, 0)
+        guard = await tb.read(REGS.PCNT_GUARD(link))
+        if guard != want:
+            errors.append(f"{label}: port {link} GUARD {guard}, model {want}")
+        if link in per_protocol and (found[("CLASS", link)] != want or found[("UNCLASSIFIED", link)]):
+            errors.append(f"{label}: link {link} CLASS {found[('CLASS', link)]} UNCLASSIFIED"
+                          f" {found[('UNCLASSIFIED', link)]}, model {want} and 0")
+    if total and not await tb.read(REGS.IRQ_STATUS) & REGS.IRQ_GUARD_DROP:
+        errors.append(f"{label}: guard discard interrupt not set")
+    if not discards.get(lacking):
+        errors.append(f"{label}: link {lacking} had no packet in row 3, which lacks its class")
+    await tb.set_ctrl(sched=False, master=False)
+    await tb.idle(timeout=50000)
+    return errors
+
+
+def class_word_layout(tb):
+    if tb.n < 2 * LINKS_PER_GROUP:
+        return {"per_protocol": {1: 0, 2: 2}, "guarded": [3], "free": [4],
+                "routes": {1: 2, 2: 1, 3: 4, 4: 3}, "local_dest": 3, "bad_group": 0, "lacking": 2}
+    return {"per_protocol": {1: 0, 2: 2, 7: 1, 8: 3}, "guarded": [3], "free": [4],
+            "routes": {1: 2, 2: 1, 3: 4, 4: 3, 7: 8, 8: 7}, "local_dest": 3, "bad_group": 0, "lacking": 8}
+
+
+@cocotb.test()
+async def test_class_word_in_use(dut):
+    """A double error in a class mask word of the active bank while
+    per-protocol links, released-mode links and the local node send: row 2
+    of one bank, then row 0 of the other."""
+    tb, sb, rng = await setup(dut, seed=217)
+    watch = SlotWatch(dut)
+    banks = Banks(tb)
+    errors = []
+    layout = class_word_layout(tb)
+    for bad_row in (2, 0):
+        errors += await class_word_guard_run(tb, sb, rng, banks, watch, layout, bad_row,
+                                             f"row {bad_row} of bank {banks.shadow}")
+        sb = type(sb)(tb)
+    finish(tb, errors)
+
+
+# class mask words under the scrubber
+
+async def pass_marks(tb, count, interval, poll_from=64):
+    """Cycles at which SCRUB_PASS was seen to advance, `count` times. Each
+    pass is awaited mostly asleep, and polled back to back from `poll_from`
+    cycles before its expected end, so each mark is late by at most one
+    register read."""
+    steps = tb.protection.pass_steps
+    last, _, _ = await apb_access(tb, REGS.SCRUB_PASS)
+    marks = []
+    expected = None
+    limit = tb.cycle + (count + 2) * steps * interval * 2
+    while len(marks) < count and tb.cycle < limit:
+        if expected is not None and expected - poll_from > tb.cycle:
+            await tb.clocks(expected - poll_from - tb.cycle)
+        value, _, done = await apb_access(tb, REGS.SCRUB_PASS)
+        if value != last:
+            marks += [done] * ((value - last) & 0xFFFFFFFF)
+            last = value
+            expected = done + steps * interval
+    return marks
+
+
+def pass_length_errors(tb, marks, interval, label):
+    """Every whole pass against the model's steps at a step every INTERVAL
+    cycles. A step that is not held up starts exactly INTERVAL cycles after
+    the previous one, so the slack covers the read that saw each end and a
+    cycle or two at each change of unit."""
+    steps = tb.protection.pass_steps
+    lengths = [b - a for a, b in zip(marks, marks[1:])]
+    tb.log.info(f"{label}: passes of {lengths} cycles, model {steps} steps of {interval}")
+    if not lengths:
+        return [f"{label}: SCRUB_PASS advanced {len(marks)} times"]
+    return [f"{label}: a pass took {length} cycles, model {steps} steps of {interval} cycles"
+            for length in lengths if abs(length - steps * interval) > 12]
+
+
+@cocotb.test()
+async def test_scrub_class_words(dut):
+    """Single errors in class mask words of both banks are found once and
+    repaired within a pass, a double error is counted once a pass and left,
+    and a pass takes 128 (2 + G) schedule steps beside the routing steps."""
+    tb, sb, rng = await setup(dut, seed=218)
+    banks = Banks(tb)
+    errors = []
+    await clear_all(tb)
+    interval = 8
+    width = class_plant_width(tb)
+    last = CLASS + class_groups(tb.n) - 1
+    await banks.write(5, CLASS, 0x321, plant(rng, width, False))
+    await banks.write(40, last, 0x7, plant(rng, width, False))
+    await banks.write(41, CLASS, 0xC, plant(rng, width, True))
+    await configure_slots(tb, DTS, 4)
+    await tb.set_ctrl(master=True)
+    if not await banks.swap():
+        errors.append("SWAP_PENDING did not fall")
+    await tb.set_ctrl(master=False)
+    await banks.write(63, last, 0x9, plant(rng, width, False))
+    tb.log.info(f"planted {tb.protection.bad_words()}")
+
+    # the scrubber has not run since reset, so it starts at the first word
+    await clear_all(tb)
+    await tb.write(REGS.SCRUB, interval)
+    marks = await pass_marks(tb, 2, interval)
+    await tb.write(REGS.SCRUB, 0)
+    for _ in marks:
+        tb.protection.scrub_pass()
+    errors += pass_length_errors(tb, marks, interval, "two passes")
+    errors += await counter_errors(tb, "two passes")
+    errors += await log_irq_errors(tb, "two passes")
+
+    # the rest of the third pass, then one exact pass
+    await tb.write(REGS.SCRUB, interval)
+    await pass_marks(tb, 1, interval)
+    await clear_ecc(tb)
+    marks = await pass_marks(tb, 1, interval)
+    await tb.write(REGS.SCRUB, 0)
+    tb.protection.scrub_pass()
+    errors += await counter_errors(tb, "one pass after the repair")
+    errors += await log_irq_errors(tb, "one pass after the repair")
+    errors += await sched_read_errors(tb, banks, 63, last, "repaired word of the shadow bank")
+    errors += await counter_errors(tb, "end")
+    finish(tb, errors)
+
+
+@cocotb.test()
+async def test_scrub_pass_length(dut):
+    """Pass length with the scrubber alone: 224 steps per routing copy and
+    128 (2 + G) for the schedule, at a step every INTERVAL cycles."""
+    tb, sb, rng = await setup(dut, seed=219)
+    interval = 8
+    await tb.write(REGS.SCRUB, interval)
+    marks = await pass_marks(tb, 3, interval)
+    await tb.write(REGS.SCRUB, 0)
+    errors = pass_length_errors(tb, marks, interval, f"{tb.n} links")
+    finish(tb, errors)
+
+
+async def class_race_trial(tb, row, interval, value, offset=None):
+    """Reset, a single error planted in class mask word 0 of `row` of the
+    shadow bank (bank 1), the scrubber started. With `offset`, the window
+    writes `value` into the word that many cycles after the SCRUB write
+    completed. Without it, the bank's corrected counter is polled until the
+    scrub read has found the error. Returns the offset of the write, or the
+    bounds of the read."""
+    dut = tb.dut
+    await tb.reset()
+    await tb.flush_links()
+    banks = Banks(tb)
+    await banks.write(row, CLASS, 0x5, inject_value(4, schedule=True))
+    _, _, started = await apb_access(tb, REGS.SCRUB, interval)
+    if offset is None:
+        before = started
+        for _ in range(2 * tb.protection.pass_steps * interval // 4):
+            count, _, done = await apb_access(tb, REGS.GCNT(46))
+            if count:
+                return before - started, done - started
+            before = done
+        return None
+    target = started + offset
+    while tb.cycle < target - 3:
+        await RisingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    _, _, written = await apb_access(tb, sched_class(row, 0), value)
+    banks.classes[banks.shadow][row] = value
+    tb.protection.sched_write(row, CLASS)
+    return written - started, banks
+
+
+@cocotb.test()
+async def test_scrub_class_word_race(dut):
+    """A window write to a class mask word that holds a single error, at
+    every cycle offset around the scrub step that reads it, as in
+    test_scrub_write_back_race. Writes before the read leave nothing to
+    count, writes after it count one corrected error, and the word always
+    ends as the window wrote it, which a window read shows without an
+    error."""
+    tb, sb, rng = await setup(dut, seed=220)
+    errors = []
+    interval = 8
+    row = 0
+    value = 0xA6 & (1 << 4 * min(tb.n, 6)) - 1
+    bounds = await class_race_trial(tb, row, interval, value)
+    if bounds is None:
+        finish(tb, [f"no scrub read of row {row} class word 0 in two passes"])
+        return
+    low, high = bounds
+    tb.log.info(f"scrub read of row {row} class word 0 between {low} and {high} cycles after the SCRUB write")
+    results = []
+    for offset in range(low - 6, high + 3 * interval):
+        written, banks = await class_race_trial(tb, row, interval, value, offset)
+        await tb.clocks(4 * interval)
+        await apb_access(tb, REGS.SCRUB, 0)
+        corrected = await tb.read(REGS.GCNT(46))
+        data, error, _ = await apb_access(tb, sched_class(row, 0))
+        after = await tb.read(REGS.GCNT(46))
+        results.append((written, corrected, data, after - corrected))
+        if error or data != value:
+            errors.append(f"write {written} cycles after the SCRUB write: the word reads {data:#x}"
+                          f" pslverr {int(error)}, the window wrote {value:#x}")
+        if after != corrected:
+            errors.append(f"write {written} cycles after the SCRUB write: the window read found an error")
+    tb.log.info(f"(write offset, corrected count, word, read count) {results}")
+
+    counts = [c for _, c, _, _ in sorted(results)]
+    first = counts.index(1) if 1 in counts else None
+    if first is None or first == 0 or any(c != 0 for c in counts[:first]) or any(c != 1 for c in counts[first:]):
+        errors.append(f"corrected counts by write offset {counts}, expected 0 before one offset and 1 from it")
+    else:
+        read_cycle = sorted(results)[first][0]
+        for offset, count, _, _ in results:
+            if scrub_race(offset, read_cycle)[0] != count:
+                errors.append(f"offset {offset}: count {count}, model {scrub_race(offset, read_cycle)[0]}")
+    if len({w for w, _, _, _ in results}) != len(results):
+        errors.append("two trials completed their window write at the same offset")
     finish(tb, errors)

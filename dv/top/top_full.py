@@ -1,4 +1,5 @@
 import os
+import random
 import time
 
 import cocotb
@@ -6,7 +7,15 @@ from cocotb.triggers import Timer
 from cocotbext.axi import AxiStreamFrame
 
 from common import finish, setup
-from ecc_common import clear_ecc, scrub_passes
+from ecc_common import (
+    class_counters,
+    clear_class_counters,
+    clear_ecc,
+    port_mode,
+    sched_class,
+    scrub_passes,
+    set_guard_class,
+)
 from sched_common import ApbWatch, configure_slots, swap_tables, write_rows
 from sched_guard import wait_accepted
 from sched_timing import send_code
@@ -17,6 +26,8 @@ from sywmodel.ecc import (
     MASK,
     ROUTING,
     SCHEDULE,
+    class_groups,
+    class_word,
     code_width,
     inject_value,
     mask_data_bits,
@@ -50,6 +61,13 @@ CYCLES = int(os.environ.get("SYW_FULL_CYCLES", "30000"))
 # scrub INTERVAL for a run with the scrubber on and single errors planted
 # in the tables during the traffic (0: neither)
 SCRUB_INTERVAL = int(os.environ.get("SYW_FULL_SCRUB", "0"))
+
+# number of link ports in per-protocol mode, with random class masks in
+# every row (0: none, every port in the released mode)
+PER_PROTOCOL = int(os.environ.get("SYW_FULL_PER_PROTOCOL", "0"))
+# identifiers the traffic can carry: a source port or a sequence number's
+# high byte (below 27) and a looped packet's routing address (41 to 66)
+IDENTIFIERS = 71
 
 
 def mask(ports):
@@ -122,11 +140,13 @@ class MacLoop:
 class Modes:
     """Scheduling, guard and fail-open bits by cycle. A bit reaches the guards
     GUARD_DELAY cycles after its write completes, and is in force for a grant
-    from the cycle after the write."""
+    from the cycle after the write. The per-protocol and LA_TWO bits of a
+    port are written with its other bits and never change."""
 
-    def __init__(self, tb, apb):
+    def __init__(self, tb, apb, per_protocol=None):
         self.tb = tb
         self.apb = apb
+        self.per_protocol = per_protocol or PerProtocol()
         self.history = [(-1, {"sched": False, "guard": {}, "open": {}})]
 
     def _record(self, address, change):
@@ -147,13 +167,39 @@ class Modes:
         self._record(REGS.CTRL, lambda s: s.update(sched=on))
 
     async def guard(self, port, on, fail_open):
-        await self.tb.port_ctrl(port, guard=on, fail_open=fail_open)
+        await port_mode(self.tb, port, guard=on, fail_open=fail_open,
+                        per_protocol=port in self.per_protocol.ports, la_two=port in self.per_protocol.la_two)
 
         def change(state):
             state["guard"][port] = on
             state["open"][port] = fail_open
 
         self._record(REGS.PORT_CTRL(port), change)
+
+
+class PerProtocol:
+    """Per-protocol ports, their LA_TWO bits and the guard protocol map as
+    {identifier: class}, an identifier that is missing being not valid.
+
+    Every packet of these ports starts with a logical address, so its
+    identifier is data character 1, or 2 with LA_TWO. A packet cut by a link
+    error or stop before its identifier was accepted is unclassified."""
+
+    def __init__(self, ports=(), la_two=(), classes=None):
+        self.ports = set(ports)
+        self.la_two = set(la_two)
+        self.classes = dict(classes or {})
+
+    def identifier(self, entry):
+        position = 2 if entry.source in self.la_two else 1
+        packet = entry.link_packet
+        data = entry.chars
+        if packet is not None and packet.cut is not None:
+            data = [c for _, c in packet.accepted if c < 0x100]
+        return data[position] if len(data) > position else None
+
+    def packet_class(self, entry):
+        return self.classes.get(self.identifier(entry))
 
 
 class Judge:
@@ -207,6 +253,54 @@ class Judge:
                 return True
         return False
 
+    def class_allowed(self, port, klass, cycle):
+        row = self.engine.row_at(cycle)
+        classes = self.engine.link_classes_at(cycle, port)
+        return bool(row >> (port - 1) & 1 and classes >> klass & 1)
+
+    def lead_per_protocol(self, port, klass, cycle):
+        """Possible results of a per-protocol packet whose leading character
+        was accepted in `cycle`, with no token rule: pass, unsync,
+        unclassified or class."""
+        mode = self.modes.at(cycle, GUARD_DELAY)
+        if not mode["sched"] or not mode["guard"].get(port):
+            return {"pass"}
+        verdicts = set()
+        for synced in self.states(cycle):
+            if not synced:
+                verdicts.add("pass" if mode["open"].get(port) else "unsync")
+            elif klass is None:
+                verdicts.add("unclassified")
+            else:
+                verdicts.add("pass" if self.class_allowed(port, klass, cycle) else "class")
+        return verdicts
+
+    def window_per_protocol(self, port, klass, cycle):
+        mode = self.modes.at(cycle, 1)
+        if not mode["sched"] or not mode["guard"].get(port):
+            return True
+        if klass is None:
+            return False
+        for synced in self.states(cycle):
+            if not synced and mode["open"].get(port):
+                return True
+            if synced and self.class_allowed(port, klass, cycle):
+                return True
+        return False
+
+    def verdicts(self, entry):
+        per_protocol = self.modes.per_protocol
+        lead = entry.link_packet.lead_cycle
+        if entry.source in per_protocol.ports:
+            return self.lead_per_protocol(entry.source, per_protocol.packet_class(entry), lead)
+        return self.lead(entry.source, lead)
+
+    def window_of(self, entry, cycle):
+        per_protocol = self.modes.per_protocol
+        if entry.source in per_protocol.ports:
+            return self.window_per_protocol(entry.source, per_protocol.packet_class(entry), cycle)
+        return self.window(entry.source, cycle)
+
 
 def stimulus_row(engine, cycle):
     """Row that a well-behaved node assumes, from the epochs known so far.
@@ -237,7 +331,7 @@ async def master_codes(tb, engine, rng, state):
         await send_code(tb, MASTER_LINK, nominal + rng.randint(-JITTER, JITTER), engine)
 
 
-async def node(tb, sb, engine, rng, link, until, babbler=False):
+async def node(tb, sb, engine, rng, link, until, babbler=False, per_protocol=False):
     while tb.cycle < until:
         if not babbler:
             for _ in range(200):
@@ -257,7 +351,7 @@ async def node(tb, sb, engine, rng, link, until, babbler=False):
             sb.looped.add(entry.key)
         elif draw < 0.35:
             entry = sb.send_link(link, GROUP_ADDRESS, length, rng, end=end)
-        elif draw < 0.5 and dest <= tb.n:
+        elif draw < 0.5 and dest <= tb.n and not per_protocol:
             entry = sb.send_link(link, dest, length, rng, end=end)
         else:
             entry = sb.send_link(link, ROUTE_BASE + dest, length, rng, end=end)
@@ -413,6 +507,30 @@ def schedule_rows(tb, rng):
     return rows, protocols
 
 
+def per_protocol_setup(tb, seed):
+    """Per-protocol ports, one of them with LA_TWO, random class masks for
+    every link in every row and a guard protocol map with about one
+    identifier in five not valid. The draws come from a generator of their
+    own, so that the rest of the stimulus follows the seed as without them."""
+    rng = random.Random(seed * 7919 + 5)
+    candidates = [p for p in range(1, tb.n + 1) if p not in (BABBLER, MASTER_LINK)]
+    ports = sorted(rng.sample(candidates, PER_PROTOCOL))
+    la_two = ports[:1]
+    classes = {i: rng.randrange(4) for i in range(IDENTIFIERS) if rng.random() < 0.8}
+    rows = [rng.getrandbits(4 * tb.n) for _ in range(CTS)]
+    return PerProtocol(ports, la_two, classes), rows
+
+
+async def write_per_protocol(tb, per_protocol, class_rows, engine):
+    for row, classes in enumerate(class_rows):
+        for group in range(class_groups(tb.n)):
+            await tb.write(sched_class(row, group), class_word(classes, group, tb.n))
+        engine.write_classes(row, classes)
+    for identifier in range(IDENTIFIERS):
+        klass = per_protocol.classes.get(identifier)
+        await set_guard_class(tb, identifier, klass or 0, valid=klass is not None)
+
+
 def returned_check(tb, sb, loop):
     """Second deliveries of looped packets against the receiver model, which
     was given every frame that reached the receiver, in order."""
@@ -473,7 +591,8 @@ async def test_full_random(dut):
     sb.collect()
     sb.reset_eeps.clear()
     apb = ApbWatch(dut)
-    modes = Modes(tb, apb)
+    per_protocol, class_rows = per_protocol_setup(tb, seed) if PER_PROTOCOL else (PerProtocol(), [])
+    modes = Modes(tb, apb, per_protocol)
     errors = []
 
     # routes and tunnel loop
@@ -503,6 +622,8 @@ async def test_full_random(dut):
     await write_rows(tb, rows, protocols)
     for row, value in enumerate(rows):
         engine.write_row(row, value)
+    if PER_PROTOCOL:
+        await write_per_protocol(tb, per_protocol, class_rows, engine)
     await swap_tables(tb)
     engine.request_swap(apb.last_write(REGS.SWAP) + 1)
     tb.protection.swap()
@@ -514,6 +635,10 @@ async def test_full_random(dut):
     await tb.write(REGS.PORT_BUCKET(BABBLER), 2 | 1500 << 16)
     await modes.sched(True)
     await tb.clear_counters()
+    if PER_PROTOCOL:
+        await clear_class_counters(tb, range(1, tb.n + 1))
+        tb.log.info(f"per-protocol ports {sorted(per_protocol.ports)}, LA_TWO {per_protocol.la_two},"
+                    f" identifiers not valid {sorted(set(range(IDENTIFIERS)) - set(per_protocol.classes))}")
     frames_before = loop.count
     tb.log.info(f"fail-open ports {sorted(p for p, v in fail_open.items() if v)}, babbler {BABBLER}")
 
@@ -529,7 +654,8 @@ async def test_full_random(dut):
     until = start + CYCLES
     state = {"stop": False, "lost": False, "lose_at": start + CYCLES * 45 // 100}
     coder = cocotb.start_soon(master_codes(tb, engine, rng, state))
-    tasks = [cocotb.start_soon(node(tb, sb, engine, rng, link, until, babbler=link == BABBLER))
+    tasks = [cocotb.start_soon(node(tb, sb, engine, rng, link, until, babbler=link == BABBLER,
+                                    per_protocol=link in per_protocol.ports))
              for link in range(1, tb.n + 1)]
     tasks.append(cocotb.start_soon(local_streams(tb, sb, rng, until)))
     tasks.append(cocotb.start_soon(link_errors(tb, rng, until)))
@@ -554,7 +680,7 @@ async def test_full_random(dut):
     # deliveries against the model, where a packet cut before its name is
     # matched only to a candidate that passes the slot check
     judge = Judge(engine, modes)
-    sb.may_leave = lambda entry: "pass" in judge.lead(entry.source, entry.link_packet.lead_cycle)
+    sb.may_leave = lambda entry: "pass" in judge.verdicts(entry)
     summary = sb.check()
     errors += sb.errors
     returned_errors, returned_missing, returned_drained = returned_check(tb, sb, loop)
@@ -568,7 +694,7 @@ async def test_full_random(dut):
         if packet is None or packet.lead_cycle is None:
             continue
         lead = packet.lead_cycle
-        verdicts = judge.lead(entry.source, lead)
+        verdicts = judge.verdicts(entry)
         for verdict in verdicts - {"pass"}:
             counts = possible.setdefault(entry.source, {})
             counts[verdict] = counts.get(verdict, 0) + 1
@@ -583,13 +709,24 @@ async def test_full_random(dut):
         for port, seen in entry.deliveries.items():
             if seen.cycle is None:
                 continue
-            if not any(judge.window(entry.source, c) for c in range(lead + 1, seen.cycle + 1)):
+            if not any(judge.window_of(entry, c) for c in range(lead + 1, seen.cycle + 1)):
                 errors.append(f"packet {entry.key}: accepted in {lead}, left {port} in {seen.cycle}, window never open")
 
     # counters, with a range where synced was uncertain
     counters = await tb.global_counters()
     port_counters = {p: await tb.port_counters(p) for p in range(1, tb.tunnel_port + 1)}
-    for name, verdict in (("GUARD_SLOT", "slot"), ("GUARD_UNSYNC", "unsync")):
+    verdict_counters = [("GUARD_SLOT", "slot"), ("GUARD_UNSYNC", "unsync")]
+    if PER_PROTOCOL:
+        found = await class_counters(tb, range(1, tb.n + 1))
+        counters.update({name: found[name] for name in ("GUARD_CLASS", "GUARD_UNCLASSIFIED")})
+        verdict_counters += [("GUARD_CLASS", "class"), ("GUARD_UNCLASSIFIED", "unclassified")]
+        for port in range(1, tb.n + 1):
+            for name, verdict in (("CLASS", "class"), ("UNCLASSIFIED", "unclassified")):
+                low = certain.get(port, {}).get(verdict, 0)
+                high = possible.get(port, {}).get(verdict, 0)
+                if not low <= found[(name, port)] <= high:
+                    errors.append(f"port {port}: {name} {found[(name, port)]}, model {low} to {high}")
+    for name, verdict in verdict_counters:
         low = sum(d.get(verdict, 0) for d in certain.values())
         high = sum(d.get(verdict, 0) for d in possible.values())
         if not low <= counters[name] <= high:
@@ -649,6 +786,13 @@ async def test_full_random(dut):
     tb.log.info(f"counters {({k: v for k, v in counters.items() if v})}")
     if not counters["GUARD_SLOT"] or not counters["GUARD_TOKEN"] or not loop.lost or not loop.bad:
         errors.append("the run saw no slot discard, token discard, lost frame or bad frame in one of them")
+    if PER_PROTOCOL:
+        passed = sum(1 for e in sb.expected.values() if e.source in per_protocol.ports and e.deliveries)
+        tb.log.info(f"per-protocol packets delivered {passed}, class discards {counters['GUARD_CLASS']},"
+                    f" unclassified {counters['GUARD_UNCLASSIFIED']}")
+        if not passed or not counters["GUARD_CLASS"] or not counters["GUARD_UNCLASSIFIED"]:
+            errors.append("the run saw no per-protocol delivery, class discard or unclassified discard"
+                          " in one of them")
     if SCRUB_INTERVAL:
         if not planted:
             errors.append("no table error planted")
