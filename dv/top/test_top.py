@@ -179,3 +179,7 @@ def test_ecc_scrub_pass_length_full_size():
 
 def test_ecc_scrub_class_word_race():
     run_top("top_ecc", 4, testcase="test_scrub_class_word_race")
+
+
+def test_ecc_scrub_held_class_words():
+    run_top("top_ecc", 4, testcase="test_scrub_held_class_words")

@@ -1474,3 +1474,63 @@ async def test_scrub_class_word_race(dut):
     if len({w for w, _, _, _ in results}) != len(results):
         errors.append("two trials completed their window write at the same offset")
     finish(tb, errors)
+
+
+@cocotb.test()
+async def test_scrub_held_class_words(dut):
+    """Single errors in class mask words of rows 0 and 1 of the active bank,
+    which the slot engine holds for the epoch start and the next slot. Row
+    uses count them until the scrubber repairs them, and the held copies are
+    reloaded with the repaired words, so later uses find nothing."""
+    tb, sb, rng = await setup(dut, seed=221)
+    watch = SlotWatch(dut)
+    banks = Banks(tb)
+    errors = []
+    cts = 4
+    await clear_all(tb)
+    await configure_slots(tb, DTS, cts)
+    await tb.set_ctrl(master=True)
+    last = CLASS + class_groups(tb.n) - 1
+    for row in range(cts):
+        await banks.write(row, MASK, mask(1, tb.local_port))
+        await banks.write(row, PROTOCOL, 0b100)
+        await banks.write_classes(row, rng.getrandbits(4 * tb.n))
+    width = class_plant_width(tb)
+    await banks.write(0, last, banks.field(banks.shadow, 0, last), plant(rng, width, False))
+    await banks.write(1, CLASS, banks.field(banks.shadow, 1, CLASS), plant(rng, width, False))
+    if not await banks.swap():
+        finish(tb, ["SWAP_PENDING did not fall"])
+        return
+    bank = banks.active
+
+    async def uses(label, epochs):
+        await mid_slot(tb, watch)
+        await clear_ecc(tb)
+        begin = tb.cycle
+        await tb.clocks(epochs * cts * DTS)
+        await mid_slot(tb, watch)
+        end = tb.cycle
+        count = 0
+        for cycle, slot, _ in watch.slot_starts:
+            if begin <= cycle < end:
+                count += tb.protection.row_use(slot, bank) != "ok"
+        found = await counter_errors(tb, label)
+        found += await log_irq_errors(tb, label)
+        return count, found
+
+    count, found = await uses("before the scrub", 1)
+    errors += found
+    if count < 2:
+        errors.append(f"before the scrub: {count} row uses with an error, expected rows 0 and 1 each epoch")
+
+    await tb.write(REGS.SCRUB, 8)
+    _, marks = await scrub_passes(tb, 2, 8)
+    await tb.write(REGS.SCRUB, 0)
+    if len(marks) < 2:
+        errors.append(f"SCRUB_PASS advanced {len(marks)} times")
+    tb.protection.scrub_pass()
+    count, found = await uses("after the scrub", 2)
+    errors += found
+    if count:
+        errors.append(f"after the scrub: {count} row uses found an error in the model")
+    finish(tb, errors)
