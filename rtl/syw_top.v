@@ -126,6 +126,8 @@ module syw_top #(
   localparam ROW_W = N_LINKS + 4;
   localparam RT_W = N_LINKS + 5;
   localparam CW = `SYW_CHAR_W;
+  localparam N_GROUPS = `SYW_CLASS_GROUPS(N_LINKS);
+  localparam CLASS_W = `SYW_CLASSES * N_LINKS;
 
   // controls
   wire                                      cfg_sched_en;
@@ -157,6 +159,8 @@ module syw_top #(
   wire [              `SYW_FRAME_LEN_W-1:0] cfg_max_frame;
   wire [                  `SYW_FLUSH_W-1:0] cfg_flush_timeout;
   wire [         `SYW_QLIMIT_W*N_PORTS-1:0] cfg_queue_limit;
+  wire [                       N_LINKS-1:0] cfg_per_protocol;
+  wire [                       N_LINKS-1:0] cfg_la_two;
 
   // table windows
   wire                                      rt_req;
@@ -171,6 +175,9 @@ module syw_top #(
   wire [                         ROW_W-1:0] sch_wdata;
   wire [                         ROW_W-1:0] sch_wmask;
   wire [                         ROW_W-1:0] sch_rdata;
+  wire [                      N_GROUPS-1:0] sch_class_sel;
+  wire [                       CLASS_W-1:0] sch_class_wdata;
+  wire [                       CLASS_W-1:0] sch_class_rdata;
 
   // table protection
   wire                                      rt_err;
@@ -199,7 +206,7 @@ module syw_top #(
   wire [                               1:0] sch_ecc_corrected;
   wire [                               1:0] sch_ecc_uncorrectable;
   wire [                 2*`SYW_SLOT_W-1:0] sch_ecc_row;
-  wire [                               1:0] sch_ecc_field;
+  wire [           2*`SYW_SCH_FIELD_W-1:0] sch_ecc_field;
   wire [            2*`SYW_ECC_FOUND_W-1:0] sch_ecc_found;
   wire                                      swap_req;
   wire                                      swap_pending;
@@ -207,6 +214,16 @@ module syw_top #(
   wire [                   `SYW_ADDR_W-1:0] pid_addr;
   wire [                    `SYW_PID_W-1:0] pid_wdata;
   wire [                    `SYW_PID_W-1:0] pid_rdata;
+  wire                                      gmap_write;
+  wire [                   `SYW_ADDR_W-1:0] gmap_addr;
+  wire [                   `SYW_GMAP_W-1:0] gmap_wdata;
+  wire [                   `SYW_GMAP_W-1:0] gmap_rdata;
+
+  // guard protocol lookups, link l in slice l-1
+  wire [                       N_LINKS-1:0] cls_req;
+  wire [           `SYW_ADDR_W*N_LINKS-1:0] cls_pid;
+  wire [                       N_LINKS-1:0] cls_ack;
+  wire [           `SYW_GMAP_W*N_LINKS-1:0] cls_result;
 
   // published schedule
   wire                                      synced;
@@ -214,6 +231,8 @@ module syw_top #(
   wire [                   `SYW_SLOT_W-1:0] slot_index;
   wire [                         ROW_W-1:0] row_cur;
   wire [                         ROW_W-1:0] row_next;
+  wire [                       CLASS_W-1:0] row_cur_class;
+  wire [                       CLASS_W-1:0] row_next_class;
   wire                                      closing;
   wire                                      slot_start;
   wire                                      epoch_start;
@@ -298,10 +317,20 @@ module syw_top #(
   genvar p;
   generate
     for (p = 1; p <= N_LINKS; p = p + 1) begin : g_link
-      wire                      lead_valid;
-      wire [`SYW_VERDICT_W-1:0] lead_verdict;
-      wire                      start_ok;
-      wire                      cut;
+      wire                       lead_valid;
+      wire [ `SYW_VERDICT_W-1:0] lead_verdict;
+      wire                       lead_pp;
+      wire                       char_valid;
+      wire [             CW-1:0] char_data;
+      wire                       char_close;
+      wire                       input_hold;
+      wire                       res_valid;
+      wire [ `SYW_VERDICT_W-1:0] res_verdict;
+      wire [     `SYW_WIN_W-1:0] res_win;
+      wire                       res_pop;
+      wire [`SYW_WINDOWS-1:0]    start_window;
+      wire [     `SYW_WIN_W-1:0] pkt_win;
+      wire                       cut;
       wire                      pkt_grant;
       wire                      pkt_char;
       wire                      pkt_cut;
@@ -321,9 +350,19 @@ module syw_top #(
           .link_error(link_error[p-1]),
           .lead_valid(lead_valid),
           .lead_verdict(lead_verdict),
-          .start_ok(start_ok),
+          .lead_pp(lead_pp),
+          .char_valid(char_valid),
+          .char_data(char_data),
+          .char_close(char_close),
+          .input_hold(input_hold),
+          .res_valid(res_valid),
+          .res_verdict(res_verdict),
+          .res_win(res_win),
+          .res_pop(res_pop),
+          .start_window(start_window),
           .cut(cut),
           .pkt_grant(pkt_grant),
+          .pkt_win(pkt_win),
           .pkt_char(pkt_char),
           .pkt_cut(pkt_cut),
           .pkt_end(pkt_end),
@@ -360,18 +399,36 @@ module syw_top #(
           .cfg_bucket_interval(cfg_bucket_interval[`SYW_BUCKET_INTERVAL_W*(p-1)+:`SYW_BUCKET_INTERVAL_W]),
           .cfg_max_len(cfg_max_len[`SYW_MAX_LEN_W*(p-1)+:`SYW_MAX_LEN_W]),
           .cfg_overrun(cfg_overrun[`SYW_OVERRUN_W*(p-1)+:`SYW_OVERRUN_W]),
+          .cfg_per_protocol(cfg_per_protocol[p-1]),
+          .cfg_la_two(cfg_la_two[p-1]),
           .synced(synced),
           .row_allow(row_cur[p-1]),
+          .row_class(row_cur_class[`SYW_CLASSES*(p-1)+:`SYW_CLASSES]),
           .synced_ahead(synced_ahead),
           .next_allow(row_next[p-1]),
+          .next_class(row_next_class[`SYW_CLASSES*(p-1)+:`SYW_CLASSES]),
           .lead_valid(lead_valid),
           .lead_verdict(lead_verdict),
-          .start_ok(start_ok),
+          .lead_pp(lead_pp),
+          .char_valid(char_valid),
+          .char_data(char_data),
+          .char_close(char_close),
+          .input_hold(input_hold),
+          .res_valid(res_valid),
+          .res_verdict(res_verdict),
+          .res_win(res_win),
+          .res_pop(res_pop),
+          .start_window(start_window),
           .cut(cut),
           .pkt_grant(pkt_grant),
+          .pkt_win(pkt_win),
           .pkt_char(pkt_char),
           .pkt_cut(pkt_cut),
           .pkt_end(pkt_end),
+          .lk_req(cls_req[p-1]),
+          .lk_pid(cls_pid[`SYW_ADDR_W*(p-1)+:`SYW_ADDR_W]),
+          .lk_ack(cls_ack[p-1]),
+          .lk_result(cls_result[`SYW_GMAP_W*(p-1)+:`SYW_GMAP_W]),
           .evt(evt_guard[`SYW_EV_GUARD_W*(p-1)+:`SYW_EV_GUARD_W])
       );
 
@@ -382,7 +439,12 @@ module syw_top #(
   endgenerate
 
   // local node port, no input FIFO and no guard
-  wire ln_lead_valid;
+  wire                  ln_lead_valid;
+  wire                  ln_char_valid;
+  wire [        CW-1:0] ln_char_data;
+  wire                  ln_char_close;
+  wire                  ln_res_pop;
+  wire [`SYW_WIN_W-1:0] ln_pkt_win;
   wire ln_pkt_grant;
   wire ln_pkt_char;
   wire ln_pkt_cut;
@@ -402,9 +464,19 @@ module syw_top #(
       .link_error(1'b0),
       .lead_valid(ln_lead_valid),
       .lead_verdict(`SYW_VERDICT_PASS),
-      .start_ok(ln_start_ok),
+      .lead_pp(1'b0),
+      .char_valid(ln_char_valid),
+      .char_data(ln_char_data),
+      .char_close(ln_char_close),
+      .input_hold(1'b0),
+      .res_valid(1'b0),
+      .res_verdict(`SYW_VERDICT_PASS),
+      .res_win(`SYW_WIN_PORT),
+      .res_pop(ln_res_pop),
+      .start_window({`SYW_WINDOWS{ln_start_ok}}),
       .cut(1'b0),
       .pkt_grant(ln_pkt_grant),
+      .pkt_win(ln_pkt_win),
       .pkt_char(ln_pkt_char),
       .pkt_cut(ln_pkt_cut),
       .pkt_end(ln_pkt_end),
@@ -583,6 +655,9 @@ module syw_top #(
       .sch_wdata(sch_wdata),
       .sch_wmask(sch_wmask),
       .sch_rdata(sch_rdata),
+      .sch_class_sel(sch_class_sel),
+      .sch_class_wdata(sch_class_wdata),
+      .sch_class_rdata(sch_class_rdata),
       .sch_err(sch_err),
       .sch_ready(sch_ready),
       .active_bank(active_bank),
@@ -606,6 +681,8 @@ module syw_top #(
       .slot_index(slot_index),
       .row_cur(row_cur),
       .row_next(row_next),
+      .row_cur_class(row_cur_class),
+      .row_next_class(row_next_class),
       .closing(closing),
       .slot_start(slot_start),
       .epoch_start(epoch_start),
@@ -613,6 +690,21 @@ module syw_top #(
       .early_flag(early_flag),
       .late_flag(late_flag),
       .evt(evt_slot)
+  );
+
+  syw_classifier #(
+      .N_LINKS(N_LINKS)
+  ) u_classifier (
+      .clk(clk),
+      .rst_n(rst_n),
+      .map_write(gmap_write),
+      .map_addr(gmap_addr),
+      .map_wdata(gmap_wdata),
+      .map_rdata(gmap_rdata),
+      .lk_req(cls_req),
+      .lk_pid(cls_pid),
+      .lk_ack(cls_ack),
+      .lk_result(cls_result)
   );
 
   syw_tun_tx #(
@@ -742,6 +834,8 @@ module syw_top #(
       .cfg_max_frame(cfg_max_frame),
       .cfg_flush_timeout(cfg_flush_timeout),
       .cfg_queue_limit(cfg_queue_limit),
+      .cfg_per_protocol(cfg_per_protocol),
+      .cfg_la_two(cfg_la_two),
       .tun_session_write(tun_session_write),
       .tun_session_value(tun_session_value),
       .rt_req(rt_req),
@@ -758,6 +852,9 @@ module syw_top #(
       .sch_wdata(sch_wdata),
       .sch_wmask(sch_wmask),
       .sch_rdata(sch_rdata),
+      .sch_class_sel(sch_class_sel),
+      .sch_class_wdata(sch_class_wdata),
+      .sch_class_rdata(sch_class_rdata),
       .sch_err(sch_err),
       .sch_ready(sch_ready),
       .swap_req(swap_req),
@@ -790,6 +887,10 @@ module syw_top #(
       .pid_addr(pid_addr),
       .pid_wdata(pid_wdata),
       .pid_rdata(pid_rdata),
+      .gmap_write(gmap_write),
+      .gmap_addr(gmap_addr),
+      .gmap_wdata(gmap_wdata),
+      .gmap_rdata(gmap_rdata),
       .link_running(link_running),
       .synced(synced),
       .slot_index(slot_index),
