@@ -662,7 +662,9 @@ head.
 Guard protocol map. The identifier is looked up in the guard protocol map,
 256 entries of a class number and a valid bit, written and read through its
 own window. It is separate from the local node's protocol map. The map is
-not double-buffered: a write takes effect for the next identifier looked up.
+not double-buffered: a lookup reads the map in the cycle in which its read
+port takes it, so a lookup taken in the cycle of a write, or earlier, gets
+the old entry and a later one the new entry.
 Software must change an entry only while per-protocol guarding is off on
 every port whose traffic uses that identifier. The links are served in
 groups of six (links 1 to 6, 7 to 12, and so on), each group by one read
@@ -672,7 +674,9 @@ at most six cycles for its lookup.
 A port holds one identifier at a time. While its lookup is outstanding and
 the leading character of a later per-protocol packet has been accepted, the
 port accepts no further character (``s_link_ready`` low) until the result is
-in. A link at 400 Mbit/s is never held, because a lookup ends at most eight
+given. A later packet that ends before its identifier while the lookup is
+outstanding (for example through an inserted EEP) gets its result in the
+cycle after the outstanding one. A link at 400 Mbit/s is never held, because a lookup ends at most eight
 cycles after its identifier and a later packet's second character follows
 that identifier by more than 20 cycles.
 
@@ -704,10 +708,15 @@ in packet order, taking the first rule that applies:
 
 The leaky bucket is checked and charged when the result is given, only for a
 packet that passed every other rule, so a packet discarded for its class or
-while unsynchronized takes no token. Packets in the released mode still take
-their token at the leading character, so around a change of mode the two
-kinds can take tokens out of packet order. A discarded packet is dropped whole
-at the FIFO head and counted by its reason when its result is given.
+while unsynchronized takes no token. A per-protocol leading character takes
+no token and counts no event, and is stored with the verdict PASS. Packets in
+the released mode still take their token at the leading character, so around
+a change of mode the two kinds can take tokens out of packet order. When a
+result and such a leading character fall in one cycle, the result is checked
+and charged first. A discarded packet is dropped whole at the FIFO head and
+counted by its reason when its result is given. If a result and a released
+leading character of the same port are discarded for the same reason in one
+cycle, the second is counted in the following cycle.
 
 The leading character of a per-protocol packet waits at the FIFO head,
 neither routed nor requested, until its result is there, whatever the
@@ -729,7 +738,10 @@ in which the slot rules did not apply.
 Latency. On an idle path, with no other identifier waiting at the port's
 classifier read port, the first character of a per-protocol packet is valid
 at the output at most 12 cycles after its identifier is accepted. Each
-identifier of the same group served first adds one cycle.
+identifier of the same group served first adds one cycle. Because the
+leading character waits for the identifier, the latency target counted from
+the address character (see Latency) is not met on a per-protocol port. It
+holds for ports in the released mode.
 
 The guard invariant on a per-protocol packet is that it is granted in no
 cycle in which the slot rules apply, the engine is published as
@@ -1211,8 +1223,9 @@ Table windows
 
 Mask fields are as wide as the port count. *G* is the number of class mask
 words of a row, one per group of six links (4 at 24 links, 1 at four). Class
-mask bits of links above ``N_LINKS`` read zero and are not stored, and a class
-mask address with *g* of *G* or more is not mapped. Routing entries are not
+mask bits of links above ``N_LINKS`` are written as zero whatever the write
+data and read zero, and a class mask address with *g* of *G* or more is not
+mapped. Routing entries are not
 valid after the initialization sweep, and a swept schedule row allows no
 port and no class. The guard protocol map resets to not valid for every
 identifier. Schedule and both protocol map accesses take exactly one wait
@@ -1590,5 +1603,9 @@ mode in force in the grant cycle.
        waiting packets are judged at their grant
    * - whole-slot or priority sharing
      - a granted local packet runs to ``tlast``; offers follow the new rule
+   * - per-protocol guarding on or off, one or two logical addresses
+     - every packet keeps the stamp of its leading character, waiting or
+       flowing; a leading character accepted in the cycle after the write
+       completes, or later, takes the new setting
    * - tunnel on or off
      - see Transmit and Receive
