@@ -541,15 +541,18 @@ which the csr makes one per APB access. The checker asserts that no event is
 lost.
 
 Counters are kept in pairs in a two-port RAM, with a narrow pre-counter per
-counter in flops. Every cycle one word is read, its two pre-counters are
-added to it and it is written back in the next cycle, the words taken in
-turn. A counter access takes the pipeline for its own word in its first
-access cycle. The word written in the previous cycle is forwarded, because
-the RAM read of that cycle returned the old word. An access never takes the
-pipeline in two cycles in a row, so every word is drained within twice the
-number of words (154 cycles at 24 links), and each pre-counter is as wide as
-its largest increment per cycle times that gap needs. A valid bit per word
-makes words not yet written since reset count from zero.
+counter in flops. The port counters come first, then the global counters
+(rounded up to a whole word), then the CLASS and UNCLASSIFIED counters of
+each link, which share a word. That is 102 words at 24 links and 42 at four.
+Every cycle one word is read, its two pre-counters are added to it and it is
+written back in the next cycle, the words taken in turn. A counter access
+takes the pipeline for its own word in its first access cycle. The word
+written in the previous cycle is forwarded, because the RAM read of that
+cycle returned the old word. An access never takes the pipeline in two
+cycles in a row, so every word is drained within twice the number of words
+(204 cycles at 24 links), and each pre-counter is as wide as its largest
+increment per cycle times that gap needs. A valid bit per word makes words
+not yet written since reset count from zero.
 
 Table protection control
 ------------------------

@@ -37,6 +37,8 @@ module syw_csr #(
     output wire [        `SYW_HOL_W*(N_LINKS+2)-1:0] cfg_hol_timeout,
     output wire [                       N_LINKS-1:0] cfg_guard_en,
     output wire [                       N_LINKS-1:0] cfg_fail_open,
+    output wire [                       N_LINKS-1:0] cfg_per_protocol,
+    output wire [                       N_LINKS-1:0] cfg_la_two,
     output wire [   `SYW_BUCKET_DEPTH_W*N_LINKS-1:0] cfg_bucket_depth,
     output wire [`SYW_BUCKET_INTERVAL_W*N_LINKS-1:0] cfg_bucket_interval,
     output wire [        `SYW_MAX_LEN_W*N_LINKS-1:0] cfg_max_len,
@@ -79,36 +81,47 @@ module syw_csr #(
     input  wire                   swap_pending,
     input  wire                   active_bank,
 
+    // schedule class mask words
+    output wire [`SYW_CLASS_GROUPS(N_LINKS)-1:0] sch_class_sel,
+    output wire [                 4*N_LINKS-1:0] sch_class_wdata,
+    input  wire [                 4*N_LINKS-1:0] sch_class_rdata,
+
     // table protection
-    output wire                      rt_scrub_step,
-    input  wire                      rt_scrub_busy,
-    input  wire                      rt_scrub_wrap,
-    output wire                      sch_scrub_step,
-    input  wire                      sch_scrub_busy,
-    input  wire                      sch_scrub_wrap,
-    output wire                      rt_inj_arm,
-    output wire                      sch_inj_arm,
-    output wire                      inj_double,
-    output wire [               1:0] inj_copy,
-    output wire [`SYW_ECC_BIT_W-1:0] inj_bit_a,
-    output wire [`SYW_ECC_BIT_W-1:0] inj_bit_b,
-    input  wire                      rt_inj_taken,
-    input  wire                      sch_inj_taken,
-    input  wire [               3:0] rt_ecc_corrected,
-    input  wire [               3:0] rt_ecc_uncorrectable,
-    input  wire [              31:0] rt_ecc_index,
-    input  wire [               7:0] rt_ecc_found,
-    input  wire [               1:0] sch_ecc_corrected,
-    input  wire [               1:0] sch_ecc_uncorrectable,
-    input  wire [              11:0] sch_ecc_row,
-    input  wire [               1:0] sch_ecc_field,
-    input  wire [               3:0] sch_ecc_found,
+    output wire                          rt_scrub_step,
+    input  wire                          rt_scrub_busy,
+    input  wire                          rt_scrub_wrap,
+    output wire                          sch_scrub_step,
+    input  wire                          sch_scrub_busy,
+    input  wire                          sch_scrub_wrap,
+    output wire                          rt_inj_arm,
+    output wire                          sch_inj_arm,
+    output wire                          inj_double,
+    output wire [                   1:0] inj_copy,
+    output wire [    `SYW_ECC_BIT_W-1:0] inj_bit_a,
+    output wire [    `SYW_ECC_BIT_W-1:0] inj_bit_b,
+    input  wire                          rt_inj_taken,
+    input  wire                          sch_inj_taken,
+    input  wire [                   3:0] rt_ecc_corrected,
+    input  wire [                   3:0] rt_ecc_uncorrectable,
+    input  wire [                  31:0] rt_ecc_index,
+    input  wire [                   7:0] rt_ecc_found,
+    input  wire [                   1:0] sch_ecc_corrected,
+    input  wire [                   1:0] sch_ecc_uncorrectable,
+    input  wire [                  11:0] sch_ecc_row,
+    input  wire [2*`SYW_SCH_FIELD_W-1:0] sch_ecc_field,
+    input  wire [                   3:0] sch_ecc_found,
 
     // protocol map window
     output wire                   pid_write,
     output wire [`SYW_ADDR_W-1:0] pid_addr,
     output wire [ `SYW_PID_W-1:0] pid_wdata,
     input  wire [ `SYW_PID_W-1:0] pid_rdata,
+
+    // guard protocol map window
+    output wire                   gmap_write,
+    output wire [`SYW_ADDR_W-1:0] gmap_addr,
+    output wire [`SYW_GMAP_W-1:0] gmap_wdata,
+    input  wire [`SYW_GMAP_W-1:0] gmap_rdata,
 
     // status
     input wire [        N_LINKS-1:0] link_running,
@@ -141,6 +154,11 @@ module syw_csr #(
   localparam NP = N_LINKS + 2;
   localparam N_LOUT = N_LINKS + 1;
   localparam ROW_W = N_LINKS + 4;
+  localparam GROUPS = `SYW_CLASS_GROUPS(N_LINKS);
+  localparam [2:0] CLASS_WORDS = GROUPS[2:0];
+  localparam CLASS_W = 4 * N_LINKS;
+  localparam CLASS_WORD_W = `SYW_CLASS_WORD_W;
+  localparam CLASS_DATA_W = CLASS_W < CLASS_WORD_W ? CLASS_W : CLASS_WORD_W;
 
   // last words of the global register groups, index paddr[7:2]
   localparam [5:0] W_SWAP = 6'd7;
@@ -157,10 +175,16 @@ module syw_csr #(
   localparam [15:0] PORT_COUNT_BASE = 16'h0800;
   localparam [15:0] GLOBAL_COUNT_BASE = 16'h0A00;
   localparam [15:0] ROUTE_BASE = 16'h1000;
+  localparam [15:0] PROTOCOL_COUNT_BASE = 16'h0C00;
   localparam [15:0] SCHEDULE_BASE = 16'h2000;
+  localparam [15:0] CLASS_BASE = 16'h2400;
   localparam [15:0] MAP_BASE = 16'h3000;
+  localparam [15:0] GUARD_MAP_BASE = 16'h3400;
   localparam N_PORT_COUNTS = 4 * NP;
-  localparam N_GLOBAL_COUNTS = 49;
+  localparam N_GLOBAL_COUNTS = 51;
+  localparam N_PROTOCOL_COUNTS = 2 * N_LINKS;
+
+  integer i;
 
   // address decode in the setup phase
 
@@ -174,18 +198,24 @@ module syw_csr #(
   reg decode_port;
   reg decode_port_count;
   reg decode_global_count;
+  reg decode_protocol_count;
   reg decode_route;
   reg decode_schedule;
+  reg decode_class;
   reg decode_map;
+  reg decode_guard_map;
 
   always @* begin
     decode_misc = 1'b0;
     decode_port = 1'b0;
     decode_port_count = 1'b0;
     decode_global_count = 1'b0;
+    decode_protocol_count = 1'b0;
     decode_route = 1'b0;
     decode_schedule = 1'b0;
+    decode_class = 1'b0;
     decode_map = 1'b0;
+    decode_guard_map = 1'b0;
     if (aligned) begin
       if (paddr[15:8] == 8'h00) begin
         decode_misc = paddr[7:2] <= W_SWAP || (paddr[7:2] >= W_DTS_INT && paddr[7:2] <= W_ECC_INJECT)
@@ -200,14 +230,23 @@ module syw_csr #(
       if (paddr[15:8] == GLOBAL_COUNT_BASE[15:8]) begin
         decode_global_count = paddr[7:2] < N_GLOBAL_COUNTS;
       end
+      if (paddr[15:8] == PROTOCOL_COUNT_BASE[15:8]) begin
+        decode_protocol_count = paddr[7:2] < N_PROTOCOL_COUNTS;
+      end
       if (paddr[15:10] == ROUTE_BASE[15:10]) begin
         decode_route = paddr[9:2] >= `SYW_ADDR_LOGICAL_FIRST;
       end
       if (paddr[15:9] == SCHEDULE_BASE[15:9]) begin
         decode_schedule = 1'b1;
       end
+      if (paddr[15:10] == CLASS_BASE[15:10]) begin
+        decode_class = {1'b0, paddr[3:2]} < CLASS_WORDS;
+      end
       if (paddr[15:10] == MAP_BASE[15:10]) begin
         decode_map = 1'b1;
+      end
+      if (paddr[15:10] == GUARD_MAP_BASE[15:10]) begin
+        decode_guard_map = 1'b1;
       end
     end
   end
@@ -216,18 +255,24 @@ module syw_csr #(
   reg         sel_port_reg;
   reg         sel_port_count_reg;
   reg         sel_global_count_reg;
+  reg         sel_protocol_count_reg;
   reg         sel_route_reg;
   reg         sel_schedule_reg;
+  reg         sel_class_reg;
   reg         sel_map_reg;
+  reg         sel_guard_map_reg;
   reg         sel_bad_reg;
   reg  [ 7:0] index_reg;
   reg         sel_misc_next;
   reg         sel_port_next;
   reg         sel_port_count_next;
   reg         sel_global_count_next;
+  reg         sel_protocol_count_next;
   reg         sel_route_next;
   reg         sel_schedule_next;
+  reg         sel_class_next;
   reg         sel_map_next;
+  reg         sel_guard_map_next;
   reg         sel_bad_next;
   reg  [ 7:0] index_next;
 
@@ -243,12 +288,14 @@ module syw_csr #(
   reg         rt_req_reg;
   reg         rt_req_next;
 
-  wire        sel_window = sel_route_reg || sel_schedule_reg || sel_map_reg;
-  wire        sel_count = sel_port_count_reg || sel_global_count_reg;
+  wire        sel_table = sel_schedule_reg || sel_class_reg;
+  wire        sel_any_map = sel_map_reg || sel_guard_map_reg;
+  wire        sel_window = sel_route_reg || sel_table || sel_any_map;
+  wire        sel_count = sel_port_count_reg || sel_global_count_reg || sel_protocol_count_reg;
 
   // routing and schedule windows wait for the initialization sweeps
   wire        tables_ready = rt_ready && sch_ready;
-  wire        schedule_start = access && sel_schedule_reg && tables_ready && !window_done_reg;
+  wire        schedule_start = access && sel_table && tables_ready && !window_done_reg;
   wire        count_read = sel_count && !s_apb_pwrite;
   wire        count_done;
   wire        ready = rst_n && (!sel_window || window_done_reg) && (!count_read || count_done);
@@ -260,9 +307,12 @@ module syw_csr #(
     sel_port_next = sel_port_reg;
     sel_port_count_next = sel_port_count_reg;
     sel_global_count_next = sel_global_count_reg;
+    sel_protocol_count_next = sel_protocol_count_reg;
     sel_route_next = sel_route_reg;
     sel_schedule_next = sel_schedule_reg;
+    sel_class_next = sel_class_reg;
     sel_map_next = sel_map_reg;
+    sel_guard_map_next = sel_guard_map_reg;
     sel_bad_next = sel_bad_reg;
     index_next = index_reg;
     if (setup) begin
@@ -270,10 +320,15 @@ module syw_csr #(
       sel_port_next = decode_port;
       sel_port_count_next = decode_port_count;
       sel_global_count_next = decode_global_count;
+      sel_protocol_count_next = decode_protocol_count;
       sel_route_next = decode_route;
       sel_schedule_next = decode_schedule;
+      sel_class_next = decode_class;
       sel_map_next = decode_map;
-      sel_bad_next = !(decode_misc || decode_port || decode_port_count || decode_global_count || decode_route || decode_schedule || decode_map);
+      sel_guard_map_next = decode_guard_map;
+      sel_bad_next = !(decode_misc || decode_port || decode_port_count || decode_global_count
+                       || decode_protocol_count || decode_route || decode_schedule
+                       || decode_class || decode_map || decode_guard_map);
       index_next = paddr[9:2];
     end
   end
@@ -283,6 +338,8 @@ module syw_csr #(
   wire [`SYW_ADDR_W-1:0] table_index = index_reg[7:0];
   wire [`SYW_SLOT_W-1:0] row_index = index_reg[6:1];
   wire                   proto_field = index_reg[0];
+  wire [`SYW_SLOT_W-1:0] class_row = index_reg[7:2];
+  wire [            1:0] class_word = index_reg[1:0];
 
   always @* begin
     rt_req_next = rt_req_reg;
@@ -307,11 +364,15 @@ module syw_csr #(
         window_data_next[29] = rt_rdata[NP+1];
         window_data_next[31] = rt_rdata[NP+2];
       end
-    end else if (schedule_start || (access && sel_map_reg)) begin
+    end else if (schedule_start || (access && sel_any_map)) begin
       window_done_next = 1'b1;
       if (sel_map_reg) begin
         window_data_next = 32'd0;
         window_data_next[`SYW_PID_W-1:0] = pid_rdata;
+      end
+      if (sel_guard_map_reg) begin
+        window_data_next = 32'd0;
+        window_data_next[`SYW_GMAP_W-1:0] = gmap_rdata;
       end
     end
   end
@@ -319,13 +380,30 @@ module syw_csr #(
   // schedule rows are read in the first access cycle and the RAM output is
   // taken in the next, field writes go through the bit mask
   reg [31:0] schedule_read;
+  reg [CLASS_WORD_W*GROUPS-1:0] class_padded;
+  reg [CLASS_WORD_W-1:0] class_read;
+  reg [GROUPS-1:0] class_select;
 
-  wire schedule_err = sel_schedule_reg && !s_apb_pwrite && sch_err;
+  wire schedule_err = sel_table && !s_apb_pwrite && sch_err;
+
+  // class mask word g of the row, bits of links above N_LINKS zero
+  always @* begin
+    class_padded = {CLASS_WORD_W * GROUPS{1'b0}};
+    class_padded[CLASS_W-1:0] = sch_class_rdata;
+    class_read = {CLASS_WORD_W{1'b0}};
+    for (i = 0; i < GROUPS; i = i + 1) begin
+      class_select[i] = sel_class_reg && class_word == i[1:0];
+      class_read = class_read
+                 | ({CLASS_WORD_W{class_select[i]}} & class_padded[CLASS_WORD_W*i+:CLASS_WORD_W]);
+    end
+  end
 
   always @* begin
     schedule_read = 32'd0;
     if (schedule_err) begin
       schedule_read = 32'd0;
+    end else if (sel_class_reg) begin
+      schedule_read[CLASS_WORD_W-1:0] = class_read;
     end else if (proto_field) begin
       schedule_read[`SYW_PID_W-1:0] = sch_rdata[ROW_W-1-:`SYW_PID_W];
     end else begin
@@ -333,44 +411,67 @@ module syw_csr #(
     end
   end
 
-  assign rt_req = rt_req_reg && tables_ready;
+  assign rt_req   = rt_req_reg && tables_ready;
   assign rt_write = s_apb_pwrite;
-  assign rt_addr = table_index;
+  assign rt_addr  = table_index;
   assign rt_wdata = {pwdata[31], pwdata[29], pwdata[28], pwdata[NP-1:0]};
 
   // Schedule writes leave from registers, one cycle after the access
   // completes, because the write strobe fans out to every bit of the bank
   // RAM's write mask behind the code and the bank select.
-  reg                   sch_write_reg;
+  reg sch_write_reg;
   reg [`SYW_SLOT_W-1:0] sch_row_reg;
-  reg [      ROW_W-1:0] sch_wdata_reg;
-  reg [      ROW_W-1:0] sch_wmask_reg;
+  reg [ROW_W-1:0] sch_wdata_reg;
+  reg [ROW_W-1:0] sch_wmask_reg;
+  reg [GROUPS-1:0] sch_class_sel_reg;
+  reg [CLASS_DATA_W-1:0] class_wdata_reg;
+
+  // field of a mask or protocol access, none for a class mask word
+  wire [ROW_W-1:0] field_mask = sel_class_reg ? {ROW_W{1'b0}}
+                              : proto_field ? {{`SYW_PID_W{1'b1}}, {N_LOUT{1'b0}}}
+                                            : {{`SYW_PID_W{1'b0}}, {N_LOUT{1'b1}}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       sch_write_reg <= 1'b0;
     end else begin
-      sch_write_reg <= write && sel_schedule_reg;
+      sch_write_reg <= write && sel_table;
     end
-    if (write && sel_schedule_reg) begin
-      sch_row_reg   <= row_index;
+    if (write && sel_table) begin
+      sch_row_reg <= sel_class_reg ? class_row : row_index;
       sch_wdata_reg <= proto_field ? {pwdata[`SYW_PID_W-1:0], {N_LOUT{1'b0}}}
                                    : {{`SYW_PID_W{1'b0}}, pwdata[N_LOUT-1:0]};
-      sch_wmask_reg <= proto_field ? {{`SYW_PID_W{1'b1}}, {N_LOUT{1'b0}}}
-                                   : {{`SYW_PID_W{1'b0}}, {N_LOUT{1'b1}}};
+      sch_wmask_reg <= field_mask;
+      sch_class_sel_reg <= class_select;
+      class_wdata_reg <= pwdata[CLASS_DATA_W-1:0];
+    end
+  end
+
+  // Every class mask word of sch_class_wdata carries the written word, and
+  // sch_class_sel names the one that is stored. This saves a shifter.
+  reg [CLASS_W-1:0] class_wide;
+
+  always @* begin
+    for (i = 0; i < CLASS_W; i = i + 1) begin
+      class_wide[i] = class_wdata_reg[i%CLASS_WORD_W];
     end
   end
 
   assign sch_read = schedule_start && !s_apb_pwrite;
   assign sch_write = sch_write_reg;
-  assign sch_row = sch_write_reg ? sch_row_reg : row_index;
+  assign sch_row = sch_write_reg ? sch_row_reg : sel_class_reg ? class_row : row_index;
   assign sch_wdata = sch_wdata_reg;
-  assign sch_wmask = sch_write_reg ? sch_wmask_reg : proto_field ? {{`SYW_PID_W{1'b1}}, {N_LOUT{1'b0}}}
-                                                                 : {{`SYW_PID_W{1'b0}}, {N_LOUT{1'b1}}};
+  assign sch_wmask = sch_write_reg ? sch_wmask_reg : field_mask;
+  assign sch_class_sel = sch_write_reg ? sch_class_sel_reg : class_select;
+  assign sch_class_wdata = class_wide;
 
   assign pid_write = write && sel_map_reg;
   assign pid_addr = table_index;
   assign pid_wdata = pwdata[`SYW_PID_W-1:0];
+
+  assign gmap_write = write && sel_guard_map_reg;
+  assign gmap_addr = table_index;
+  assign gmap_wdata = pwdata[`SYW_GMAP_W-1:0];
 
   // global and tunnel registers
   wire [31:0] misc_read;
@@ -489,6 +590,8 @@ module syw_csr #(
       .cfg_hol_timeout(cfg_hol_timeout),
       .cfg_guard_en(cfg_guard_en),
       .cfg_fail_open(cfg_fail_open),
+      .cfg_per_protocol(cfg_per_protocol),
+      .cfg_la_two(cfg_la_two),
       .cfg_bucket_depth(cfg_bucket_depth),
       .cfg_bucket_interval(cfg_bucket_interval),
       .cfg_max_len(cfg_max_len),
@@ -509,6 +612,7 @@ module syw_csr #(
       .request(access && first_access_reg && sel_count),
       .request_write(s_apb_pwrite),
       .request_global(sel_global_count_reg),
+      .request_protocol(sel_protocol_count_reg),
       .request_index(index_reg[6:0]),
       .evt_in(evt_in),
       .evt_guard(evt_guard),
@@ -530,8 +634,8 @@ module syw_csr #(
   assign s_apb_prdata = ({32{sel_misc_reg}} & (misc_read | ecc_read))
                       | ({32{sel_port_reg}} & port_read)
                       | ({32{sel_count}} & count_read_data)
-                      | ({32{sel_schedule_reg}} & schedule_read)
-                      | ({32{sel_route_reg || sel_map_reg}} & window_data_reg);
+                      | ({32{sel_table}} & schedule_read)
+                      | ({32{sel_route_reg || sel_any_map}} & window_data_reg);
   assign s_apb_pready = ready;
   assign s_apb_pslverr = access && (sel_bad_reg || (ready && ((sel_route_reg && window_err_reg)
                                                                 || schedule_err)));
@@ -544,9 +648,12 @@ module syw_csr #(
       sel_port_reg <= 1'b0;
       sel_port_count_reg <= 1'b0;
       sel_global_count_reg <= 1'b0;
+      sel_protocol_count_reg <= 1'b0;
       sel_route_reg <= 1'b0;
       sel_schedule_reg <= 1'b0;
+      sel_class_reg <= 1'b0;
       sel_map_reg <= 1'b0;
+      sel_guard_map_reg <= 1'b0;
       sel_bad_reg <= 1'b0;
       index_reg <= 8'd0;
       first_access_reg <= 1'b0;
@@ -559,9 +666,12 @@ module syw_csr #(
       sel_port_reg <= sel_port_next;
       sel_port_count_reg <= sel_port_count_next;
       sel_global_count_reg <= sel_global_count_next;
+      sel_protocol_count_reg <= sel_protocol_count_next;
       sel_route_reg <= sel_route_next;
       sel_schedule_reg <= sel_schedule_next;
+      sel_class_reg <= sel_class_next;
       sel_map_reg <= sel_map_next;
+      sel_guard_map_reg <= sel_guard_map_next;
       sel_bad_reg <= sel_bad_next;
       index_reg <= index_next;
       first_access_reg <= setup;

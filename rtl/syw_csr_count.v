@@ -10,6 +10,7 @@ module syw_csr_count #(
     input wire       request,
     input wire       request_write,
     input wire       request_global,
+    input wire       request_protocol,
     input wire [6:0] request_index,
 
     // events
@@ -36,17 +37,22 @@ module syw_csr_count #(
   localparam CNT_W = 32;
   localparam INC_W = 6;
   localparam N_PORT_COUNTS = 4 * NP;
-  localparam N_GLOBAL_COUNTS = 49;
+  localparam N_GLOBAL_COUNTS = 51;
   localparam SPILL_REASONS = `SYW_EV_IN_SPILL_WINDOW + 1;
   localparam INPUT_SPILLS = SPILL_REASONS + 1;
   localparam TUNNEL_SPILLS = 4;
 
-  // global counters summed over the inputs besides 0 to 6
+  // global counters summed over the ports besides 0 to 13
   localparam G_SPILL_TABLE = 35;
+  localparam G_GUARD_CLASS = 49;
 
-  // two counters a word, port counters first
+  // two counters a word: port counters, global counters, then the CLASS and
+  // UNCLASSIFIED counters of each link in a word of their own
   localparam PORT_WORDS = N_PORT_COUNTS / 2;
-  localparam WORDS = PORT_WORDS + (N_GLOBAL_COUNTS + 1) / 2;
+  localparam GLOBAL_WORDS = (N_GLOBAL_COUNTS + 1) / 2;
+  localparam GLOBAL_BASE = N_PORT_COUNTS;
+  localparam PROTOCOL_BASE = 2 * (PORT_WORDS + GLOBAL_WORDS);
+  localparam WORDS = PORT_WORDS + GLOBAL_WORDS + N_LINKS;
   localparam N_COUNTS = 2 * WORDS;
 
   // A word is drained at least every DRAIN_GAP cycles, because an APB access
@@ -74,7 +80,7 @@ module syw_csr_count #(
     integer global_index;
     begin
       port = counter >> 2;
-      global_index = counter - N_PORT_COUNTS;
+      global_index = counter - GLOBAL_BASE;
       if (counter < N_PORT_COUNTS) begin
         case (counter & 3)
           0: rate = port < N_LOUT ? INPUT_SPILLS : TUNNEL_SPILLS;
@@ -82,6 +88,8 @@ module syw_csr_count #(
           2: rate = port < N_LINKS ? `SYW_EV_GUARD_W : 0;
           default: rate = `SYW_EV_OUT_W;
         endcase
+      end else if (counter >= PROTOCOL_BASE) begin
+        rate = 1;
       end else if (global_index < 7) begin
         rate = N_LOUT;
       end else if (global_index < 12) begin
@@ -90,8 +98,10 @@ module syw_csr_count #(
         rate = NP;
       end else if (global_index == G_SPILL_TABLE) begin
         rate = N_LOUT;
-      end else if (global_index < N_GLOBAL_COUNTS) begin
+      end else if (global_index < G_GUARD_CLASS) begin
         rate = 1;
+      end else if (global_index < N_GLOBAL_COUNTS) begin
+        rate = N_LINKS;
       end else begin
         rate = 0;
       end
@@ -143,7 +153,7 @@ module syw_csr_count #(
       end
       if (g < N_LINKS) begin : g_guard
         assign increment[INC_W*(4*g+2)+:INC_W] = ones(
-            {27'd0, evt_guard[`SYW_EV_GUARD_W*g+:`SYW_EV_GUARD_W]}
+            {{(32 - `SYW_EV_GUARD_W) {1'b0}}, evt_guard[`SYW_EV_GUARD_W*g+:`SYW_EV_GUARD_W]}
         );
       end else begin : g_no_guard
         assign increment[INC_W*(4*g+2)+:INC_W] = {INC_W{1'b0}};
@@ -182,7 +192,7 @@ module syw_csr_count #(
   end
 
   // one event a cycle each, at their counter numbers
-  wire [N_GLOBAL_COUNTS-1:0] single_events = {
+  wire [G_GUARD_CLASS-1:0] single_events = {
     sch_ecc_uncorrectable,
     sch_ecc_corrected,
     rt_ecc_uncorrectable,
@@ -198,22 +208,38 @@ module syw_csr_count #(
   };
 
   generate
-    for (g = 0; g < N_COUNTS - N_PORT_COUNTS; g = g + 1) begin : g_global_increment
+    for (g = 0; g < 2 * GLOBAL_WORDS; g = g + 1) begin : g_global_increment
       if (g < 7) begin : g_input
-        assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = ones(in_columns[32*g+:32]);
+        assign increment[INC_W*(GLOBAL_BASE+g)+:INC_W] = ones(in_columns[32*g+:32]);
       end else if (g < 12) begin : g_guard
-        assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = ones(guard_columns[32*(g-7)+:32]);
+        assign increment[INC_W*(GLOBAL_BASE+g)+:INC_W] = ones(guard_columns[32*(g-7)+:32]);
       end else if (g < 14) begin : g_output
-        assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = ones(out_columns[32*(g-12)+:32]);
+        assign increment[INC_W*(GLOBAL_BASE+g)+:INC_W] = ones(out_columns[32*(g-12)+:32]);
       end else if (g == G_SPILL_TABLE) begin : g_spill_table
-        assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = ones(
+        assign increment[INC_W*(GLOBAL_BASE+g)+:INC_W] = ones(
             in_columns[32*`SYW_EV_IN_SPILL_TABLE+:32]
         );
-      end else if (g < N_GLOBAL_COUNTS) begin : g_single
-        assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = {{(INC_W - 1) {1'b0}}, single_events[g]};
+      end else if (g < G_GUARD_CLASS) begin : g_single
+        assign increment[INC_W*(GLOBAL_BASE+g)+:INC_W] = {{(INC_W - 1) {1'b0}}, single_events[g]};
+      end else if (g < N_GLOBAL_COUNTS) begin : g_guard_protocol
+        assign increment[INC_W*(GLOBAL_BASE+g)+:INC_W] = ones(
+            guard_columns[32*(g-G_GUARD_CLASS+`SYW_EV_GUARD_CLASS)+:32]
+        );
       end else begin : g_none
-        assign increment[INC_W*(N_PORT_COUNTS+g)+:INC_W] = {INC_W{1'b0}};
+        assign increment[INC_W*(GLOBAL_BASE+g)+:INC_W] = {INC_W{1'b0}};
       end
+    end
+  endgenerate
+
+  // per-protocol discards of each link
+  generate
+    for (g = 0; g < N_LINKS; g = g + 1) begin : g_protocol_increment
+      assign increment[INC_W*(PROTOCOL_BASE+2*g)+:INC_W] = {
+        {(INC_W - 1) {1'b0}}, evt_guard[`SYW_EV_GUARD_W*g+`SYW_EV_GUARD_CLASS]
+      };
+      assign increment[INC_W*(PROTOCOL_BASE+2*g+1)+:INC_W] = {
+        {(INC_W - 1) {1'b0}}, evt_guard[`SYW_EV_GUARD_W*g+`SYW_EV_GUARD_UNCLASSIFIED]
+      };
     end
   endgenerate
 
@@ -221,8 +247,11 @@ module syw_csr_count #(
   reg [WORD_W-1:0] drain_word_reg;
   reg [WORD_W-1:0] drain_word_next;
 
-  wire [7:0] request_wide = request_global ?
-      N_PORT_COUNTS[7:0] + {2'b00, request_index[5:0]} : {1'b0, request_index};
+  wire [7:0] request_base = request_protocol ? PROTOCOL_BASE[7:0]
+                          : request_global ? GLOBAL_BASE[7:0] : 8'd0;
+  wire [7:0] request_offset = request_global || request_protocol ? {2'b00, request_index[5:0]}
+                                                                 : {1'b0, request_index};
+  wire [7:0] request_wide = request_base + request_offset;
   wire [COUNT_W-1:0] request_count = request_wide[COUNT_W-1:0];
   wire [WORD_W-1:0] request_word = request_count[COUNT_W-1:1];
   wire [WORD_W-1:0] selected_word = request ? request_word : drain_word_reg;

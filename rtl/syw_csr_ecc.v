@@ -38,7 +38,7 @@ module syw_csr_ecc (
     input wire [                     1:0] sch_ecc_corrected,
     input wire [                     1:0] sch_ecc_uncorrectable,
     input wire [                    11:0] sch_ecc_row,
-    input wire [                     1:0] sch_ecc_field,
+    input wire [  2*`SYW_SCH_FIELD_W-1:0] sch_ecc_field,
     input wire [                     3:0] sch_ecc_found
 );
 
@@ -47,7 +47,8 @@ module syw_csr_ecc (
   localparam [5:0] W_ECC_LOG = 6'd26;
   localparam [5:0] W_ECC_INJECT = 6'd27;
 
-  localparam LOG_W = 16;
+  localparam LOG_W = 19;
+  localparam WORD_W = `SYW_SCH_FIELD_W;
   localparam SOURCES = 6;
 
   integer i;
@@ -132,21 +133,26 @@ module syw_csr_ecc (
   reg [LOG_W*SOURCES-1:0] entries;
   reg [SOURCES-1:0] found;
   reg [SOURCES-1:0] found_bad;
+  reg [WORD_W-1:0] schedule_word;
 
   always @* begin
     entries = {LOG_W * SOURCES{1'b0}};
+    schedule_word = {WORD_W{1'b0}};
     for (i = 0; i < 4; i = i + 1) begin
       found[i] = rt_ecc_corrected[i] || rt_ecc_uncorrectable[i];
       found_bad[i] = rt_ecc_uncorrectable[i];
-      entries[LOG_W*i+:LOG_W] = {rt_ecc_index[8*i+:8], rt_ecc_found[2*i+:2], 1'b0,
-                                 i[1:0], `SYW_ECC_STORE_ROUTE, rt_ecc_uncorrectable[i], 1'b1};
+      entries[LOG_W*i+:LOG_W] = {{WORD_W{1'b0}}, rt_ecc_index[8*i+:8], rt_ecc_found[2*i+:2],
+                                 1'b0, i[1:0], `SYW_ECC_STORE_ROUTE, rt_ecc_uncorrectable[i],
+                                 1'b1};
     end
     for (i = 0; i < 2; i = i + 1) begin
       found[4+i] = sch_ecc_corrected[i] || sch_ecc_uncorrectable[i];
       found_bad[4+i] = sch_ecc_uncorrectable[i];
-      entries[LOG_W*(4+i)+:LOG_W] = {2'b00, sch_ecc_row[6*i+:6], sch_ecc_found[2*i+:2],
-                                     sch_ecc_field[i], 1'b0, i[0], `SYW_ECC_STORE_SCHED,
-                                     sch_ecc_uncorrectable[i], 1'b1};
+      schedule_word = sch_ecc_field[WORD_W*i+:WORD_W];
+      entries[LOG_W*(4+i)+:LOG_W] = {schedule_word, 2'b00, sch_ecc_row[6*i+:6],
+                                     sch_ecc_found[2*i+:2], schedule_word == `SYW_SCH_FIELD_PROTO,
+                                     1'b0, i[0], `SYW_ECC_STORE_SCHED, sch_ecc_uncorrectable[i],
+                                     1'b1};
     end
   end
 

@@ -204,7 +204,9 @@ module syw_csr_global #(
     for (i = 0; i < N_LINKS; i = i + 1) begin
       guard_drop[i] = evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_SLOT]
                     | evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_UNSYNC]
-                    | evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_TOKEN];
+                    | evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_TOKEN]
+                    | evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_CLASS]
+                    | evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_UNCLASSIFIED];
       guard_cut[i] = evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_LENGTH]
                    | evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_OVERRUN];
     end

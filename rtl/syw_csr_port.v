@@ -17,6 +17,8 @@ module syw_csr_port #(
     output wire [        `SYW_HOL_W*(N_LINKS+2)-1:0] cfg_hol_timeout,
     output wire [                       N_LINKS-1:0] cfg_guard_en,
     output wire [                       N_LINKS-1:0] cfg_fail_open,
+    output wire [                       N_LINKS-1:0] cfg_per_protocol,
+    output wire [                       N_LINKS-1:0] cfg_la_two,
     output wire [   `SYW_BUCKET_DEPTH_W*N_LINKS-1:0] cfg_bucket_depth,
     output wire [`SYW_BUCKET_INTERVAL_W*N_LINKS-1:0] cfg_bucket_interval,
     output wire [        `SYW_MAX_LEN_W*N_LINKS-1:0] cfg_max_len,
@@ -62,6 +64,10 @@ module syw_csr_port #(
   reg [NP-1:0] guard_en_next;
   reg [NP-1:0] fail_open_reg;
   reg [NP-1:0] fail_open_next;
+  reg [NP-1:0] per_protocol_reg;
+  reg [NP-1:0] per_protocol_next;
+  reg [NP-1:0] la_two_reg;
+  reg [NP-1:0] la_two_next;
   reg [NP-1:0] tc_rx_en_reg;
   reg [NP-1:0] tc_rx_en_next;
   reg [NP-1:0] tc_tx_en_reg;
@@ -85,6 +91,8 @@ module syw_csr_port #(
   always @* begin
     guard_en_next = guard_en_reg;
     fail_open_next = fail_open_reg;
+    per_protocol_next = per_protocol_reg;
+    la_two_next = la_two_reg;
     tc_rx_en_next = tc_rx_en_reg;
     tc_tx_en_next = tc_tx_en_reg;
     allowed_next = allowed_reg;
@@ -100,8 +108,10 @@ module syw_csr_port #(
         case (port_offset)
           OFF_CTRL: begin
             if (LINK_PORTS[i]) begin
-              guard_en_next[i]  = pwdata[0];
+              guard_en_next[i] = pwdata[0];
               fail_open_next[i] = pwdata[1];
+              per_protocol_next[i] = pwdata[4];
+              la_two_next[i] = pwdata[5];
             end
             if (TC_PORTS[i]) begin
               tc_rx_en_next[i] = pwdata[2];
@@ -143,6 +153,8 @@ module syw_csr_port #(
         read_data[1] = fail_open_reg[port_index];
         read_data[2] = tc_rx_en_reg[port_index];
         read_data[3] = tc_tx_en_reg[port_index];
+        read_data[4] = per_protocol_reg[port_index];
+        read_data[5] = la_two_reg[port_index];
       end
       OFF_ALLOWED: read_data[NP-1:0] = allowed_reg[NP*port_index+:NP];
       OFF_HOL: read_data[HOL_W-1:0] = hol_reg[HOL_W*port_index+:HOL_W];
@@ -162,6 +174,8 @@ module syw_csr_port #(
     if (!rst_n) begin
       guard_en_reg <= {NP{1'b0}};
       fail_open_reg <= {NP{1'b0}};
+      per_protocol_reg <= {NP{1'b0}};
+      la_two_reg <= {NP{1'b0}};
       tc_rx_en_reg <= TC_PORTS;
       tc_tx_en_reg <= TC_PORTS;
       allowed_reg <= {NP * NP{1'b1}};
@@ -174,6 +188,8 @@ module syw_csr_port #(
     end else begin
       guard_en_reg <= guard_en_next;
       fail_open_reg <= fail_open_next;
+      per_protocol_reg <= per_protocol_next;
+      la_two_reg <= la_two_next;
       tc_rx_en_reg <= tc_rx_en_next;
       tc_tx_en_reg <= tc_tx_en_next;
       allowed_reg <= allowed_next;
@@ -191,6 +207,8 @@ module syw_csr_port #(
   assign cfg_hol_timeout = hol_reg;
   assign cfg_guard_en = guard_en_reg[N_LINKS-1:0];
   assign cfg_fail_open = fail_open_reg[N_LINKS-1:0];
+  assign cfg_per_protocol = per_protocol_reg[N_LINKS-1:0];
+  assign cfg_la_two = la_two_reg[N_LINKS-1:0];
   assign cfg_bucket_depth = depth_reg[DEPTH_W*N_LINKS-1:0];
   assign cfg_bucket_interval = interval_reg[INTERVAL_W*N_LINKS-1:0];
   assign cfg_max_len = max_len_reg[MAX_LEN_W*N_LINKS-1:0];

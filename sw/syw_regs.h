@@ -54,6 +54,10 @@
 #define SYW_ECC_FOUND_WINDOW  1u
 #define SYW_ECC_FOUND_SCRUB   2u
 #define SYW_ECC_LOG_INDEX(v)  (((v) >> 8) & 0xFFu)
+#define SYW_ECC_LOG_WORD(v)   (((v) >> 16) & 0x7u)
+#define SYW_ECC_WORD_ALLOWED  0u
+#define SYW_ECC_WORD_PROTO    1u
+#define SYW_ECC_WORD_CLASS(g) (2u + (g))
 #define SYW_ECC_INJECT        0x06Cu
 #define SYW_ECC_INJECT_ARM    (1u << 0)
 #define SYW_ECC_INJECT_DOUBLE (1u << 1)
@@ -83,6 +87,8 @@
 #define SYW_PORT_CTRL_FAIL_OPEN (1u << 1)
 #define SYW_PORT_CTRL_TC_RX_EN  (1u << 2)
 #define SYW_PORT_CTRL_TC_TX_EN  (1u << 3)
+#define SYW_PORT_CTRL_PER_PROTOCOL (1u << 4)
+#define SYW_PORT_CTRL_LA_TWO    (1u << 5)
 #define SYW_PORT_ALLOWED(p)   (SYW_PORT_BASE(p) + 0x04u)
 #define SYW_PORT_HOL(p)       (SYW_PORT_BASE(p) + 0x08u)
 #define SYW_PORT_BUCKET(p)    (SYW_PORT_BASE(p) + 0x0Cu)
@@ -96,6 +102,10 @@
 #define SYW_PCNT_EEP(p)       (SYW_PCNT_BASE(p) + 0x4u)
 #define SYW_PCNT_GUARD(p)     (SYW_PCNT_BASE(p) + 0x8u)
 #define SYW_PCNT_DRAIN(p)     (SYW_PCNT_BASE(p) + 0xCu)
+
+/* per-protocol discard counters, link l from 1 */
+#define SYW_PCNT_CLASS(l)     (0xC00u + 8u * ((l) - 1u))
+#define SYW_PCNT_UNCLASSIFIED(l) (0xC04u + 8u * ((l) - 1u))
 
 /* global counters */
 #define SYW_GCNT(n)           (0xA00u + 4u * (n))
@@ -140,7 +150,9 @@
 #define SYW_GCNT_ECC_ROUTE_UNCORRECTABLE(c) (41 + (c))
 #define SYW_GCNT_ECC_SCHED_CORRECTED(b)     (45 + (b))
 #define SYW_GCNT_ECC_SCHED_UNCORRECTABLE(b) (47 + (b))
-#define SYW_GCNT_COUNT            49
+#define SYW_GCNT_GUARD_CLASS      49
+#define SYW_GCNT_GUARD_UNCLASSIFIED 50
+#define SYW_GCNT_COUNT            51
 
 /* interrupt status bits */
 #define SYW_IRQ_SPILL         (1u << 0)
@@ -170,7 +182,13 @@
 #define SYW_SCHED_MASK(r)     (0x2000u + 8u * (r))
 #define SYW_SCHED_PROTO(r)    (0x2004u + 8u * (r))
 #define SYW_SCHED_PROTO_VALID (1u << 2)
+#define SYW_SCHED_CLASS(r, g) (0x2400u + 0x10u * (r) + 4u * (g))
+#define SYW_SCHED_CLASS_LINKS 6u
+#define SYW_SCHED_CLASS_SHIFT(k) (4u * (k))
 #define SYW_PIDMAP(i)         (0x3000u + 4u * (i))
 #define SYW_PIDMAP_VALID      (1u << 2)
+#define SYW_GMAP(i)           (0x3400u + 4u * (i))
+#define SYW_GMAP_CLASS(v)     ((v) & 0x3u)
+#define SYW_GMAP_VALID        (1u << 2)
 
 #endif

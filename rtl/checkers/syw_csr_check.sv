@@ -1,6 +1,8 @@
+`include "syw_defs.vh"
+
 module syw_csr_check #(
     parameter N_LINKS = 24,
-    parameter COUNTS  = 2 * (2 * (N_LINKS + 2) + 25)
+    parameter COUNTS  = 2 * (2 * (N_LINKS + 2) + 26 + N_LINKS)
 ) (
     input wire        clk,
     input wire        design_rst_n,
@@ -16,6 +18,7 @@ module syw_csr_check #(
     input wire        rt_ack,
     input wire        sch_write,
     input wire        pid_write,
+    input wire        gmap_write,
     input wire        swap_req,
     input wire        cfg_dts_write,
     input wire        irq,
@@ -36,7 +39,7 @@ module syw_csr_check #(
     input wire        scrub_due,
     input wire        schedule_phase,
     input wire [31:0] scrub_pass,
-    input wire [15:0] ecc_log,
+    input wire [18:0] ecc_log,
     input wire        ecc_uncorrectable,
     input wire        ecc_found,
     input wire        inject_arm,
@@ -48,12 +51,21 @@ module syw_csr_check #(
     input wire              count_request,
     input wire [       6:0] count_word,
     input wire [COUNTS-1:0] count_wrap,
-    input wire              sch_read
+
+    // schedule window
+    input wire                                  sch_read,
+    input wire [               `SYW_SLOT_W-1:0] sch_row,
+    input wire [                   N_LINKS+3:0] sch_wmask,
+    input wire [`SYW_CLASS_GROUPS(N_LINKS)-1:0] sch_class_sel,
+    input wire [                 4*N_LINKS-1:0] sch_class_wdata,
+    input wire [                 4*N_LINKS-1:0] sch_class_rdata
 );
 
   `include "syw_check_reset.svh"
   localparam NP = N_LINKS + 2;
-  localparam COUNT_WORDS = 2 * NP + 25;
+  localparam GROUPS = `SYW_CLASS_GROUPS(N_LINKS);
+  localparam WORD_W = `SYW_CLASS_WORD_W;
+  localparam COUNT_WORDS = 2 * NP + 26 + N_LINKS;
   localparam DRAIN_GAP = 2 * COUNT_WORDS;
 
   wire setup = psel && !penable;
@@ -61,13 +73,19 @@ module syw_csr_check #(
   wire aligned = paddr[1:0] == 2'b00;
   wire route_window = paddr[15:10] == 6'b000100 && paddr[9:2] >= 8'd32;
   wire schedule_window = paddr[15:9] == 7'b0010000;
+  wire class_window = paddr[15:10] == 6'b001001;
+  wire class_mapped = class_window && 32'(paddr[3:2]) < GROUPS;
   wire map_window = paddr[15:10] == 6'b001100;
+  wire guard_map_window = paddr[15:10] == 6'b001101;
   wire port_count = paddr[15:9] == 7'b0000100 && {25'd0, paddr[8:2]} < 4 * NP;
-  wire global_count = paddr[15:8] == 8'h0A && paddr[7:2] < 6'd49;
-  wire count_read = aligned && !pwrite && (port_count || global_count);
-  wire window = aligned && (route_window || schedule_window || map_window);
-  wire table_window = aligned && (route_window || schedule_window);
+  wire global_count = paddr[15:8] == 8'h0A && paddr[7:2] < 6'd51;
+  wire protocol_count = paddr[15:8] == 8'h0C && 32'(paddr[7:2]) < 2 * N_LINKS;
+  wire count_read = aligned && !pwrite && (port_count || global_count || protocol_count);
+  wire window = aligned && (route_window || schedule_window || class_mapped || map_window
+                            || guard_map_window);
+  wire table_window = aligned && (route_window || schedule_window || class_mapped);
   wire tables_ready = rt_ready && sch_ready;
+  wire read_done = access && pready && !pwrite;
 
   // bus master
   a_access_after_setup :
@@ -117,7 +135,13 @@ module syw_csr_check #(
   assert property (@(posedge clk) disable iff (!rst_n) access && window && pwrite |-> !pslverr);
 
   a_map_no_error :
-  assert property (@(posedge clk) disable iff (!rst_n) access && aligned && map_window |-> !pslverr);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && aligned && (map_window || guard_map_window) |-> !pslverr);
+
+  // class mask words of groups that do not exist are not mapped
+  a_class_unmapped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && aligned && class_window && !class_mapped |-> pready && pslverr);
 
   // a table window read with an error completes with pslverr and reads zero
   a_route_error_read :
@@ -152,6 +176,13 @@ module syw_csr_check #(
 
   a_pid_write_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) pid_write |=> !pid_write);
+
+  a_guard_map_write_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) gmap_write |=> !gmap_write);
+
+  a_guard_map_write_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gmap_write |-> access && pready && pwrite && aligned && guard_map_window);
 
   a_swap_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) swap_req |=> !swap_req);
@@ -194,6 +225,56 @@ module syw_csr_check #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_read |-> access && !pwrite && !pready ##1 access && pready);
 
+  // a schedule access names exactly one word: the allowed mask, the protocol
+  // field or one class mask word
+  wire mask_named = |sch_wmask[N_LINKS:0];
+  wire proto_named = |sch_wmask[N_LINKS+3:N_LINKS+1];
+
+  a_schedule_one_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_read || sch_write |-> $countones({mask_named, proto_named, sch_class_sel}) == 1);
+
+  // the class mask word named, with the bits of links above N_LINKS zero
+  logic [WORD_W*GROUPS-1:0] class_wdata_wide;
+  logic [WORD_W*GROUPS-1:0] class_rdata_wide;
+  logic [WORD_W*GROUPS-1:0] class_links_wide;
+  logic [WORD_W-1:0] class_wdata_word;
+  logic [WORD_W-1:0] class_links_word;
+  logic [WORD_W-1:0] class_rdata_word;
+
+  always_comb begin
+    class_wdata_wide = '0;
+    class_rdata_wide = '0;
+    class_links_wide = '0;
+    class_wdata_wide[4*N_LINKS-1:0] = sch_class_wdata;
+    class_rdata_wide[4*N_LINKS-1:0] = sch_class_rdata;
+    class_links_wide[4*N_LINKS-1:0] = '1;
+    class_wdata_word = '0;
+    class_links_word = '0;
+    class_rdata_word = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (sch_class_sel[g]) begin
+        class_wdata_word = class_wdata_wide[WORD_W*g+:WORD_W];
+        class_links_word = class_links_wide[WORD_W*g+:WORD_W];
+      end
+      if (32'(paddr[3:2]) == g) class_rdata_word = class_rdata_wide[WORD_W*g+:WORD_W];
+    end
+  end
+
+  a_class_write_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_write && |sch_class_sel |->
+          class_wdata_word == ($past(pwdata[WORD_W-1:0]) & class_links_word)
+          && 32'(sch_class_sel) == 32'd1 << $past(paddr[3:2]));
+
+  a_schedule_write_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_write |-> sch_row == ($past(class_window) ? $past(paddr[9:4]) : $past(paddr[8:3])));
+
+  a_class_read_data :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_read && class_mapped |=> pslverr || prdata == {{(32 - WORD_W) {1'b0}}, class_rdata_word});
+
   // scrub pacer: steps are single pulses to an idle, initialized unit of
   // the current phase
   a_rt_step_idle :
@@ -221,6 +302,13 @@ module syw_csr_check #(
   // replaces a corrected one
   wire log_clear = access && pready && pwrite && paddr == 16'h0068 && pwdata[0];
   wire log_upgrade = ecc_log[0] && !ecc_log[1] && ecc_uncorrectable;
+
+  // FIELD marks the protocol field among the schedule words, and a routing
+  // entry names no word
+  a_log_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_log[0] |-> ecc_log[5] == (ecc_log[2] && ecc_log[18:16] == `SYW_SCH_FIELD_PROTO)
+          && (ecc_log[2] || ecc_log[18:16] == '0));
 
   a_log_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -282,6 +370,36 @@ module syw_csr_check #(
   c_window_waits_ready :
   cover property (@(posedge clk) disable iff (!rst_n) access && table_window && !tables_ready);
 
+  c_class_window_write :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      access && pready && pwrite && aligned && class_mapped);
+
+  c_class_window_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_done && aligned && class_mapped && !pslverr);
+
+  c_guard_map_write :
+  cover property (@(posedge clk) disable iff (!rst_n) gmap_write);
+
+  c_guard_map_read :
+  cover property (@(posedge clk) disable iff (!rst_n) read_done && aligned && guard_map_window);
+
+  c_class_count_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_done && aligned && protocol_count && !paddr[2]);
+
+  c_unclassified_count_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_done && aligned && protocol_count && paddr[2]);
+
+  c_class_total_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_done && paddr == 16'h0A00 + 16'd4 * 16'd49);
+
+  c_unclassified_total_read :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read_done && paddr == 16'h0A00 + 16'd4 * 16'd50);
+
 endmodule
 
 bind syw_csr syw_csr_check #(
@@ -301,6 +419,7 @@ bind syw_csr syw_csr_check #(
     .rt_ack(rt_ack),
     .sch_write(sch_write),
     .pid_write(pid_write),
+    .gmap_write(gmap_write),
     .swap_req(swap_req),
     .cfg_dts_write(cfg_dts_write),
     .irq(irq),
@@ -310,6 +429,11 @@ bind syw_csr syw_csr_check #(
     .count_word(7'(u_count.selected_word)),
     .count_wrap(u_count.pending_wrap),
     .sch_read(sch_read),
+    .sch_row(sch_row),
+    .sch_wmask(sch_wmask),
+    .sch_class_sel(sch_class_sel),
+    .sch_class_wdata(sch_class_wdata),
+    .sch_class_rdata(sch_class_rdata),
     .rt_ready(rt_ready),
     .sch_ready(sch_ready),
     .rt_err(rt_err),
