@@ -46,6 +46,10 @@ LN_PORT = N_LINKS + 1
 TUN_PORT = N_LINKS + 2
 ALL_PORTS = (1 << NP) - 1
 
+# class mask words of a schedule row, six links each
+LINKS_PER_WORD = D["SYW_CLASS_GROUP"]
+GROUPS = (N_LINKS + LINKS_PER_WORD - 1) // LINKS_PER_WORD
+
 EVENT_WIDTHS = {
     "evt_in": D["SYW_EV_IN_W"] * (N_LINKS + 1),
     "evt_guard": D["SYW_EV_GUARD_W"] * N_LINKS,
@@ -77,7 +81,8 @@ def ev_bit(events, vector, unit, index, name):
 # counters by the specification, names from the header
 IN_SPILLS = ["SPILL_ADDR", "SPILL_UNMAPPED", "SPILL_DENIED", "SPILL_NO_MEMBER",
              "SPILL_TIMEOUT", "SPILL_WINDOW", "SPILL_TABLE"]
-GUARD_EVENTS = ["SLOT", "UNSYNC", "TOKEN", "LENGTH", "OVERRUN"]
+GUARD_EVENTS = ["SLOT", "UNSYNC", "TOKEN", "LENGTH", "OVERRUN", "CLASS", "UNCLASSIFIED"]
+GUARD_DROPS = ["SLOT", "UNSYNC", "TOKEN", "CLASS", "UNCLASSIFIED"]
 SLOT_EVENTS = ["IRRELEVANT", "SYNC_LOST", "SYNC_GAINED", "EARLY", "LATE", "RANGE"]
 RX_EVENTS = ["FRAME", "BAD", "IGNORED", "GAP", "ORPHAN", "QUEUE_DROP", "NO_CELL",
              "EEP_END", "SPILL", "TIMEOUT", "SPILL_TABLE"]
@@ -103,6 +108,8 @@ def counter_increments(ev):
             b = ev_bit(ev, "evt_guard", "GUARD", p - 1, name)
             add(R["SYW_PCNT_GUARD"](p), b)
             add(R["SYW_GCNT"](R["SYW_GCNT_GUARD_" + name]), b)
+        add(R["SYW_PCNT_CLASS"](p), ev_bit(ev, "evt_guard", "GUARD", p - 1, "CLASS"))
+        add(R["SYW_PCNT_UNCLASSIFIED"](p), ev_bit(ev, "evt_guard", "GUARD", p - 1, "UNCLASSIFIED"))
     for p in range(1, NP + 1):
         for name, gname in (("DRAIN", "DRAIN"), ("MCAST_REMOVED", "MCAST_REMOVED")):
             b = ev_bit(ev, "evt_out", "OUT", p - 1, name)
@@ -133,12 +140,27 @@ def counter_increments(ev):
     return inc
 
 
+def counter_word(addr):
+    """RAM word of a counter address: port counters, then the global counters
+    rounded up to a whole word, then the two per-protocol counters of each
+    link."""
+    if addr >= R["SYW_PCNT_CLASS"](1):
+        number = 4 * NP + 52 + (addr - R["SYW_PCNT_CLASS"](1)) // 4
+    elif addr >= R["SYW_GCNT"](0):
+        number = 4 * NP + (addr - R["SYW_GCNT"](0)) // 4
+    else:
+        number = (addr - R["SYW_PCNT_BASE"](1)) // 4
+    return number // 2
+
+
 def counter_addresses():
     addrs = []
     for p in range(1, NP + 1):
         addrs += [R["SYW_PCNT_SPILL"](p), R["SYW_PCNT_EEP"](p), R["SYW_PCNT_GUARD"](p),
                   R["SYW_PCNT_DRAIN"](p)]
     addrs += [R["SYW_GCNT"](n) for n in range(R["SYW_GCNT_COUNT"])]
+    for link in range(1, N_LINKS + 1):
+        addrs += [R["SYW_PCNT_CLASS"](link), R["SYW_PCNT_UNCLASSIFIED"](link)]
     return addrs
 
 
@@ -153,7 +175,7 @@ def irq_events(ev, swap_fell, epoch):
         ("SYW_IRQ_SPILL", spill),
         ("SYW_IRQ_LINK_EEP", any(ev_bit(ev, "evt_in", "IN", p, "EEP_LINK") for p in range(LN_PORT))),
         ("SYW_IRQ_GUARD_DROP", any(ev_bit(ev, "evt_guard", "GUARD", p, n) for p in range(N_LINKS)
-                                   for n in ("SLOT", "UNSYNC", "TOKEN"))),
+                                   for n in GUARD_DROPS)),
         ("SYW_IRQ_GUARD_CUT", any(ev_bit(ev, "evt_guard", "GUARD", p, n) for p in range(N_LINKS)
                                   for n in ("LENGTH", "OVERRUN"))),
         ("SYW_IRQ_DRAIN", any(ev_bit(ev, "evt_out", "OUT", p, n) for p in range(NP)
@@ -183,7 +205,7 @@ def irq_events(ev, swap_fell, epoch):
 
 def random_ecc(rng, density):
     """Random error reports with at most one kind per copy or bank, and random
-    index, row, field and finder fields."""
+    index, row, word and finder fields."""
     ev = {}
     for store, width in ECC_WIDTHS.items():
         corrected = uncorrectable = 0
@@ -198,7 +220,7 @@ def random_ecc(rng, density):
         ev[store + "_found"] = sum(rng.randrange(3) << (2 * c) for c in range(width))
     ev["rt_index"] = sum(rng.randrange(32, 256) << (8 * c) for c in range(4))
     ev["sch_row"] = rng.randrange(64) | rng.randrange(64) << 6
-    ev["sch_field"] = rng.randrange(4)
+    ev["sch_field"] = rng.randrange(2 + GROUPS) | rng.randrange(2 + GROUPS) << 3
     return ev
 
 
@@ -435,7 +457,7 @@ PORT_FIELDS = ["SYW_PORT_CTRL", "SYW_PORT_ALLOWED", "SYW_PORT_HOL", "SYW_PORT_BU
 
 def port_masks(p):
     link = p <= N_LINKS
-    ctrl = 0xF if link else (0xC if p == TUN_PORT else 0)
+    ctrl = 0x3F if link else (0xC if p == TUN_PORT else 0)
     return {
         "SYW_PORT_CTRL": ctrl,
         "SYW_PORT_ALLOWED": ALL_PORTS,
@@ -474,6 +496,8 @@ def check_port_outputs(tb, p, values):
     if p <= N_LINKS:
         assert bit(tb.cfg("cfg_guard_en"), i) == bool(ctrl & R["SYW_PORT_CTRL_GUARD_EN"])
         assert bit(tb.cfg("cfg_fail_open"), i) == bool(ctrl & R["SYW_PORT_CTRL_FAIL_OPEN"])
+        assert bit(tb.cfg("cfg_per_protocol"), i) == bool(ctrl & R["SYW_PORT_CTRL_PER_PROTOCOL"])
+        assert bit(tb.cfg("cfg_la_two"), i) == bool(ctrl & R["SYW_PORT_CTRL_LA_TWO"])
         assert field(tb.cfg("cfg_bucket_depth"), i, 8) == values["SYW_PORT_BUCKET"] & 0xFF
         assert field(tb.cfg("cfg_bucket_interval"), i, 16) == values["SYW_PORT_BUCKET"] >> 16
         assert field(tb.cfg("cfg_max_len"), i, 16) == values["SYW_PORT_MAX_LEN"]
@@ -499,14 +523,40 @@ def check_global_outputs(tb, regs):
 def unmapped_addresses():
     addrs = [0x020, 0x024, 0x03C, 0x070, 0x07C, 0x0AC, 0x0FC, 0x100, 0x3FC,
              R["SYW_PORT_BASE"](NP + 1), 0x7FC, R["SYW_PCNT_BASE"](NP + 1), 0x9FC,
-             R["SYW_GCNT"](R["SYW_GCNT_COUNT"]), 0xAFC, 0xB00, 0xFFC,
-             R["SYW_ROUTE"](256), 0x1FFC, R["SYW_SCHED_MASK"](64), 0x2FFC,
-             R["SYW_PIDMAP"](256), 0x4000, 0x8000, 0xFFFC,
+             R["SYW_GCNT"](R["SYW_GCNT_COUNT"]), 0xAFC, 0xB00, 0xBFC,
+             R["SYW_PCNT_CLASS"](N_LINKS + 1), R["SYW_PCNT_UNCLASSIFIED"](N_LINKS + 1), 0xCFC,
+             0xD00, 0xFFC, R["SYW_ROUTE"](256), 0x1FFC, R["SYW_SCHED_MASK"](64), 0x2200,
+             0x23FC, R["SYW_SCHED_CLASS"](64, 0), 0x2FFC, R["SYW_GMAP"](256), 0x3BFC, 0x4000,
+             0x8000, 0xFFFC,
              0x001, 0x002, 0x003, R["SYW_PORT_HOL"](3) + 1, R["SYW_ROUTE"](40) + 2,
-             R["SYW_SCHED_PROTO"](5) + 3, R["SYW_PIDMAP"](7) + 1, R["SYW_GCNT"](3) + 2]
+             R["SYW_SCHED_PROTO"](5) + 3, R["SYW_PIDMAP"](7) + 1, R["SYW_GCNT"](3) + 2,
+             R["SYW_SCHED_CLASS"](2, 0) + 1, R["SYW_GMAP"](9) + 2, R["SYW_PCNT_CLASS"](1) + 3]
     addrs += [R["SYW_PORT_BASE"](p) + 0x1C for p in range(1, NP + 1)]
     addrs += [R["SYW_ROUTE"](a) for a in range(32)]
+    # class mask words beyond the last group of six links
+    addrs += [R["SYW_SCHED_CLASS"](r, g) for r in (0, 17, 63) for g in range(GROUPS, 4)]
     return addrs
+
+
+def class_word_bits(g):
+    """Register bits of class mask word g that hold a link at this size."""
+    links = min(LINKS_PER_WORD, N_LINKS - LINKS_PER_WORD * g)
+    return (1 << (4 * links)) - 1
+
+
+def class_vector(words):
+    """The class mask outputs of a row, link l in bits 4l-1 to 4l-4, from the
+    register words of the row."""
+    vector = 0
+    for link in range(1, N_LINKS + 1):
+        g, k = divmod(link - 1, LINKS_PER_WORD)
+        vector |= ((words[g] >> (4 * k)) & 0xF) << (4 * (link - 1))
+    return vector
+
+
+def gmap_reset(i):
+    """The bench's guard map starts from this pattern, see syw_csr_bench.v."""
+    return i & 7
 
 
 # --------------------------------------------------------------------------
@@ -655,8 +705,11 @@ async def unmapped(dut):
     for r in range(64):
         assert await tb.read(R["SYW_SCHED_MASK"](r)) == 0
         assert await tb.read(R["SYW_SCHED_PROTO"](r)) == 0
+        for g in range(GROUPS):
+            assert await tb.read(R["SYW_SCHED_CLASS"](r, g)) == 0
     for i in range(256):
         assert await tb.read(R["SYW_PIDMAP"](i)) == R["SYW_PIDMAP_VALID"]
+        assert await tb.read(R["SYW_GMAP"](i)) == gmap_reset(i)
 
 
 @cocotb.test()
@@ -830,10 +883,11 @@ async def counters_directed(dut):
 async def preload_counter(tb, number, value):
     """Write a counter's RAM half while the drain pointer is far from its word.
 
-    Counter number n is port counter n below 4 x NP and global counter
-    n - 4 x NP above, in half n % 2 of word n // 2."""
+    Counter number n is port counter n below 4 x NP, global counter n - 4 x NP
+    below 4 x NP + 52, and after that the CLASS and UNCLASSIFIED counters of
+    each link in turn, in half n % 2 of word n // 2."""
     count = tb.dut.u_csr.u_count
-    words = 2 * NP + 25
+    words = 2 * NP + 26 + N_LINKS
     word, half = divmod(number, 2)
     for _ in range(4 * words):
         far = (int(count.drain_word_reg.value) - word) % words in range(4, words - 4)
@@ -860,10 +914,18 @@ async def counters_random(dut):
 
     tb.hooks.append(counter_hook(tb, model, stats))
     addrs = list(model)
+    by_word = {}
+    for addr in addrs:
+        by_word.setdefault(counter_word(addr), []).append(addr)
+    count = dut.u_csr.u_count
     for density in (0.02, 0.3, 0.8):
         tb.event_fn = lambda d=density: random_events(rng, d)
         for _ in range(600):
             addr = rng.choice(addrs)
+            # now and then the word that the drain takes in the cycle before
+            # the access, which the forward path must handle
+            if rng.random() < 0.05:
+                addr = rng.choice(by_word[int(count.drain_word_next.value)])
             if rng.random() < 0.2:
                 _, err, waits, _ = await tb.access(addr, True, rng.getrandbits(32))
                 assert not err and waits == 0, f"write {addr:#x}: {waits} wait states"
@@ -1131,6 +1193,184 @@ async def schedule_and_map_windows(dut):
     assert tb.pulses["sch_write"] == writes["sch"] and tb.pulses["pid_write"] == writes["pid"]
 
 
+@cocotb.test()
+async def class_window(dut):
+    """Class mask words share the row with the allowed mask and the protocol
+    field, and each word holds its six links in the class mask layout."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(31)
+    masks = [0] * 64
+    protos = [0] * 64
+    classes = [[0] * GROUPS for _ in range(64)]
+    writes = 0
+    for _ in range(500):
+        r = rng.randrange(64)
+        g = rng.randrange(GROUPS)
+        choice = rng.random()
+        if choice < 0.15:
+            value = rng.getrandbits(32)
+            _, err, waits, _ = await tb.access(R["SYW_SCHED_MASK"](r), True, value)
+            masks[r] = value & ((1 << (N_LINKS + 1)) - 1)
+            writes += 1
+        elif choice < 0.25:
+            value = rng.getrandbits(32)
+            _, err, waits, _ = await tb.access(R["SYW_SCHED_PROTO"](r), True, value)
+            protos[r] = value & 7
+            writes += 1
+        elif choice < 0.55:
+            value = rng.getrandbits(32)
+            _, err, waits, _ = await tb.access(R["SYW_SCHED_CLASS"](r, g), True, value)
+            classes[r][g] = value & class_word_bits(g)
+            writes += 1
+        elif choice < 0.85:
+            data, err, waits, _ = await tb.access(R["SYW_SCHED_CLASS"](r, g))
+            assert data == classes[r][g], f"row {r} class word {g}: {data:#x} != {classes[r][g]:#x}"
+        elif choice < 0.93:
+            data, err, waits, _ = await tb.access(R["SYW_SCHED_MASK"](r))
+            assert data == masks[r], f"row {r} mask {data:#x} != {masks[r]:#x}"
+        else:
+            data, err, waits, _ = await tb.access(R["SYW_SCHED_PROTO"](r))
+            assert data == protos[r], f"row {r} protocol {data:#x} != {protos[r]:#x}"
+        assert not err and waits == 1
+    await tb.idle(1)
+    assert tb.pulses["sch_write"] == writes
+
+    # the words land in the class mask layout of the slot unit's store
+    for r in range(64):
+        stored = int(dut.class_rows[r].value)
+        assert stored == class_vector(classes[r]), f"row {r}: {stored:#x}"
+        for g in range(GROUPS):
+            assert await tb.read(R["SYW_SCHED_CLASS"](r, g)) == classes[r][g]
+        assert await tb.read(R["SYW_SCHED_MASK"](r)) == masks[r]
+        assert await tb.read(R["SYW_SCHED_PROTO"](r)) == protos[r]
+
+    # and read back from it: a pattern per link, links 6g+1 to 6g+6 in word g
+    await FallingEdge(dut.clk)
+    pattern = {r: [rng.getrandbits(24) & class_word_bits(g) for g in range(GROUPS)]
+               for r in (0, 1, 33, 63)}
+    for r, words in pattern.items():
+        dut.class_rows[r].value = class_vector(words)
+    for r, words in pattern.items():
+        for g in range(GROUPS):
+            data = await tb.read(R["SYW_SCHED_CLASS"](r, g))
+            assert data == words[g], f"row {r} word {g}: {data:#x} != {words[g]:#x}"
+        link = N_LINKS
+        g, k = divmod(link - 1, R["SYW_SCHED_CLASS_LINKS"])
+        want = (class_vector(words) >> (4 * (link - 1))) & 0xF
+        data = await tb.read(R["SYW_SCHED_CLASS"](r, g))
+        assert (data >> R["SYW_SCHED_CLASS_SHIFT"](k)) & 0xF == want, f"row {r} link {link}"
+
+
+@cocotb.test()
+async def guard_map_window(dut):
+    """The guard protocol map is read and written whole with one wait state,
+    apart from the local node's map."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(32)
+    gmap = [gmap_reset(i) for i in range(256)]
+    pid = [R["SYW_PIDMAP_VALID"]] * 256
+    seen = []
+    tb.hooks.append(lambda s, ev: seen.append(
+        (s["cycle"], s["complete"] and s["pwrite"], int(dut.gmap_write.value))))
+    writes = 0
+    for _ in range(400):
+        i = rng.randrange(256)
+        choice = rng.random()
+        if choice < 0.35:
+            value = rng.getrandbits(32)
+            _, err, waits, _ = await tb.access(R["SYW_GMAP"](i), True, value)
+            gmap[i] = value & (R["SYW_GMAP_VALID"] | R["SYW_GMAP_CLASS"](3))
+            writes += 1
+        elif choice < 0.45:
+            value = rng.getrandbits(32)
+            _, err, waits, _ = await tb.access(R["SYW_PIDMAP"](i), True, value)
+            pid[i] = value & 7
+        elif choice < 0.9:
+            data, err, waits, _ = await tb.access(R["SYW_GMAP"](i))
+            assert data == gmap[i], f"entry {i}: {data:#x} != {gmap[i]:#x}"
+        else:
+            data, err, waits, _ = await tb.access(R["SYW_PIDMAP"](i))
+            assert data == pid[i]
+        assert not err and waits == 1
+    for i in range(256):
+        assert await tb.read(R["SYW_GMAP"](i)) == gmap[i]
+        assert await tb.read(R["SYW_PIDMAP"](i)) == pid[i]
+    # one pulse per write, in the cycle the write completes
+    completes = [c for c, w, _ in seen if w]
+    pulses = [c for c, _, pulse in seen if pulse]
+    assert len(pulses) == writes and set(pulses) <= set(completes)
+    assert tb.pulses["sch_write"] == 0
+
+
+@cocotb.test()
+async def protocol_counters(dut):
+    """CLASS and UNCLASSIFIED discards of several links in one cycle: their own
+    counters, the GUARD counters, global counters 49 and 50 and interrupt 2."""
+    tb = Bench(dut)
+    await tb.start()
+    width = D["SYW_EV_GUARD_W"]
+    class_bit = D["SYW_EV_GUARD_CLASS"]
+    unclassified_bit = D["SYW_EV_GUARD_UNCLASSIFIED"]
+    slot_bit = D["SYW_EV_GUARD_SLOT"]
+
+    def guard_events(pairs):
+        return {"evt_guard": sum(1 << (width * (link - 1) + b) for link, b in pairs)}
+
+    last = N_LINKS
+    cycles = [
+        {(1, class_bit), (3, class_bit), (last, class_bit),
+         (2, unclassified_bit), (3, unclassified_bit), (last - 1, unclassified_bit),
+         (3, slot_bit)},
+        {(link, class_bit) for link in range(1, N_LINKS + 1)},
+        {(link, unclassified_bit) for link in range(1, N_LINKS + 1, 2)},
+        {(last, class_bit), (last, unclassified_bit)},
+    ]
+    want = {"class": [0] * (N_LINKS + 1), "unclassified": [0] * (N_LINKS + 1),
+            "guard": [0] * (N_LINKS + 1), "slot": 0}
+    for pairs in cycles:
+        for link, b in pairs:
+            want["guard"][link] += 1
+            if b == class_bit:
+                want["class"][link] += 1
+            elif b == unclassified_bit:
+                want["unclassified"][link] += 1
+            else:
+                want["slot"] += 1
+    tb.event_queue = [guard_events(pairs) for pairs in cycles]
+    await tb.idle(len(cycles))
+
+    for link in range(1, N_LINKS + 1):
+        assert await tb.read(R["SYW_PCNT_CLASS"](link)) == want["class"][link], f"CLASS({link})"
+        assert await tb.read(R["SYW_PCNT_UNCLASSIFIED"](link)) == want["unclassified"][link], \
+            f"UNCLASSIFIED({link})"
+        assert await tb.read(R["SYW_PCNT_GUARD"](link)) == want["guard"][link], f"GUARD({link})"
+    assert await tb.read(R["SYW_GCNT"](R["SYW_GCNT_GUARD_CLASS"])) == sum(want["class"])
+    unclassified = await tb.read(R["SYW_GCNT"](R["SYW_GCNT_GUARD_UNCLASSIFIED"]))
+    assert unclassified == sum(want["unclassified"])
+    assert await tb.read(R["SYW_GCNT"](R["SYW_GCNT_GUARD_SLOT"])) == want["slot"]
+    for name in ("UNSYNC", "TOKEN", "LENGTH", "OVERRUN"):
+        assert await tb.read(R["SYW_GCNT"](R["SYW_GCNT_GUARD_" + name])) == 0, name
+    assert await tb.read(R["SYW_PCNT_GUARD"](LN_PORT)) == 0
+    assert await tb.read(R["SYW_PCNT_GUARD"](TUN_PORT)) == 0
+
+    # each discard alone raises the guard discard interrupt, not the cut
+    await tb.write(R["SYW_IRQ_STATUS"], MASK32)
+    for b in (class_bit, unclassified_bit):
+        tb.event_queue = [guard_events([(last, b)])]
+        await tb.idle(1)
+        assert await tb.read(R["SYW_IRQ_STATUS"]) == R["SYW_IRQ_GUARD_DROP"]
+        await tb.write(R["SYW_IRQ_STATUS"], MASK32)
+
+    # a clear of one half leaves the other half of the word
+    before = await tb.read(R["SYW_PCNT_UNCLASSIFIED"](last))
+    await tb.write(R["SYW_PCNT_CLASS"](last), 0)
+    assert await tb.read(R["SYW_PCNT_CLASS"](last)) == 0
+    assert await tb.read(R["SYW_PCNT_UNCLASSIFIED"](last)) == before
+    assert before == want["unclassified"][last] + 1
+
+
 # --------------------------------------------------------------------------
 # table protection
 
@@ -1235,8 +1475,10 @@ def log_entries(ev):
         if corrected or bad:
             found = (ev.get("sch_found", 0) >> (2 * b)) & 3
             row = (ev.get("sch_row", 0) >> (6 * b)) & 0x3F
-            field_bit = bit(ev.get("sch_field", 0), b)
-            entries.append(1 | bad << 1 | 1 << 2 | b << 3 | field_bit << 5 | found << 6 | row << 8)
+            word = (ev.get("sch_field", 0) >> (3 * b)) & 7
+            field_bit = int(word == R["SYW_ECC_WORD_PROTO"])
+            entries.append(1 | bad << 1 | 1 << 2 | b << 3 | field_bit << 5 | found << 6 | row << 8
+                           | word << 16)
     return entries
 
 
@@ -1273,11 +1515,12 @@ async def ecc_log_directed(dut):
     log = R["SYW_ECC_LOG"]
 
     # the first error is kept, a later corrected one does not replace it
-    tb.event_queue = [{"sch_corrected": 0b10, "sch_row": 17 << 6, "sch_field": 0b10,
+    tb.event_queue = [{"sch_corrected": 0b10, "sch_row": 17 << 6,
+                       "sch_field": R["SYW_ECC_WORD_PROTO"] << 3,
                        "sch_found": R["SYW_ECC_FOUND_SCRUB"] << 2}]
     await tb.idle(1)
     first = (R["SYW_ECC_LOG_VALID"] | R["SYW_ECC_LOG_SCHEDULE"] | 1 << 3 | R["SYW_ECC_LOG_PROTOCOL"]
-             | R["SYW_ECC_FOUND_SCRUB"] << 6 | 17 << 8)
+             | R["SYW_ECC_FOUND_SCRUB"] << 6 | 17 << 8 | R["SYW_ECC_WORD_PROTO"] << 16)
     assert await tb.read(log) == first
     tb.event_queue = [{"rt_corrected": 0b0001, "rt_index": 40}]
     await tb.idle(1)
@@ -1318,6 +1561,47 @@ async def ecc_log_directed(dut):
     tb.event_queue = [{"rt_uncorrectable": 0b1100, "rt_index": 61 << 16 | 62 << 24}]
     await tb.idle(1)
     assert await tb.read(log) == R["SYW_ECC_LOG_VALID"] | R["SYW_ECC_LOG_UNCORRECTABLE"] | 2 << 3 | 61 << 8
+
+
+@cocotb.test()
+async def ecc_log_word(dut):
+    """WORD names the schedule word, FIELD is set for the protocol field only,
+    and a routing entry logs no word."""
+    tb = Bench(dut)
+    await tb.start()
+    log = R["SYW_ECC_LOG"]
+    words = [R["SYW_ECC_WORD_ALLOWED"], R["SYW_ECC_WORD_PROTO"]] \
+        + [R["SYW_ECC_WORD_CLASS"](g) for g in range(GROUPS)]
+    for bank in range(2):
+        for word in words:
+            tb.event_queue = [{"sch_uncorrectable": 1 << bank, "sch_row": 42 << (6 * bank),
+                               "sch_field": word << (3 * bank) | (7 - word) << (3 * (1 - bank)),
+                               "sch_found": R["SYW_ECC_FOUND_WINDOW"] << (2 * bank)}]
+            await tb.idle(1)
+            data = await tb.read(log)
+            assert R["SYW_ECC_LOG_WORD"](data) == word, (bank, word, hex(data))
+            assert bool(data & R["SYW_ECC_LOG_PROTOCOL"]) == (word == R["SYW_ECC_WORD_PROTO"])
+            assert data == (R["SYW_ECC_LOG_VALID"] | R["SYW_ECC_LOG_UNCORRECTABLE"]
+                            | R["SYW_ECC_LOG_SCHEDULE"] | bank << 3
+                            | (word == R["SYW_ECC_WORD_PROTO"]) << 5
+                            | R["SYW_ECC_FOUND_WINDOW"] << 6 | 42 << 8 | word << 16), hex(data)
+            await tb.write(log, 1)
+
+    # an uncorrectable class word replaces a logged corrected mask
+    last_word = R["SYW_ECC_WORD_CLASS"](GROUPS - 1)
+    tb.event_queue = [{"sch_corrected": 0b01, "sch_row": 3}, {},
+                      {"sch_uncorrectable": 0b10, "sch_row": 9 << 6, "sch_field": last_word << 3}]
+    await tb.idle(3)
+    data = await tb.read(log)
+    assert R["SYW_ECC_LOG_WORD"](data) == last_word and not data & R["SYW_ECC_LOG_PROTOCOL"]
+    assert R["SYW_ECC_LOG_INDEX"](data) == 9
+    await tb.write(log, 1)
+
+    # the routing table comes first and names no word
+    tb.event_queue = [{"rt_corrected": 0b0010, "rt_index": 77 << 8, "sch_corrected": 0b01,
+                       "sch_field": R["SYW_ECC_WORD_PROTO"]}]
+    await tb.idle(1)
+    assert await tb.read(log) == R["SYW_ECC_LOG_VALID"] | 1 << 3 | 77 << 8
 
 
 @cocotb.test()
@@ -1419,17 +1703,27 @@ async def table_window_errors(dut):
     tb.rt_fault = set()
     assert await tb.read(R["SYW_ROUTE"](90)) == value
 
+    last = GROUPS - 1
+    await tb.write(R["SYW_SCHED_CLASS"](9, last), 0x123456)
     tb.sch_fault = 1
-    for addr in (R["SYW_SCHED_MASK"](9), R["SYW_SCHED_PROTO"](9)):
+    for addr in (R["SYW_SCHED_MASK"](9), R["SYW_SCHED_PROTO"](9), R["SYW_SCHED_CLASS"](9, 0),
+                 R["SYW_SCHED_CLASS"](9, last)):
         data, err, waits, _ = await tb.access(addr)
         assert err == 1 and data == 0 and waits == 1, (hex(addr), err, hex(data), waits)
     _, err, _, _ = await tb.access(R["SYW_SCHED_MASK"](9), True, 0x3)
     assert err == 0
+    _, err, _, _ = await tb.access(R["SYW_SCHED_CLASS"](9, 0), True, 0x21)
+    assert err == 0
     _, err, _, _ = await tb.access(R["SYW_PIDMAP"](9))
+    assert err == 0
+    _, err, _, _ = await tb.access(R["SYW_GMAP"](9))
     assert err == 0
     tb.sch_fault = 0
     assert await tb.read(R["SYW_SCHED_MASK"](9)) == 0x3
     assert await tb.read(R["SYW_SCHED_PROTO"](9)) == 0x5
+    assert await tb.read(R["SYW_SCHED_CLASS"](9, 0)) == 0x21
+    if last:
+        assert await tb.read(R["SYW_SCHED_CLASS"](9, last)) == 0x123456 & class_word_bits(last)
 
 
 async def start_access(tb, addr, write=False, data=0):
@@ -1462,10 +1756,18 @@ async def window_wait_ready(dut):
         assert not (await tb.read(R["SYW_STATUS"])) & R["SYW_STATUS_TABLES_READY"]
         data, err, waits, _ = await tb.access(R["SYW_PIDMAP"](1))
         assert waits == 1 and not err
+        data, err, waits, _ = await tb.access(R["SYW_GMAP"](1))
+        assert waits == 1 and not err and data == gmap_reset(1)
+        _, err, waits, _ = await tb.access(R["SYW_GMAP"](1), True, 0)
+        assert waits == 1 and not err
+        await tb.write(R["SYW_GMAP"](1), gmap_reset(1))
         for addr, write, want in ((R["SYW_ROUTE"](100), False, R["SYW_ROUTE_VALID"] | 3),
                                   (R["SYW_ROUTE"](101), True, None),
                                   (R["SYW_SCHED_MASK"](2), False, 0x7),
-                                  (R["SYW_SCHED_PROTO"](2), True, None)):
+                                  (R["SYW_SCHED_PROTO"](2), True, None),
+                                  (R["SYW_SCHED_CLASS"](2, 0), True, None),
+                                  (R["SYW_SCHED_CLASS"](2, GROUPS - 1), True, None),
+                                  (R["SYW_SCHED_CLASS"](2, 0), False, 0x1)):
             requests = tb.rt_req_cycles
             reads = len(sch_reads)
             await start_access(tb, addr, write, 0x1)

@@ -51,12 +51,13 @@ module syw_csr_bench #(
     input  wire [               1:0] sch_ecc_corrected,
     input  wire [               1:0] sch_ecc_uncorrectable,
     input  wire [              11:0] sch_ecc_row,
-    input  wire [               1:0] sch_ecc_field,
+    input  wire [               5:0] sch_ecc_field,
     input  wire [               3:0] sch_ecc_found,
 
     output wire sch_read,
     output wire sch_write,
     output wire pid_write,
+    output wire gmap_write,
     output wire swap_req,
     output wire tun_session_write,
     output wire [15:0] tun_session_value,
@@ -90,6 +91,8 @@ module syw_csr_bench #(
 
   localparam NP = N_LINKS + 2;
   localparam ROW_W = N_LINKS + 4;
+  localparam GROUPS = `SYW_CLASS_GROUPS(N_LINKS);
+  localparam CLASS_W = 4 * N_LINKS;
 
   wire                                         cfg_sched_en;
   wire                                         cfg_master;
@@ -106,6 +109,8 @@ module syw_csr_bench #(
   wire    [                 `SYW_HOL_W*NP-1:0] cfg_hol_timeout;
   wire    [                       N_LINKS-1:0] cfg_guard_en;
   wire    [                       N_LINKS-1:0] cfg_fail_open;
+  wire    [                       N_LINKS-1:0] cfg_per_protocol;
+  wire    [                       N_LINKS-1:0] cfg_la_two;
   wire    [   `SYW_BUCKET_DEPTH_W*N_LINKS-1:0] cfg_bucket_depth;
   wire    [`SYW_BUCKET_INTERVAL_W*N_LINKS-1:0] cfg_bucket_interval;
   wire    [        `SYW_MAX_LEN_W*N_LINKS-1:0] cfg_max_len;
@@ -129,27 +134,52 @@ module syw_csr_bench #(
   wire    [                   `SYW_ADDR_W-1:0] pid_addr;
   wire    [                    `SYW_PID_W-1:0] pid_wdata;
   wire    [                    `SYW_PID_W-1:0] pid_rdata;
+  wire    [                        GROUPS-1:0] sch_class_sel;
+  wire    [                       CLASS_W-1:0] sch_class_wdata;
+  reg     [                       CLASS_W-1:0] sch_class_rdata;
+  reg     [                       CLASS_W-1:0] class_wmask;
+  wire    [                   `SYW_ADDR_W-1:0] gmap_addr;
+  wire    [                   `SYW_GMAP_W-1:0] gmap_wdata;
+  wire    [                   `SYW_GMAP_W-1:0] gmap_rdata;
 
-  // shadow bank with masked writes and reads one cycle later, protocol map
+  // shadow bank with masked writes and reads one cycle later, protocol maps
   // read in the same cycle; sch_fault marks the read as uncorrectable and
   // leaves the data in place, so a read of zero shows the CSR's own masking
   reg     [                         ROW_W-1:0] rows                [  0:`SYW_SLOT_ROWS-1];
+  reg     [                       CLASS_W-1:0] class_rows          [  0:`SYW_SLOT_ROWS-1];
   reg     [                    `SYW_PID_W-1:0] map                 [0:`SYW_PID_ENTRIES-1];
+  reg     [                   `SYW_GMAP_W-1:0] guard_map           [0:`SYW_PID_ENTRIES-1];
   integer                                      i;
 
-  assign pid_rdata = map[pid_addr];
+  assign pid_rdata  = map[pid_addr];
+  assign gmap_rdata = guard_map[gmap_addr];
 
+  // class mask words named by sch_class_sel, six links each
+  always @* begin
+    for (i = 0; i < CLASS_W; i = i + 1) class_wmask[i] = sch_class_sel[i/(4*`SYW_CLASS_GROUP)];
+  end
+
+  // the guard map starts from a pattern so that reads show the map's data
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < `SYW_SLOT_ROWS; i = i + 1) rows[i] <= {ROW_W{1'b0}};
+      for (i = 0; i < `SYW_SLOT_ROWS; i = i + 1) class_rows[i] <= {CLASS_W{1'b0}};
       for (i = 0; i < `SYW_PID_ENTRIES; i = i + 1) map[i] <= 3'b100;
+      for (i = 0; i < `SYW_PID_ENTRIES; i = i + 1) guard_map[i] <= i[2:0];
       sch_rdata <= {ROW_W{1'b0}};
+      sch_class_rdata <= {CLASS_W{1'b0}};
       sch_err <= 1'b0;
     end else begin
       sch_err <= sch_read && sch_fault;
-      if (sch_write) rows[sch_row] <= (rows[sch_row] & ~sch_wmask) | (sch_wdata & sch_wmask);
+      if (sch_write) begin
+        rows[sch_row] <= (rows[sch_row] & ~sch_wmask) | (sch_wdata & sch_wmask);
+        class_rows[sch_row] <= (class_rows[sch_row] & ~class_wmask)
+                             | (sch_class_wdata & class_wmask);
+      end
       if (pid_write) map[pid_addr] <= pid_wdata;
+      if (gmap_write) guard_map[gmap_addr] <= gmap_wdata;
       sch_rdata <= sch_read ? rows[sch_row] : {ROW_W{1'b1}};
+      sch_class_rdata <= sch_read ? class_rows[sch_row] : {CLASS_W{1'b1}};
     end
   end
 
@@ -184,6 +214,8 @@ module syw_csr_bench #(
       .cfg_hol_timeout(cfg_hol_timeout),
       .cfg_guard_en(cfg_guard_en),
       .cfg_fail_open(cfg_fail_open),
+      .cfg_per_protocol(cfg_per_protocol),
+      .cfg_la_two(cfg_la_two),
       .cfg_bucket_depth(cfg_bucket_depth),
       .cfg_bucket_interval(cfg_bucket_interval),
       .cfg_max_len(cfg_max_len),
@@ -214,6 +246,9 @@ module syw_csr_bench #(
       .sch_wdata(sch_wdata),
       .sch_wmask(sch_wmask),
       .sch_rdata(sch_rdata),
+      .sch_class_sel(sch_class_sel),
+      .sch_class_wdata(sch_class_wdata),
+      .sch_class_rdata(sch_class_rdata),
       .sch_err(sch_err),
       .sch_ready(sch_ready),
       .swap_req(swap_req),
@@ -246,6 +281,10 @@ module syw_csr_bench #(
       .pid_addr(pid_addr),
       .pid_wdata(pid_wdata),
       .pid_rdata(pid_rdata),
+      .gmap_write(gmap_write),
+      .gmap_addr(gmap_addr),
+      .gmap_wdata(gmap_wdata),
+      .gmap_rdata(gmap_rdata),
       .link_running(link_running),
       .synced(synced),
       .slot_index(slot_index),
