@@ -7,6 +7,7 @@ rtl/syw_ecc_enc.v
 rtl/syw_ecc_dec.v
 rtl/syw_port_in.v
 rtl/syw_guard.v
+rtl/syw_classifier.v
 rtl/syw_route.v
 rtl/syw_xbar_lane.v
 rtl/syw_xbar_out.v

@@ -3,6 +3,7 @@ rtl/checkers/syw_port_in_check.sv
 rtl/checkers/syw_route_check.sv
 rtl/checkers/syw_slot_check.sv
 rtl/checkers/syw_guard_check.sv
+rtl/checkers/syw_classifier_check.sv
 rtl/checkers/syw_tun_tx_check.sv
 rtl/checkers/syw_tun_tx_lane_check.sv
 rtl/checkers/syw_xbar_check.sv

@@ -1,113 +1,9 @@
 import random
 
 import cocotb
-from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, Timer
-from cocotb.utils import get_sim_time
 
-PERIOD = 10
-STEPS = PERIOD * 1000
-
-PASS = 0
-SLOT = 1
-UNSYNC = 2
-TOKEN = 3
-
-EV_SLOT = 0
-EV_UNSYNC = 1
-EV_TOKEN = 2
-EV_LENGTH = 3
-EV_OVERRUN = 4
-EV_NAMES = ["slot", "unsync", "token", "length", "overrun"]
-
-CONFIG = [
-    "cfg_sched_en",
-    "cfg_guard_en",
-    "cfg_fail_open",
-    "cfg_bucket_depth",
-    "cfg_bucket_interval",
-    "cfg_max_len",
-    "cfg_overrun",
-    "synced",
-    "row_allow",
-    "synced_ahead",
-    "next_allow",
-]
-PULSES = ["lead_valid", "pkt_grant", "pkt_char", "pkt_cut", "pkt_end"]
-
-
-# the csr mode bits are in force at the guard two cycles after they change
-MODE_DELAY = 2
-
-
-def window(sched, guard, fail_open, synced, allow):
-    """Start window of a grant cycle from the mode in force, the published
-    sync state and the published row of that cycle."""
-    if not (sched and guard):
-        return 1
-    if not synced:
-        return fail_open
-    return int(allow)
-
-
-class Bench:
-    def __init__(self, dut):
-        self.dut = dut
-        self.cfg = dict.fromkeys(CONFIG, 0)
-        self.events = [0] * 5
-        self.verdicts = [0] * 4
-        self.rst = 0
-        self.n = 0
-        self.drive = None
-
-    async def start(self, **cfg):
-        d = self.dut
-        now = int(get_sim_time(unit="step"))
-        await Timer(STEPS - now % STEPS + STEPS, unit="step")
-        cocotb.start_soon(Clock(d.clk, PERIOD, unit="ns", impl="gpi").start())
-        self.n = int(get_sim_time(unit="step")) // STEPS
-        self.cfg.update(cfg)
-        self.rst = 0
-        for _ in range(3):
-            await self.cycle()
-        self.rst = 1
-        self.events = [0] * 5
-        self.verdicts = [0] * 4
-        # let the mode reach the guard
-        await self.idle(MODE_DELAY)
-        self.events = [0] * 5
-
-    async def cycle(self, **pulses):
-        """Advance to the next cycle, drive it and return its settled outputs."""
-        self.n += 1
-        now = int(get_sim_time(unit="step"))
-        await Timer(self.n * STEPS + STEPS // 5 - now, unit="step")
-        d = self.dut
-        evt = int(d.evt.value)
-        for bit in range(5):
-            self.events[bit] += evt >> bit & 1
-        d.rst_n.value = self.rst
-        if self.drive is not None:
-            self.cfg.update(self.drive(self.n))
-        for name in CONFIG:
-            getattr(d, name).value = self.cfg[name]
-        for name in PULSES:
-            getattr(d, name).value = pulses.get(name, 0)
-        await ReadOnly()
-        if pulses.get("lead_valid") and self.rst:
-            self.verdicts[int(d.lead_verdict.value)] += 1
-        return {
-            "verdict": int(d.lead_verdict.value),
-            "start_ok": int(d.start_ok.value),
-            "cut": int(d.cut.value),
-        }
-
-    async def idle(self, count):
-        for _ in range(count):
-            await self.cycle()
-
-    async def settle(self):
-        await self.idle(2)
+from guard_env import EV_LENGTH, EV_OVERRUN, EV_SLOT, EV_TOKEN, EV_UNSYNC, EVENTS, MODE_DELAY, PASS, SLOT, TOKEN, \
+    UNSYNC, Bench, window
 
 
 @cocotb.test()
@@ -121,7 +17,7 @@ async def slot_check_and_discards(dut):
                 for synced in (0, 1):
                     for allow in (0, 1):
                         cases.append((sched, guard, fail_open, synced, allow))
-    expected_events = [0] * 5
+    expected_events = [0] * EVENTS
     for sched, guard, fail_open, synced, allow in cases:
         b.cfg.update(cfg_sched_en=sched, cfg_guard_en=guard, cfg_fail_open=fail_open, synced=synced,
                      row_allow=allow, synced_ahead=synced, next_allow=allow)
@@ -260,7 +156,7 @@ async def maximum_length(dut):
     sent, cut = await send_packet(b, 10)
     assert (sent, cut) == (10, False), "guard off"
     await b.settle()
-    assert b.events == [0, 0, 0, 1, 0], b.events
+    assert b.events == [0, 0, 0, 1, 0, 0, 0], b.events
     dut._log.info("maximum length 5: 8-character packet cut after 5, length cuts counted %d", b.events[EV_LENGTH])
 
 
@@ -318,7 +214,7 @@ async def slot_overrun(dut):
     await b.idle(MODE_DELAY)
     assert await overrun_run(b, total=200) is None, "OVERRUN 0 disables the rule"
     await b.settle()
-    assert b.events == [0, 0, 0, 0, 2], b.events
+    assert b.events == [0, 0, 0, 0, 2, 0, 0], b.events
     dut._log.info("overrun 20: cut %d cycles after the last allowed cycle, %d after a 3-cycle reopening",
                   rose, rose2)
 
