@@ -19,12 +19,24 @@ module syw_port_in #(
     // guard
     output wire                      lead_valid,
     input  wire [`SYW_VERDICT_W-1:0] lead_verdict,
-    input  wire                      start_ok,
+    input  wire [  `SYW_WINDOWS-1:0] start_window,
     input  wire                      cut,
     output wire                      pkt_grant,
     output wire                      pkt_char,
     output wire                      pkt_cut,
     output wire                      pkt_end,
+
+    // per-protocol guard hooks
+    output wire                      char_valid,
+    output wire [   `SYW_CHAR_W-1:0] char_data,
+    output wire                      char_close,
+    input  wire                      lead_pp,
+    input  wire                      input_hold,
+    input  wire                      res_valid,
+    input  wire [`SYW_VERDICT_W-1:0] res_verdict,
+    input  wire [    `SYW_WIN_W-1:0] res_win,
+    output wire                      res_pop,
+    output wire [    `SYW_WIN_W-1:0] pkt_win,
 
     // route lookup
     output wire                        lookup_valid,
@@ -56,9 +68,12 @@ module syw_port_in #(
   localparam VW = `SYW_VERDICT_W;
   localparam AW = `SYW_ADDR_W;
   localparam [AW-1:0] LAST_PATH = N_PORTS[AW-1:0];
+  localparam WW = `SYW_WIN_W;
   localparam HOL_W = `SYW_HOL_W;
   localparam PRESCALE_W = `SYW_HOL_UNIT_LOG2;
-  localparam ENTRY_W = 1 + VW + CW;
+  localparam ENTRY_W = 2 + VW + CW;
+  localparam LEAD_BIT = ENTRY_W - 1;
+  localparam PP_BIT = ENTRY_W - 2;
   localparam MARKER = CW - 1;
 
   localparam [2:0] ST_IDLE = 3'd0;
@@ -74,6 +89,7 @@ module syw_port_in #(
   wire          head_valid;
   wire [CW-1:0] head_data;
   wire          head_lead;
+  wire          head_pp;
   wire [VW-1:0] head_verdict;
   wire          offer_present;
   reg           head_pop;
@@ -81,7 +97,7 @@ module syw_port_in #(
 
   generate
     if (HAS_FIFO) begin : g_fifo
-      localparam [ENTRY_W-1:0] EEP_ENTRY = {1'b0, `SYW_VERDICT_PASS, `SYW_CHAR_EEP};
+      localparam [ENTRY_W-1:0] EEP_ENTRY = {2'b00, `SYW_VERDICT_PASS, `SYW_CHAR_EEP};
 
       reg in_packet_reg;
       reg in_packet_next;
@@ -113,11 +129,15 @@ module syw_port_in #(
       wire close_now = in_packet_reg && (link_error || !link_running);
       wire open_before = in_packet_reg && !close_now;
       wire keep_char = accept && !discard_active && (open_before || !is_marker);
-      wire [ENTRY_W-1:0] char_entry = {!open_before, lead_verdict, s_data};
+      wire lead_now = keep_char && !open_before;
+      wire [ENTRY_W-1:0] char_entry = {!open_before, lead_now && lead_pp, lead_verdict, s_data};
 
-      assign s_ready = rst_n && fifo_s_ready && !eep_pending_reg && !held_valid_reg;
-      assign lead_valid = keep_char && !open_before;
+      assign s_ready = rst_n && fifo_s_ready && !eep_pending_reg && !held_valid_reg && !input_hold;
+      assign lead_valid = lead_now;
       assign eep_event = eep_write;
+      assign char_valid = keep_char;
+      assign char_data = s_data;
+      assign char_close = close_now;
 
       // packet tracking and fifo writes
       always @* begin
@@ -182,7 +202,8 @@ module syw_port_in #(
       );
 
       assign head_valid = fifo_m_valid;
-      assign head_lead = fifo_m_data[ENTRY_W-1];
+      assign head_lead = fifo_m_data[LEAD_BIT];
+      assign head_pp = fifo_m_data[PP_BIT];
       assign head_verdict = fifo_m_data[CW+:VW];
       assign head_data = fifo_m_data[CW-1:0];
       assign offer_present = 1'b1;
@@ -190,11 +211,18 @@ module syw_port_in #(
       assign s_ready = head_pop;
       assign lead_valid = 1'b0;
       assign eep_event = 1'b0;
+      assign char_valid = 1'b0;
+      assign char_data = {CW{1'b0}};
+      assign char_close = 1'b0;
       assign head_valid = s_valid;
       assign head_lead = 1'b1;
+      assign head_pp = 1'b0;
       assign head_verdict = `SYW_VERDICT_PASS;
       assign head_data = s_data;
       assign offer_present = s_valid;
+
+      // the local node port has no guard, so the stamp and the hold are not read
+      wire unused_guard_inputs = lead_pp | input_hold;
     end
   endgenerate
 
@@ -214,6 +242,8 @@ module syw_port_in #(
 
   reg  [             2:0] state_reg;
   reg  [             2:0] state_next;
+  reg  [          WW-1:0] window_reg;
+  reg  [          WW-1:0] window_next;
   reg  [          AW-1:0] lookup_addr_reg;
   reg  [          AW-1:0] lookup_addr_next;
   reg                     abandon_reg;
@@ -243,7 +273,9 @@ module syw_port_in #(
   reg  [          CW-1:0] out_data;
   reg                     out_cut;
 
+  wire                    idle_state = state_reg == ST_IDLE;
   wire                    request_state = state_reg == ST_REQUEST;
+  wire                    window_open = start_window[window_reg];
   wire                    granted = request_state && grant;
   wire                    active = granted || state_reg == ST_SEND;
   wire                    header_now = request_state || header_reg;
@@ -251,9 +283,18 @@ module syw_port_in #(
   wire                    cut_now = (cut || (cut_seen_reg && !request_state)) && !hold_reg;
   wire                    marker_next = head_valid && head_data[MARKER];
 
+  // a stamped leading character is judged by the guard's result, which
+  // arrives after its identifier, so it waits at the head until then
+  wire                    head_packet = head_valid && head_lead && !head_data[MARKER];
+  wire                    head_waits = head_pp && !res_valid;
+  wire [          VW-1:0] verdict = head_pp ? res_verdict : head_verdict;
+
+  assign res_pop = idle_state && head_packet && head_pp && res_valid;
+  assign pkt_win = window_reg;
+
   // a timed-out or closed-window request is withdrawn in the cycle it is
   // spilled, so no grant can follow it
-  assign req_valid = request_state && start_ok && offer_present && !hol_expired_reg;
+  assign req_valid = request_state && window_open && offer_present && !hol_expired_reg;
   assign req_mask = req_mask_reg;
   assign req_multi = req_multi_reg;
 
@@ -271,6 +312,7 @@ module syw_port_in #(
   // packet sequence
   always @* begin
     state_next = state_reg;
+    window_next = window_reg;
     lookup_addr_next = lookup_addr_reg;
     abandon_next = abandon_reg;
     req_mask_next = req_mask_reg;
@@ -288,10 +330,13 @@ module syw_port_in #(
     case (state_reg)
       ST_IDLE: begin
         abandon_next = 1'b0;
+        window_next  = head_pp ? res_win : `SYW_WIN_PORT;
         if (head_valid) begin
-          if (!head_lead || head_data[MARKER]) begin
+          if (!head_packet) begin
             head_pop = 1'b1;
-          end else if (head_verdict != `SYW_VERDICT_PASS) begin
+          end else if (head_waits) begin
+            state_next = ST_IDLE;
+          end else if (verdict != `SYW_VERDICT_PASS) begin
             head_pop   = 1'b1;
             state_next = ST_DROP;
           end else if (addr_logical) begin
@@ -348,7 +393,7 @@ module syw_port_in #(
           state_next = ST_SEND;
         end else if (!offer_present) begin
           state_next = ST_IDLE;
-        end else if (HAS_FIFO && !start_ok) begin
+        end else if (HAS_FIFO && !window_open) begin
           head_pop = 1'b1;
           evt_next[`SYW_EV_IN_SPILL_WINDOW] = 1'b1;
           state_next = ST_DROP;
@@ -436,6 +481,7 @@ module syw_port_in #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= ST_IDLE;
+      window_reg <= `SYW_WIN_PORT;
       abandon_reg <= 1'b0;
       header_reg <= 1'b0;
       cut_seen_reg <= 1'b0;
@@ -451,6 +497,7 @@ module syw_port_in #(
       delete_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
+      window_reg <= window_next;
       abandon_reg <= abandon_next;
       header_reg <= header_next;
       cut_seen_reg <= cut_seen_next;

@@ -7,8 +7,13 @@ module syw_port_in_formal (
     input logic [8:0] s_data,
     input logic       link_running,
     input logic       link_error,
-    input logic [1:0] lead_verdict,
-    input logic       start_ok,
+    input logic [2:0] lead_verdict,
+    input logic       lead_pp,
+    input logic [5:0] start_window,
+    input logic       input_hold,
+    input logic       res_valid,
+    input logic [2:0] res_verdict,
+    input logic [2:0] res_win,
     input logic       cut,
     input logic       lookup_ready,
     input logic       resp_valid,
@@ -26,9 +31,11 @@ module syw_port_in_formal (
 
   localparam int N_LINKS = 2;
   localparam int CW = 9;
-  localparam int ENTRY_W = 1 + 2 + CW;
+  localparam int VW = 3;
+  localparam int ENTRY_W = 2 + VW + CW;
   localparam int COUNT_W = 4;
-  localparam logic [ENTRY_W-1:0] EEP_ENTRY = {1'b0, 2'd0, 9'h101};
+  localparam logic [ENTRY_W-1:0] EEP_ENTRY = {2'b00, 3'd0, 9'h101};
+  localparam logic [2:0] WIN_PORT = 3'd4;
 
   logic rst_n;
   logic s_ready;
@@ -45,6 +52,11 @@ module syw_port_in_formal (
   logic m_valid;
   logic [CW-1:0] m_data;
   logic [`SYW_EV_IN_W-1:0] evt;
+  logic char_valid;
+  logic [CW-1:0] char_data;
+  logic char_close;
+  logic res_pop;
+  logic [2:0] pkt_win;
 
   syw_port_in #(
       .N_LINKS(N_LINKS),
@@ -61,12 +73,22 @@ module syw_port_in_formal (
       .link_error(link_error),
       .lead_valid(lead_valid),
       .lead_verdict(lead_verdict),
-      .start_ok(start_ok),
+      .start_window(start_window),
       .cut(cut),
       .pkt_grant(pkt_grant),
       .pkt_char(pkt_char),
       .pkt_cut(pkt_cut),
       .pkt_end(pkt_end),
+      .char_valid(char_valid),
+      .char_data(char_data),
+      .char_close(char_close),
+      .lead_pp(lead_pp),
+      .input_hold(input_hold),
+      .res_valid(res_valid),
+      .res_verdict(res_verdict),
+      .res_win(res_win),
+      .res_pop(res_pop),
+      .pkt_win(pkt_win),
       .lookup_valid(lookup_valid),
       .lookup_addr(lookup_addr),
       .lookup_ready(lookup_ready),
@@ -92,7 +114,7 @@ module syw_port_in_formal (
   assign rst_n = !init;
 
   // crossbar: a grant answers the request of the previous cycle. guard: a
-  // cut is raised only inside a granted packet
+  // cut is raised only inside a granted packet, and a result names a window
   logic req_prev;
   logic owned;
   always_ff @(posedge clk) begin
@@ -103,6 +125,7 @@ module syw_port_in_formal (
   always_comb begin
     if (grant) assume (req_prev);
     if (cut) assume (owned);
+    assume (res_win < 3'd6);
   end
 
   // expected fifo stream, framed from the codec side as the specification
@@ -116,7 +139,7 @@ module syw_port_in_formal (
   wire close_now = open_packet && (link_error || !link_running);
   wire open_now = open_packet && !close_now;
   wire keep_now = accepted && !discard_now && (open_now || !marker);
-  wire [ENTRY_W-1:0] char_entry = {!open_now, open_now ? 2'd0 : lead_verdict, s_data};
+  wire [ENTRY_W-1:0] char_entry = {!open_now, !open_now && lead_pp, open_now ? 3'd0 : lead_verdict, s_data};
   wire [1:0] generated = {1'b0, close_now} + {1'b0, keep_now};
 
   logic [COUNT_W-1:0] gen_count;
@@ -143,6 +166,7 @@ module syw_port_in_formal (
   wire [ENTRY_W-1:0] push_entry = u_port.g_fifo.fifo_s_data;
   wire [ENTRY_W-1:0] head_entry = u_port.g_fifo.fifo_m_data;
   wire head_lead = head_entry[ENTRY_W-1];
+  wire head_pp = head_entry[ENTRY_W-2];
   wire head_marker = head_entry[CW-1];
 
   always_ff @(posedge clk) begin
@@ -207,8 +231,8 @@ module syw_port_in_formal (
 
   // the verdict field counts only on a leading character
   function automatic logic same_entry(input logic [ENTRY_W-1:0] seen, input logic [ENTRY_W-1:0] expected);
-    same_entry = seen[ENTRY_W-1] == expected[ENTRY_W-1] && seen[CW-1:0] == expected[CW-1:0] &&
-        (!expected[ENTRY_W-1] || seen[CW+:2] == expected[CW+:2]);
+    same_entry = seen[ENTRY_W-1:ENTRY_W-2] == expected[ENTRY_W-1:ENTRY_W-2] && seen[CW-1:0] == expected[CW-1:0] &&
+        (!expected[ENTRY_W-1] || seen[CW+:VW] == expected[CW+:VW]);
   endfunction
 
   // written stream: the expected stream, in order, nothing added
@@ -243,5 +267,75 @@ module syw_port_in_formal (
   assert property (@(posedge clk) !rst_n || !pkt_grant || !out_open);
   a_out_data_from_head :
   assert property (@(posedge clk) !rst_n || !sent || pkt_cut || (fifo_pop && m_data == head_entry[CW-1:0]));
+
+  // guard stream: the expected stream as it is framed, and no character taken
+  // while the guard holds the input
+  a_char_stream :
+  assert property (@(posedge clk) !rst_n || (char_valid == keep_now && char_close == close_now &&
+      (!char_valid || char_data == s_data)));
+  a_hold :
+  assert property (@(posedge clk) !rst_n || !input_hold || !s_ready);
+
+  // result of the stamped packet at the fifo head, taken once with res_pop
+  logic result_taken;
+  logic result_pass;
+  logic [2:0] result_win;
+  wire fifo_valid = u_port.g_fifo.fifo_m_valid;
+  wire head_packet = fifo_valid && head_lead;
+  wire head_stamped = head_packet && head_pp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_taken <= 1'b0;
+      result_pass  <= 1'b0;
+      result_win   <= WIN_PORT;
+    end else if (fifo_pop && head_lead) begin
+      result_taken <= 1'b0;
+    end else if (res_pop) begin
+      result_taken <= 1'b1;
+      result_pass  <= res_verdict == 3'd0;
+      result_win   <= res_win;
+    end
+  end
+
+  wire [2:0] selected = head_pp ? result_win : WIN_PORT;
+
+  a_result_once :
+  assert property (@(posedge clk) !rst_n || !res_pop || (res_valid && head_stamped && !result_taken));
+  a_result_first :
+  assert property (@(posedge clk) !rst_n || !head_stamped || !(lookup_valid || req_valid || pkt_grant) ||
+      (result_taken && result_pass));
+  a_result_waits :
+  assert property (@(posedge clk) !rst_n || !head_stamped || result_taken || res_valid || !fifo_pop);
+
+  // a discarded stamped packet is dropped without a spill event of the port
+  logic discarded;
+  always_ff @(posedge clk) discarded <= rst_n && res_pop && res_verdict != 3'd0;
+  a_discard_silent :
+  assert property (@(posedge clk) !rst_n || !discarded ||
+      (evt[`SYW_EV_IN_SPILL_WINDOW:0] == '0 && !evt[`SYW_EV_IN_SPILL_TABLE]));
+
+  // a released-mode leading character leaves the idle state at once
+  logic released_idle;
+  always_ff @(posedge clk) released_idle <= rst_n && u_port.idle_state && head_packet && !head_pp;
+  a_released_no_wait :
+  assert property (@(posedge clk) !rst_n || !released_idle || !u_port.idle_state);
+
+  // the port requests only while the window of its select is open, and
+  // names that select with the grant
+  a_request_window :
+  assert property (@(posedge clk) !rst_n || !req_valid || (head_packet && start_window[selected]));
+  a_grant_select :
+  assert property (@(posedge clk) !rst_n || !pkt_grant || pkt_win == selected);
+
+  // a waiting request is spilled exactly when the window of its select closes
+  logic window_check;
+  logic window_closed;
+  always_ff @(posedge clk) begin
+    window_check  <= rst_n && u_port.request_state && !grant;
+    window_closed <= !start_window[selected];
+  end
+  a_window_spill :
+  assert property (@(posedge clk) !rst_n || !window_check || evt[`SYW_EV_IN_SPILL_WINDOW] == window_closed);
 
 endmodule

@@ -4,29 +4,41 @@ module syw_port_in_check #(
     parameter int N_LINKS  = 24,
     parameter int HAS_FIFO = 1
 ) (
-    input logic                    clk,
-    input logic                    design_rst_n,
-    input logic                    s_valid,
-    input logic [ `SYW_CHAR_W-1:0] s_data,
-    input logic                    s_ready,
-    input logic                    link_running,
-    input logic                    link_error,
-    input logic                    lead_valid,
-    input logic                    pkt_grant,
-    input logic                    pkt_end,
-    input logic                    lookup_valid,
-    input logic [ `SYW_ADDR_W-1:0] lookup_addr,
-    input logic                    lookup_ready,
-    input logic                    req_valid,
-    input logic                    m_valid,
-    input logic [ `SYW_CHAR_W-1:0] m_data,
-    input logic                    m_ready,
-    input logic [`SYW_EV_IN_W-1:0] evt
+    input logic                      clk,
+    input logic                      design_rst_n,
+    input logic                      s_valid,
+    input logic [   `SYW_CHAR_W-1:0] s_data,
+    input logic                      s_ready,
+    input logic                      link_running,
+    input logic                      link_error,
+    input logic                      lead_valid,
+    input logic [  `SYW_WINDOWS-1:0] start_window,
+    input logic                      pkt_grant,
+    input logic                      char_valid,
+    input logic [   `SYW_CHAR_W-1:0] char_data,
+    input logic                      char_close,
+    input logic                      lead_pp,
+    input logic                      input_hold,
+    input logic                      res_valid,
+    input logic [`SYW_VERDICT_W-1:0] res_verdict,
+    input logic [    `SYW_WIN_W-1:0] res_win,
+    input logic                      res_pop,
+    input logic [    `SYW_WIN_W-1:0] pkt_win,
+    input logic                      pkt_end,
+    input logic                      lookup_valid,
+    input logic [   `SYW_ADDR_W-1:0] lookup_addr,
+    input logic                      lookup_ready,
+    input logic                      req_valid,
+    input logic                      m_valid,
+    input logic [   `SYW_CHAR_W-1:0] m_data,
+    input logic                      m_ready,
+    input logic [  `SYW_EV_IN_W-1:0] evt
 );
 
   `include "syw_check_reset.svh"
 
   localparam int MARKER = `SYW_CHAR_W - 1;
+  localparam logic [`SYW_EV_IN_W-1:0] SPILLS = ~(`SYW_EV_IN_W'(1) << `SYW_EV_IN_EEP_LINK);
 
   wire  checking = rst_n;
 
@@ -97,12 +109,73 @@ module syw_port_in_check #(
   if (HAS_FIFO != 0) begin : g_framing
     a_lead_framing :
     assert property (@(posedge clk) disable iff (!checking) lead_valid == starts_packet);
+    a_char_framing :
+    assert property (@(posedge clk) disable iff (!checking)
+      char_valid == (accepted && !discard_now && (open_now || !marker)));
+    a_char_close :
+    assert property (@(posedge clk) disable iff (!checking)
+      char_close == (open_packet && (link_error || !link_running)));
+    a_hold_no_ready :
+    assert property (@(posedge clk) disable iff (!checking) input_hold |-> !s_ready);
+  end else begin : g_no_guard
+    // the local node port takes no stamp
+    wire unused_stamp = lead_pp;
+    a_no_guard_stream :
+    assert property (@(posedge clk) disable iff (!checking) !char_valid && !char_close && !res_pop);
   end
+  a_char_data :
+  assert property (@(posedge clk) disable iff (!checking) char_valid |-> char_data == s_data);
+
+  // per-protocol head: the port state is read upward, the rest from the ports
+  wire head_packet = syw_port_in.head_packet;
+  wire head_stamped = head_packet && syw_port_in.head_pp;
+  wire idle = syw_port_in.idle_state;
+  logic packet_stamped;
+  logic packet_passed;
+  logic [`SYW_WIN_W-1:0] packet_window;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_stamped <= 1'b0;
+      packet_passed  <= 1'b0;
+      packet_window  <= `SYW_WIN_PORT;
+    end else if (idle) begin
+      packet_stamped <= head_stamped;
+      packet_passed  <= res_pop && res_verdict == `SYW_VERDICT_PASS;
+      packet_window  <= head_stamped ? res_win : `SYW_WIN_PORT;
+    end
+  end
+
+  a_res_pop_valid :
+  assert property (@(posedge clk) disable iff (!checking) res_pop |-> res_valid);
+  a_res_pop_head :
+  assert property (@(posedge clk) disable iff (!checking) res_pop |-> idle && head_stamped);
+  a_res_pop_taken :
+  assert property (@(posedge clk) disable iff (!checking) idle && head_stamped && res_valid |-> res_pop);
+  a_res_win_range :
+  assert property (@(posedge clk) disable iff (!checking) res_pop |-> res_win < `SYW_WINDOWS);
+  a_stamped_waits :
+  assert property (@(posedge clk) disable iff (!checking) idle && head_stamped && !res_valid |=> idle);
+  a_stamped_result_first :
+  assert property (@(posedge clk) disable iff (!checking)
+    !idle && packet_stamped && (lookup_valid || req_valid || pkt_grant) |-> packet_passed);
+  a_stamped_discard_silent :
+  assert property (@(posedge clk) disable iff (!checking)
+    res_pop && res_verdict != `SYW_VERDICT_PASS |=> (evt & SPILLS) == '0);
+  a_released_no_wait :
+  assert property (@(posedge clk) disable iff (!checking)
+    idle && head_packet && !syw_port_in.head_pp |-> !res_pop ##1 !idle);
+  a_req_window :
+  assert property (@(posedge clk) disable iff (!checking)
+    req_valid |-> packet_window < `SYW_WINDOWS && start_window[packet_window]);
+  a_pkt_win :
+  assert property (@(posedge clk) disable iff (!checking) pkt_grant |-> pkt_win == packet_window);
 
   // one spill reason at a time
   a_one_spill :
-  assert property (@(posedge clk) disable iff (!checking)
-      $onehot0({evt[`SYW_EV_IN_SPILL_TABLE], evt[`SYW_EV_IN_SPILL_WINDOW:0]}));
+  assert property (@(posedge clk) disable iff (!checking) $onehot0(
+      {evt[`SYW_EV_IN_SPILL_TABLE], evt[`SYW_EV_IN_SPILL_WINDOW:0]}
+  ));
 
 
   // cover points
@@ -126,13 +199,30 @@ module syw_port_in_check #(
   cover property (@(posedge clk) disable iff (!checking) HAS_FIFO != 0 && open_packet && !link_running);
   c_eep_link :
   cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_EEP_LINK]);
+  c_pp_head_waiting :
+  cover property (@(posedge clk) disable iff (!checking) idle && head_stamped && !res_valid);
+  c_pp_discard :
+  cover property (@(posedge clk) disable iff (!checking) res_pop && res_verdict != `SYW_VERDICT_PASS);
+  c_pp_pass_class0 :
+  cover property (@(posedge clk) disable iff (!checking) pkt_grant && packet_stamped && pkt_win == 3'd0);
+  c_pp_pass_class1 :
+  cover property (@(posedge clk) disable iff (!checking) pkt_grant && packet_stamped && pkt_win == 3'd1);
+  c_pp_pass_class2 :
+  cover property (@(posedge clk) disable iff (!checking) pkt_grant && packet_stamped && pkt_win == 3'd2);
+  c_pp_pass_class3 :
+  cover property (@(posedge clk) disable iff (!checking) pkt_grant && packet_stamped && pkt_win == 3'd3);
+  c_pp_pass_unclassified :
+  cover property (@(posedge clk) disable iff (!checking)
+    pkt_grant && packet_stamped && pkt_win == `SYW_WIN_NONE);
+  c_input_hold_stall :
+  cover property (@(posedge clk) disable iff (!checking) HAS_FIFO != 0 && input_hold && s_valid);
   // properties proved in formal/port_in
   // the proof follows one freely chosen entry of the expected fifo stream.
   // here the next entry is watched as soon as the last one has left, and the
   // fifo hooks are reached upward because only link ports have a fifo.
   if (HAS_FIFO != 0) begin : g_formal
-    localparam int ENTRY_W = 1 + `SYW_VERDICT_W + `SYW_CHAR_W;
-    localparam logic [ENTRY_W-1:0] EEP_ENTRY = {1'b0, `SYW_VERDICT_PASS, `SYW_CHAR_EEP};
+    localparam int ENTRY_W = 2 + `SYW_VERDICT_W + `SYW_CHAR_W;
+    localparam logic [ENTRY_W-1:0] EEP_ENTRY = {2'b00, `SYW_VERDICT_PASS, `SYW_CHAR_EEP};
 
     wire fifo_push = g_fifo.u_fifo.push;
     wire fifo_pop = g_fifo.u_fifo.pop;
@@ -145,7 +235,7 @@ module syw_port_in_check #(
 
     wire close_now = open_packet && (link_error || !link_running);
     wire keep_now = accepted && !discard_now && (open_now || !marker);
-    wire [ENTRY_W-1:0] char_entry = {!open_now, verdict_in, s_data};
+    wire [ENTRY_W-1:0] char_entry = {!open_now, !open_now && lead_pp, verdict_in, s_data};
     wire [1:0] generated = {1'b0, close_now} + {1'b0, keep_now};
 
     logic [3:0] gen_count;
@@ -170,8 +260,10 @@ module syw_port_in_check #(
     wire must_send = granted_now && !head_cut && !(watch_entry[ENTRY_W-1] && syw_port_in.delete_reg);
     wire head_marker = head_entry[MARKER];
 
-    function automatic logic same_entry(input logic [ENTRY_W-1:0] seen, input logic [ENTRY_W-1:0] expected);
-      same_entry = seen[ENTRY_W-1] == expected[ENTRY_W-1] && seen[MARKER:0] == expected[MARKER:0] &&
+    function automatic logic same_entry(input logic [ENTRY_W-1:0] seen,
+                                        input logic [ENTRY_W-1:0] expected);
+      same_entry = seen[ENTRY_W-1:ENTRY_W-2] == expected[ENTRY_W-1:ENTRY_W-2] &&
+          seen[MARKER:0] == expected[MARKER:0] &&
           (!expected[ENTRY_W-1] || seen[`SYW_CHAR_W+:`SYW_VERDICT_W] == expected[`SYW_CHAR_W+:`SYW_VERDICT_W]);
     endfunction
 
@@ -209,9 +301,13 @@ module syw_port_in_check #(
     a_formal_write_bound :
     assert property (@(posedge clk) disable iff (!checking) gen_count - write_count == {2'd0, pending});
     a_formal_write_order :
-    assert property (@(posedge clk) disable iff (!checking) !write_now || same_entry(push_entry, entry_now));
+    assert property (@(posedge clk) disable iff (!checking) !write_now || same_entry(
+        push_entry, entry_now
+    ));
     a_formal_read_order :
-    assert property (@(posedge clk) disable iff (!checking) !at_head || same_entry(head_entry, watch_entry));
+    assert property (@(posedge clk) disable iff (!checking) !at_head || same_entry(
+        head_entry, watch_entry
+    ));
     a_formal_sent_whole :
     assert property (@(posedge clk) disable iff (!checking)
       !at_head || !must_send || (sent && m_data == watch_entry[MARKER:0]));
@@ -243,7 +339,18 @@ bind syw_port_in syw_port_in_check #(
     .link_running(link_running),
     .link_error(link_error),
     .lead_valid(lead_valid),
+    .start_window(start_window),
     .pkt_grant(pkt_grant),
+    .char_valid(char_valid),
+    .char_data(char_data),
+    .char_close(char_close),
+    .lead_pp(lead_pp),
+    .input_hold(input_hold),
+    .res_valid(res_valid),
+    .res_verdict(res_verdict),
+    .res_win(res_win),
+    .res_pop(res_pop),
+    .pkt_win(pkt_win),
     .pkt_end(pkt_end),
     .lookup_valid(lookup_valid),
     .lookup_addr(lookup_addr),
