@@ -1,6 +1,9 @@
 """Cycle-stepped environment around syw_port_route_tb: codec and local node
 sources, a crossbar that grants in the cycle after a request, and a guard
-whose hooks the test sets directly."""
+whose released hooks the test sets directly. The per-protocol hooks of the
+link slots come from a stand-in for the guard that frames the accepted
+character stream itself and gives each stamped packet the result the test
+chooses, in packet order."""
 
 import random
 
@@ -19,7 +22,14 @@ EV_ADDR, EV_UNMAPPED, EV_DENIED, EV_NO_MEMBER, EV_TIMEOUT, EV_WINDOW, EV_EEP, EV
 EV_NAMES = ["address", "unmapped", "denied", "no member", "timeout", "window", "eep", "table"]
 EV_W = len(EV_NAMES)
 LK_OK, LK_UNMAPPED, LK_DENIED, LK_NO_MEMBER, LK_TABLE = range(5)
-VERDICT_PASS = 0
+VW = 3
+VERDICT_PASS, VERDICT_SLOT, VERDICT_UNSYNC, VERDICT_TOKEN, VERDICT_CLASS, VERDICT_UNCLASSIFIED = range(6)
+WW = 3
+WINDOWS = 6
+WIN_PORT = 4
+WIN_NONE = 5
+ALL_WINDOWS = (1 << WINDOWS) - 1
+LINK_SLOTS = 2
 
 # table window, scrub and injection inputs
 TABLE_INPUTS = ("tbl_req", "tbl_write", "tbl_addr", "tbl_wdata", "scrub_step", "inj_arm", "inj_double", "inj_copy",
@@ -79,6 +89,90 @@ def expected_route(address, table, allowed, running, table_error=False):
     return ("route", members, False, entry.delete)
 
 
+class GuardStandIn:
+    """Per-protocol side of the guard of one link slot. It frames the
+    accepted characters as the interface specification does, checks the
+    port's char_* outputs against that framing, stamps leading characters
+    from the mode plan and queues one result per stamped packet. A result
+    becomes visible `delay` cycles after its leading character is accepted,
+    and never ahead of an older one."""
+
+    def __init__(self, slot):
+        self.slot = slot
+        self.per_protocol = False
+        self.mode_plan = []  # stamp of each next leading character, then per_protocol
+        self.rule = None  # callable(packet) -> (verdict, select, delay)
+        self.delay = 1
+        self.input_hold = 0
+        self.hold_rule = None  # optional callable(cycle) -> 0 or 1
+        self.packets = []  # dicts: number, stamped, chars, lead_cycle, result, pop_cycle
+        self.queue = []  # stamped packets without a used result, in order
+        self.pops = []  # cycles of res_pop
+        self.reset(False)
+
+    def reset(self, running_at_reset):
+        # the port discards up to the first end marker when its link ran in
+        # the first cycle out of reset, which the environment does not step
+        self.discarding = bool(running_at_reset)
+        self.open = None
+        self.queue = []
+
+    def stamp(self):
+        return int(self.mode_plan[0] if self.mode_plan else self.per_protocol)
+
+    def hold(self, cycle):
+        return int(self.hold_rule(cycle)) if self.hold_rule else int(self.input_hold)
+
+    def result(self, cycle):
+        """(res_valid, verdict, select) driven in `cycle`."""
+        if self.queue:
+            packet = self.queue[0]
+            verdict, select, delay = packet["result"]
+            if cycle >= packet["lead_cycle"] + delay:
+                return 1, verdict, select
+        return 0, VERDICT_PASS, 0
+
+    def observe(self, cycle, accepted, char, running, error, stamp, outputs):
+        """Frame one cycle and compare with the port's outputs, a dict of
+        char_valid, char_data, char_close, lead_valid, res_pop, res_valid."""
+        close = self.open is not None and (error or not running)
+        open_now = self.open is not None and not close
+        marker = bool(char & 0x100)
+        keep = accepted and not self.discarding and (open_now or not marker)
+        lead = keep and not open_now
+        where = f"slot {self.slot}, cycle {cycle}"
+        assert outputs["char_close"] == int(close), f"{where}: char_close {outputs['char_close']}, expected {int(close)}"
+        assert outputs["char_valid"] == int(keep), f"{where}: char_valid {outputs['char_valid']}, expected {int(keep)}"
+        assert outputs["lead_valid"] == int(lead), f"{where}: lead_valid {outputs['lead_valid']}, expected {int(lead)}"
+        if keep:
+            assert outputs["char_data"] == char, f"{where}: char_data {outputs['char_data']:#x}, expected {char:#x}"
+
+        if outputs["res_pop"]:
+            assert outputs["res_valid"], f"{where}: res_pop without res_valid"
+            packet = self.queue.pop(0)
+            packet["pop_cycle"] = cycle
+            self.pops.append(cycle)
+
+        if close:
+            self.open["chars"].append(0x101)
+            self.open = None
+        if lead:
+            packet = dict(number=len(self.packets), stamped=stamp, chars=[char], lead_cycle=cycle, result=None,
+                          pop_cycle=None)
+            self.packets.append(packet)
+            if self.mode_plan:
+                self.mode_plan.pop(0)
+            if stamp:
+                packet["result"] = self.rule(packet) if self.rule else (VERDICT_PASS, 0, self.delay)
+                self.queue.append(packet)
+            self.open = packet
+        elif keep:
+            self.open["chars"].append(char)
+        if keep and marker:
+            self.open = None
+        self.discarding = self.discarding and running and not (accepted and marker)
+
+
 class Env:
     def __init__(self, dut, seed=1):
         self.dut = dut
@@ -104,8 +198,10 @@ class Env:
         self.request_multi = [False] * SLOTS
         self.request_cycles = [[] for _ in range(SLOTS)]
         # guard
-        self.start_ok = [1] * SLOTS
+        self.windows = [ALL_WINDOWS] * SLOTS  # start_window bits; the local node slot uses WIN_PORT
         self.verdict = [VERDICT_PASS] * SLOTS
+        self.guard = [GuardStandIn(slot) for slot in range(LINK_SLOTS)]
+        self.lookup_cycles = [[] for _ in range(SLOTS)]
         self.cut = [0] * SLOTS
         self.lead_pulses = [[] for _ in range(SLOTS)]
         self.pkt_counts = [dict(grant=0, char=0, cut=0, end=0) for _ in range(SLOTS)]
@@ -145,6 +241,8 @@ class Env:
         self.last_request = [False] * SLOTS
         self.owned = [False] * SLOTS
         self.current = [None] * SLOTS
+        for guard in self.guard:
+            guard.reset(running_at_reset)
         dut.rst_n.value = 1
         if not running_at_reset:
             # links come up after the first cycle out of reset
@@ -157,8 +255,8 @@ class Env:
         dut = self.dut
         dut.link_running.value = pack(self.link_running, 1)
         dut.link_error.value = pack(self.link_error, 1)
-        dut.lead_verdict.value = pack(self.verdict, 2)
-        dut.start_ok.value = pack(self.start_ok, 1)
+        dut.lead_verdict.value = pack(self.verdict, VW)
+        dut.start_window.value = pack(self.windows, WINDOWS)
         dut.cut.value = pack(self.cut, 1)
         dut.cfg_allowed.value = pack(self.allowed, N_PORTS)
         dut.cfg_hol_timeout.value = pack(self.hol, 16)
@@ -214,6 +312,16 @@ class Env:
         dut.s_valid.value = pack(valid, 1)
         dut.s_data.value = pack(data, CW)
 
+        # guard stand-in
+        stamp = [guard.stamp() for guard in self.guard] + [0]
+        hold = [guard.hold(self.cycle) for guard in self.guard] + [0]
+        results = [guard.result(self.cycle) for guard in self.guard] + [(0, VERDICT_PASS, 0)]
+        dut.lead_pp.value = pack(stamp, 1)
+        dut.input_hold.value = pack(hold, 1)
+        dut.res_valid.value = pack([r[0] for r in results], 1)
+        dut.res_verdict.value = pack([r[1] for r in results], VW)
+        dut.res_win.value = pack([r[2] for r in results], WW)
+
         # crossbar grants for requests seen in the previous cycle
         grant = [0] * SLOTS
         for slot in range(SLOTS):
@@ -235,10 +343,29 @@ class Env:
         evt = int(dut.evt.value)
         lead_valid = int(dut.lead_valid.value)
         pkt = {name: int(getattr(dut, "pkt_" + name).value) for name in ("grant", "char", "cut", "end")}
+        char_valid = int(dut.char_valid.value)
+        char_data = int(dut.char_data.value)
+        char_close = int(dut.char_close.value)
+        res_pop = int(dut.res_pop.value)
+        pkt_win = int(dut.pkt_win.value)
+        lookup_valid = int(dut.lookup_valid.value)
 
         for slot in range(SLOTS):
+            accepted = bool(valid[slot] and (s_ready >> slot) & 1)
+            if slot < LINK_SLOTS:
+                assert not (accepted and hold[slot]), f"slot {slot}: character accepted under input_hold"
+                self.guard[slot].observe(
+                    self.cycle, accepted, data[slot], self.link_running[slot], self.link_error[slot], stamp[slot],
+                    dict(char_valid=(char_valid >> slot) & 1, char_data=field(char_data, slot, CW),
+                         char_close=(char_close >> slot) & 1, lead_valid=(lead_valid >> slot) & 1,
+                         res_pop=(res_pop >> slot) & 1, res_valid=results[slot][0]))
+            else:
+                assert not (char_valid >> slot) & 1 and not (char_close >> slot) & 1 and not (res_pop >> slot) & 1, \
+                    "local node slot: per-protocol outputs active"
+            if (lookup_valid >> SOURCE[slot]) & 1:
+                self.lookup_cycles[slot].append(self.cycle)
             self.stalled[slot] = bool(valid[slot] and not (s_ready >> slot) & 1)
-            if valid[slot] and (s_ready >> slot) & 1:
+            if accepted:
                 char = self.queue[slot].pop(0)
                 self.accepted[slot].append((self.cycle, char))
             if slot < 2 and (lead_valid >> slot) & 1:
@@ -254,6 +381,7 @@ class Env:
                     grant_cycle=self.cycle,
                     request_cycle=self.first_request[slot],
                     first_cycle=None,
+                    window=field(pkt_win, slot, WW),
                 )
                 self.first_request[slot] = None
             if (m_valid >> slot) & 1:
@@ -293,7 +421,8 @@ class Env:
         quiet = 0
         for _ in range(limit):
             await self.step()
-            busy = any(self.queue) or any(self.owned) or any(self.last_request)
+            waiting = any(guard.queue for guard in self.guard)
+            busy = any(self.queue) or any(self.owned) or any(self.last_request) or waiting
             quiet = 0 if busy else quiet + 1
             if quiet >= settle:
                 return

@@ -12,12 +12,13 @@ from port_env import (
     EV_NO_MEMBER,
     EV_TABLE,
     EV_TIMEOUT,
-    EV_W,
     EV_UNMAPPED,
     EV_W,
     EV_WINDOW,
+    ALL_WINDOWS,
     N_PORTS,
     SLOTS,
+    WIN_PORT,
     Entry,
     Env,
     packet_chars,
@@ -122,29 +123,52 @@ async def table_error_spill(dut):
     assert env.event_counts(0)[EV_TABLE] == 0
 
 
+# released-mode pipeline in cycles after the address character is accepted
+FIFO_CYCLES = 1  # at the fifo head in the next cycle
+DECODE_CYCLES = 1  # decoded in the idle state
+LOOKUP_CYCLES = 1  # lookup presented and taken at once
+RESPONSE_CYCLES = 2  # response in the second cycle after the lookup is taken
+GRANT_CYCLES = 1  # the bench grants the request of the previous cycle
+LATENCY_CASES = (
+    ("kept logical", 50, True, False),
+    ("deleted path", 2, False, True),
+    ("deleted logical", 51, True, True),
+)
+
+
+def released_latency(logical, deleted, wait=0):
+    """(request, grant, first transfer) offsets from the address character,
+    `wait` cycles added at the head before the decode."""
+    request = FIFO_CYCLES + wait + DECODE_CYCLES + (LOOKUP_CYCLES + RESPONSE_CYCLES if logical else 0)
+    grant = request + GRANT_CYCLES
+    return request, grant, grant + int(deleted)
+
+
+async def measure_latency(env, slot, address):
+    start = len(env.packets[slot])
+    env.send(slot, [address, 0x11, 0x22, EOP])
+    await env.run_until_idle()
+    accept_cycle = [c for c, ch in env.accepted[slot] if ch == address][-1]
+    packet = env.packets[slot][start]
+    return (packet["request_cycle"] - accept_cycle, packet["grant_cycle"] - accept_cycle,
+            packet["first_cycle"] - accept_cycle)
+
+
 @cocotb.test()
 async def latency(dut):
-    """First character transfer after the address character is accepted."""
+    """First character transfer after the address character is accepted, in
+    the released mode exactly the cycles of the pipeline."""
     env = Env(dut, seed=5)
     await env.start()
     await env.write_table({50: Entry(0b000010), 51: Entry(0b000010, delete=True)})
-    results = {}
-    for name, address in (("kept logical", 50), ("deleted path", 2), ("deleted logical", 51)):
-        start = len(env.packets[0])
-        env.send(0, [address, 0x11, 0x22, EOP])
-        await env.run_until_idle()
-        accept_cycle = [c for c, ch in env.accepted[0] if ch == address][-1]
-        packet = env.packets[0][start]
-        results[name] = (packet["request_cycle"] - accept_cycle, packet["grant_cycle"] - accept_cycle,
-                         packet["first_cycle"] - accept_cycle)
-        dut._log.info(
-            "%s: request in cycle %d, grant in cycle %d, first character transferred in cycle %d",
-            name, *results[name])
-    assert results["kept logical"][0] <= 5 and results["kept logical"][2] <= 6
-    assert results["deleted path"][0] <= 2 and results["deleted path"][2] <= 4
-    # the crossbar adds two cycles to the output: the block target is 10
-    for name, (_, _, first) in results.items():
-        dut._log.info("%s: output valid by cycle %d with a two-cycle crossbar", name, first + 2)
+    for name, address, logical, deleted in LATENCY_CASES:
+        seen = await measure_latency(env, 0, address)
+        dut._log.info("%s: request in cycle %d, grant in cycle %d, first character transferred in cycle %d",
+                      name, *seen)
+        expected = released_latency(logical, deleted)
+        assert seen == expected, f"{name}: {seen}, expected {expected}"
+        # the crossbar adds two cycles to the output: the block target is 10
+        dut._log.info("%s: output valid by cycle %d with a two-cycle crossbar", name, seen[2] + 2)
 
 
 @cocotb.test()
@@ -215,24 +239,24 @@ async def timeout_grant_race(dut):
 
 @cocotb.test()
 async def window_spill(dut):
-    """Link port: a request ready while start_ok is low is spilled."""
+    """Link port: a request ready while its start window is closed is spilled."""
     env = Env(dut, seed=9)
     await env.start()
-    env.start_ok[0] = 0
+    env.windows[0] = ALL_WINDOWS & ~(1 << WIN_PORT)
     env.send(0, [3, 1, 2, EOP])
     await env.run(30)
     assert env.event_counts(0)[EV_WINDOW] == 1
-    assert not env.request_cycles[0], "request presented while start_ok was low"
-    env.start_ok[0] = 1
+    assert not env.request_cycles[0], "request presented while the port window was closed"
+    env.windows[0] = ALL_WINDOWS
 
     # window closes while the request waits for a busy output
     env.grant_enable[0] = False
     env.send(0, [3, 4, EOP])
     await env.run(10)
-    env.start_ok[0] = 0
+    env.windows[0] = ALL_WINDOWS & ~(1 << WIN_PORT)
     await env.run(10)
     assert env.event_counts(0)[EV_WINDOW] == 2
-    env.start_ok[0] = 1
+    env.windows[0] = ALL_WINDOWS
     env.grant_enable[0] = True
     env.send(0, [3, 5, EOP])
     await env.run_until_idle()
@@ -464,11 +488,11 @@ async def offer_withdrawal(dut):
     assert sum(env.event_counts(local)) == 0
 
     # start_ok low holds the request back without a spill
-    env.start_ok[local] = 0
+    env.windows[local] = 0
     env.send(local, [60, 3, EOP])
     await env.run(50)
     assert not env.request_cycles[local] or env.request_cycles[local][-1] < env.cycle - 50
-    env.start_ok[local] = 1
+    env.windows[local] = ALL_WINDOWS
     await env.run_until_idle()
     assert env.packets[local][-1]["chars"] == [60, 3, EOP]
     assert sum(env.event_counts(local)) == 0

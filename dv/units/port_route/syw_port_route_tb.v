@@ -2,7 +2,10 @@
 
 // links 1 and 2 and the local node port in front of the routing table;
 // the test drives sources 3, 4 and the tunnel directly, and table_error
-// stands in for an uncorrectable entry in the lookups of a test slot
+// stands in for an uncorrectable entry in the lookups of a test slot.
+// the local node slot has no guard: its start window bits all follow bit
+// SYW_WIN_PORT of its slot, and its per-protocol inputs are tied off as in
+// the top
 module syw_port_route_tb #(
     parameter N_LINKS = 4
 ) (
@@ -17,12 +20,23 @@ module syw_port_route_tb #(
 
     output wire [                 1:0] lead_valid,
     input  wire [3*`SYW_VERDICT_W-1:0] lead_verdict,
-    input  wire [                 2:0] start_ok,
+    input  wire [  3*`SYW_WINDOWS-1:0] start_window,
     input  wire [                 2:0] cut,
     output wire [                 2:0] pkt_grant,
     output wire [                 2:0] pkt_char,
     output wire [                 2:0] pkt_cut,
     output wire [                 2:0] pkt_end,
+
+    output wire [                 2:0] char_valid,
+    output wire [   3*`SYW_CHAR_W-1:0] char_data,
+    output wire [                 2:0] char_close,
+    input  wire [                 2:0] lead_pp,
+    input  wire [                 2:0] input_hold,
+    input  wire [                 2:0] res_valid,
+    input  wire [3*`SYW_VERDICT_W-1:0] res_verdict,
+    input  wire [    3*`SYW_WIN_W-1:0] res_win,
+    output wire [                 2:0] res_pop,
+    output wire [    3*`SYW_WIN_W-1:0] pkt_win,
 
     output wire [              2:0] req_valid,
     output wire [3*(N_LINKS+2)-1:0] req_mask,
@@ -79,6 +93,8 @@ module syw_port_route_tb #(
   localparam VW = `SYW_VERDICT_W;
   localparam EW = `SYW_EV_IN_W;
   localparam HW = `SYW_HOL_W;
+  localparam WN = `SYW_WINDOWS;
+  localparam WW = `SYW_WIN_W;
 
   wire [N_PORTS*AW-1:0] lookup_addr;
 
@@ -103,12 +119,22 @@ module syw_port_route_tb #(
           .link_error((i < 2) ? link_error[i] : 1'b0),
           .lead_valid(),
           .lead_verdict((i < 2) ? lead_verdict[VW*i+:VW] : `SYW_VERDICT_PASS),
-          .start_ok(start_ok[i]),
+          .start_window((i < 2) ? start_window[WN*i+:WN] : {WN{start_window[WN*i+`SYW_WIN_PORT]}}),
           .cut((i < 2) ? cut[i] : 1'b0),
           .pkt_grant(pkt_grant[i]),
           .pkt_char(pkt_char[i]),
           .pkt_cut(pkt_cut[i]),
           .pkt_end(pkt_end[i]),
+          .char_valid(char_valid[i]),
+          .char_data(char_data[CW*i+:CW]),
+          .char_close(char_close[i]),
+          .lead_pp((i < 2) ? lead_pp[i] : 1'b0),
+          .input_hold((i < 2) ? input_hold[i] : 1'b0),
+          .res_valid((i < 2) ? res_valid[i] : 1'b0),
+          .res_verdict((i < 2) ? res_verdict[VW*i+:VW] : `SYW_VERDICT_PASS),
+          .res_win((i < 2) ? res_win[WW*i+:WW] : `SYW_WIN_PORT),
+          .res_pop(res_pop[i]),
+          .pkt_win(pkt_win[WW*i+:WW]),
           .lookup_valid(lookup_valid[SOURCE]),
           .lookup_addr(lookup_addr[AW*SOURCE+:AW]),
           .lookup_ready(lookup_ready[SOURCE]),

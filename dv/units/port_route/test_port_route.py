@@ -23,6 +23,16 @@ def test_port_in():
     )
 
 
+def test_port_in_per_protocol():
+    run(
+        name="port_route_port",
+        toplevel="syw_port_route_tb",
+        sources=PRIMITIVES + [RTL / "syw_port_in.v", RTL / "syw_route.v", *CHECKERS, HERE / "syw_port_route_tb.v"],
+        test_module="port_pp_tests",
+        test_dir=HERE,
+    )
+
+
 def test_route():
     run(
         name="port_route_route",
