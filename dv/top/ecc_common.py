@@ -17,37 +17,12 @@ ECC_IRQ = IRQ_CORRECTED | IRQ_UNCORRECTABLE
 ECC_LOG_BITS = 0x7FFFF
 
 
-# per-protocol guarding registers
-
-PORT_CTRL_PER_PROTOCOL = 1 << 4
-PORT_CTRL_LA_TWO = 1 << 5
-GMAP_VALID = 1 << 2
-GCNT_GUARD_CLASS = 49
-GCNT_GUARD_UNCLASSIFIED = 50
-
-
-def sched_class(row, group):
-    return 0x2400 + 0x10 * row + 4 * group
-
-
-def gmap(identifier):
-    return 0x3400 + 4 * identifier
-
-
-def pcnt_class(link):
-    return 0xC00 + 8 * (link - 1)
-
-
-def pcnt_unclassified(link):
-    return 0xC04 + 8 * (link - 1)
-
-
 def sched_address(row, which):
     if which == MASK:
         return REGS.SCHED_MASK(row)
     if which == PROTOCOL:
         return REGS.SCHED_PROTO(row)
-    return sched_class(row, which - CLASS)
+    return REGS.SCHED_CLASS(row, which - CLASS)
 
 
 async def port_mode(tb, port, guard=False, fail_open=False, per_protocol=False, la_two=False,
@@ -57,8 +32,8 @@ async def port_mode(tb, port, guard=False, fail_open=False, per_protocol=False, 
         | fail_open * REGS.PORT_CTRL_FAIL_OPEN
         | tc_rx * REGS.PORT_CTRL_TC_RX_EN
         | tc_tx * REGS.PORT_CTRL_TC_TX_EN
-        | per_protocol * PORT_CTRL_PER_PROTOCOL
-        | la_two * PORT_CTRL_LA_TWO
+        | per_protocol * REGS.PORT_CTRL_PER_PROTOCOL
+        | la_two * REGS.PORT_CTRL_LA_TWO
     )
     await tb.write(REGS.PORT_CTRL(port), value)
     tb.tcode.rx_enable[port] = tc_rx
@@ -66,27 +41,27 @@ async def port_mode(tb, port, guard=False, fail_open=False, per_protocol=False, 
 
 
 async def set_guard_class(tb, identifier, klass, valid=True):
-    await tb.write(gmap(identifier), klass & 3 | valid * GMAP_VALID)
+    await tb.write(REGS.GMAP(identifier), klass & 3 | valid * REGS.GMAP_VALID)
 
 
 async def class_counters(tb, links):
     """Per-link CLASS and UNCLASSIFIED counters and the two global ones."""
     values = {
-        "GUARD_CLASS": await tb.read(REGS.GCNT(GCNT_GUARD_CLASS)),
-        "GUARD_UNCLASSIFIED": await tb.read(REGS.GCNT(GCNT_GUARD_UNCLASSIFIED)),
+        "GUARD_CLASS": await tb.read(REGS.GCNT(REGS.GCNT_GUARD_CLASS)),
+        "GUARD_UNCLASSIFIED": await tb.read(REGS.GCNT(REGS.GCNT_GUARD_UNCLASSIFIED)),
     }
     for link in links:
-        values[("CLASS", link)] = await tb.read(pcnt_class(link))
-        values[("UNCLASSIFIED", link)] = await tb.read(pcnt_unclassified(link))
+        values[("CLASS", link)] = await tb.read(REGS.PCNT_CLASS(link))
+        values[("UNCLASSIFIED", link)] = await tb.read(REGS.PCNT_UNCLASSIFIED(link))
     return values
 
 
 async def clear_class_counters(tb, links):
-    await tb.write(REGS.GCNT(GCNT_GUARD_CLASS), 0)
-    await tb.write(REGS.GCNT(GCNT_GUARD_UNCLASSIFIED), 0)
+    await tb.write(REGS.GCNT(REGS.GCNT_GUARD_CLASS), 0)
+    await tb.write(REGS.GCNT(REGS.GCNT_GUARD_UNCLASSIFIED), 0)
     for link in links:
-        await tb.write(pcnt_class(link), 0)
-        await tb.write(pcnt_unclassified(link), 0)
+        await tb.write(REGS.PCNT_CLASS(link), 0)
+        await tb.write(REGS.PCNT_UNCLASSIFIED(link), 0)
 
 
 # raw bus access

@@ -4,8 +4,6 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from common import finish, setup, spill_checks
 from ecc_common import (
     ECC_IRQ,
-    GCNT_GUARD_CLASS,
-    GCNT_GUARD_UNCLASSIFIED,
     Banks,
     apb_access,
     class_counters,
@@ -18,7 +16,6 @@ from ecc_common import (
     log_irq_errors,
     port_mode,
     route_read_errors,
-    sched_class,
     sched_read_errors,
     scrub_passes,
     set_guard_class,
@@ -1068,11 +1065,11 @@ async def test_class_word_window(dut):
     await tb.inject(arm)
     for group in range(groups, 4):
         for target in (0, row, 63):
-            data, error, _ = await apb_access(tb, sched_class(target, group))
+            data, error, _ = await apb_access(tb, REGS.SCHED_CLASS(target, group))
             if not error or data:
                 errors.append(f"read of class word {group} of row {target}: {data:#x} pslverr {int(error)},"
                               " expected pslverr and zero")
-            _, error, _ = await apb_access(tb, sched_class(target, group), 0xFFFFFF)
+            _, error, _ = await apb_access(tb, REGS.SCHED_CLASS(target, group), 0xFFFFFF)
             if not error:
                 errors.append(f"write of class word {group} of row {target} completed without pslverr")
     errors += await inject_errors(tb, "after writes to unmapped class words")
@@ -1254,7 +1251,7 @@ async def class_word_guard_run(tb, sb, rng, banks, watch, layout, bad_row, label
     if counters["SPILL_WINDOW"] != window:
         errors.append(f"{label}: SPILL_WINDOW {counters['SPILL_WINDOW']}, model {window}")
     if found["GUARD_CLASS"] != total or found["GUARD_UNCLASSIFIED"]:
-        errors.append(f"{label}: counters {GCNT_GUARD_CLASS} and {GCNT_GUARD_UNCLASSIFIED} read"
+        errors.append(f"{label}: GUARD_CLASS and GUARD_UNCLASSIFIED read"
                       f" {found['GUARD_CLASS']} and {found['GUARD_UNCLASSIFIED']}, model {total} and 0")
     for link in links:
         want = discards.get(link, 0)
@@ -1421,7 +1418,7 @@ async def class_race_trial(tb, row, interval, value, offset=None):
     while tb.cycle < target - 3:
         await RisingEdge(dut.clk)
     await FallingEdge(dut.clk)
-    _, _, written = await apb_access(tb, sched_class(row, 0), value)
+    _, _, written = await apb_access(tb, REGS.SCHED_CLASS(row, 0), value)
     banks.classes[banks.shadow][row] = value
     tb.protection.sched_write(row, CLASS)
     return written - started, banks
@@ -1452,7 +1449,7 @@ async def test_scrub_class_word_race(dut):
         await tb.clocks(4 * interval)
         await apb_access(tb, REGS.SCRUB, 0)
         corrected = await tb.read(REGS.GCNT(46))
-        data, error, _ = await apb_access(tb, sched_class(row, 0))
+        data, error, _ = await apb_access(tb, REGS.SCHED_CLASS(row, 0))
         after = await tb.read(REGS.GCNT(46))
         results.append((written, corrected, data, after - corrected))
         if error or data != value:

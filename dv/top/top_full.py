@@ -12,7 +12,6 @@ from ecc_common import (
     clear_class_counters,
     clear_ecc,
     port_mode,
-    sched_class,
     scrub_passes,
     set_guard_class,
 )
@@ -524,7 +523,7 @@ def per_protocol_setup(tb, seed):
 async def write_per_protocol(tb, per_protocol, class_rows, engine):
     for row, classes in enumerate(class_rows):
         for group in range(class_groups(tb.n)):
-            await tb.write(sched_class(row, group), class_word(classes, group, tb.n))
+            await tb.write(REGS.SCHED_CLASS(row, group), class_word(classes, group, tb.n))
         engine.write_classes(row, classes)
     for identifier in range(IDENTIFIERS):
         klass = per_protocol.classes.get(identifier)
