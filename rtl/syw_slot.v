@@ -19,17 +19,20 @@ module syw_slot #(
     input wire tc_jump,
 
     // shadow bank window
-    input  wire                   sch_read,
-    input  wire                   sch_write,
-    input  wire [`SYW_SLOT_W-1:0] sch_row,
-    input  wire [    N_LINKS+3:0] sch_wdata,
-    input  wire [    N_LINKS+3:0] sch_wmask,
-    output wire [    N_LINKS+3:0] sch_rdata,
-    output wire                   sch_err,
-    output wire                   sch_ready,
-    input  wire                   swap_req,
-    output wire                   swap_pending,
-    output wire                   active_bank,
+    input  wire                                  sch_read,
+    input  wire                                  sch_write,
+    input  wire [               `SYW_SLOT_W-1:0] sch_row,
+    input  wire [                   N_LINKS+3:0] sch_wdata,
+    input  wire [                   N_LINKS+3:0] sch_wmask,
+    output wire [                   N_LINKS+3:0] sch_rdata,
+    input  wire [`SYW_CLASS_GROUPS(N_LINKS)-1:0] sch_class_sel,
+    input  wire [                 4*N_LINKS-1:0] sch_class_wdata,
+    output wire [                 4*N_LINKS-1:0] sch_class_rdata,
+    output wire                                  sch_err,
+    output wire                                  sch_ready,
+    input  wire                                  swap_req,
+    output wire                                  swap_pending,
+    output wire                                  active_bank,
 
     // table protection
     input  wire                          scrub_step,
@@ -43,7 +46,7 @@ module syw_slot #(
     output wire [                   1:0] ecc_corrected,
     output wire [                   1:0] ecc_uncorrectable,
     output wire [     2*`SYW_SLOT_W-1:0] ecc_row,
-    output wire [                   1:0] ecc_field,
+    output wire [2*`SYW_SCH_FIELD_W-1:0] ecc_field,
     output wire [2*`SYW_ECC_FOUND_W-1:0] ecc_found,
 
     // published schedule
@@ -52,6 +55,8 @@ module syw_slot #(
     output wire [`SYW_SLOT_W-1:0] slot_index,
     output wire [    N_LINKS+3:0] row_cur,
     output wire [    N_LINKS+3:0] row_next,
+    output wire [  4*N_LINKS-1:0] row_cur_class,
+    output wire [  4*N_LINKS-1:0] row_next_class,
     output wire                   closing,
     output wire                   slot_start,
     output wire                   epoch_start,
@@ -64,21 +69,23 @@ module syw_slot #(
 );
 
   localparam ROW_W = N_LINKS + 4;
+  localparam CLASS_ROW_W = `SYW_CLASSES * N_LINKS;
   localparam SLOT_W = `SYW_SLOT_W;
   localparam TIME_W = 32;
   localparam FIX_W = TIME_W + `SYW_DTS_FRAC_W;
 
-  wire                  int_synced;
-  wire                  int_slot_start;
-  wire                  int_epoch_start;
-  wire [    SLOT_W-1:0] int_slot;
-  wire [     ROW_W-1:0] int_row;
+  wire                   int_synced;
+  wire                   int_slot_start;
+  wire                   int_epoch_start;
+  wire [     SLOT_W-1:0] int_slot;
+  wire [      ROW_W-1:0] int_row;
+  wire [CLASS_ROW_W-1:0] int_row_class;
 
-  wire                  div_start;
-  wire [     FIX_W-1:0] div_dividend;
-  wire [`SYW_CTS_W-1:0] div_divisor;
-  wire                  div_done;
-  wire [     FIX_W-1:0] div_quotient;
+  wire                   div_start;
+  wire [      FIX_W-1:0] div_dividend;
+  wire [ `SYW_CTS_W-1:0] div_divisor;
+  wire                   div_done;
+  wire [      FIX_W-1:0] div_quotient;
 
   syw_slot_timer #(
       .TIME_W(TIME_W),
@@ -133,6 +140,9 @@ module syw_slot #(
       .sch_wdata(sch_wdata),
       .sch_wmask(sch_wmask),
       .sch_rdata(sch_rdata),
+      .sch_class_sel(sch_class_sel),
+      .sch_class_wdata(sch_class_wdata),
+      .sch_class_rdata(sch_class_rdata),
       .sch_err(sch_err),
       .sch_ready(sch_ready),
       .swap_req(swap_req),
@@ -154,25 +164,29 @@ module syw_slot #(
       .slot_start(int_slot_start),
       .epoch_start(int_epoch_start),
       .slot(int_slot),
-      .row(int_row)
+      .row(int_row),
+      .row_class(int_row_class)
   );
 
   // published three cycles later
-  reg              synced_d1_reg;
-  reg              synced_d2_reg;
-  reg              synced_d3_reg;
-  reg [SLOT_W-1:0] slot_d1_reg;
-  reg [SLOT_W-1:0] slot_d2_reg;
-  reg [SLOT_W-1:0] slot_d3_reg;
-  reg [ ROW_W-1:0] row_d1_reg;
-  reg [ ROW_W-1:0] row_d2_reg;
-  reg [ ROW_W-1:0] row_d3_reg;
-  reg              slot_start_d1_reg;
-  reg              slot_start_d2_reg;
-  reg              slot_start_d3_reg;
-  reg              epoch_start_d1_reg;
-  reg              epoch_start_d2_reg;
-  reg              epoch_start_d3_reg;
+  reg                   synced_d1_reg;
+  reg                   synced_d2_reg;
+  reg                   synced_d3_reg;
+  reg [     SLOT_W-1:0] slot_d1_reg;
+  reg [     SLOT_W-1:0] slot_d2_reg;
+  reg [     SLOT_W-1:0] slot_d3_reg;
+  reg [      ROW_W-1:0] row_d1_reg;
+  reg [      ROW_W-1:0] row_d2_reg;
+  reg [      ROW_W-1:0] row_d3_reg;
+  reg [CLASS_ROW_W-1:0] class_d1_reg;
+  reg [CLASS_ROW_W-1:0] class_d2_reg;
+  reg [CLASS_ROW_W-1:0] class_d3_reg;
+  reg                   slot_start_d1_reg;
+  reg                   slot_start_d2_reg;
+  reg                   slot_start_d3_reg;
+  reg                   epoch_start_d1_reg;
+  reg                   epoch_start_d2_reg;
+  reg                   epoch_start_d3_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -185,6 +199,9 @@ module syw_slot #(
       row_d1_reg <= {ROW_W{1'b0}};
       row_d2_reg <= {ROW_W{1'b0}};
       row_d3_reg <= {ROW_W{1'b0}};
+      class_d1_reg <= {CLASS_ROW_W{1'b0}};
+      class_d2_reg <= {CLASS_ROW_W{1'b0}};
+      class_d3_reg <= {CLASS_ROW_W{1'b0}};
       slot_start_d1_reg <= 1'b0;
       slot_start_d2_reg <= 1'b0;
       slot_start_d3_reg <= 1'b0;
@@ -201,6 +218,9 @@ module syw_slot #(
       row_d1_reg <= int_row;
       row_d2_reg <= row_d1_reg;
       row_d3_reg <= row_d2_reg;
+      class_d1_reg <= int_row_class;
+      class_d2_reg <= class_d1_reg;
+      class_d3_reg <= class_d2_reg;
       slot_start_d1_reg <= int_slot_start;
       slot_start_d2_reg <= slot_start_d1_reg;
       slot_start_d3_reg <= slot_start_d2_reg;
@@ -213,6 +233,7 @@ module syw_slot #(
   assign synced = synced_d3_reg;
   assign slot_index = slot_d3_reg;
   assign row_cur = row_d3_reg;
+  assign row_cur_class = class_d3_reg;
   assign slot_start = slot_start_d3_reg;
   assign epoch_start = epoch_start_d3_reg;
 
@@ -220,6 +241,7 @@ module syw_slot #(
   // the row and sync state published two cycles later
   assign closing = slot_start_d1_reg | slot_start_d2_reg;
   assign row_next = row_d1_reg;
+  assign row_next_class = class_d1_reg;
   assign synced_ahead = synced_d1_reg;
 
 endmodule
