@@ -23,7 +23,7 @@ EV_NAMES = ["irrelevant", "sync_lost", "sync_gained", "early", "late", "range"]
 
 # inputs cleared at setup
 ZEROED_INPUTS = ("cfg_dts_write", "tc_seq", "tc_jump", "sch_read", "sch_write", "swap_req", "sch_row", "sch_wdata",
-                 "scrub_step", "inj_arm", "inj_double", "inj_bit_a", "inj_bit_b")
+                 "sch_class_sel", "sch_class_wdata", "scrub_step", "inj_arm", "inj_double", "inj_bit_a", "inj_bit_b")
 
 
 def fix(cycles):
@@ -144,6 +144,20 @@ class Bench:
         await self.drive(n, sch_write=1)
         self.dut.sch_row.value = 0
 
+    async def write_classes(self, row, value):
+        """Every class mask word of a row, one window write each."""
+        d = self.dut
+        mask = int(d.sch_wmask.value)
+        d.sch_wmask.value = 0
+        d.sch_row.value = row
+        d.sch_class_wdata.value = value
+        for group in range(len(d.sch_class_sel)):
+            d.sch_class_sel.value = 1 << group
+            await self.drive(self.cycle(), sch_write=1)
+        d.sch_class_sel.value = 0
+        d.sch_row.value = 0
+        d.sch_wmask.value = mask
+
     def count(self, bit, first=0, last=None):
         return sum(1 for n, b in self.events if b == bit and n >= first and (last is None or n <= last))
 
@@ -175,6 +189,10 @@ class Bench:
 
 def row_pattern(bank, r):
     return ((bank * 0x5A5A5A5 + r * 0x1234567) ^ (r << 20)) & ((1 << 28) - 1)
+
+
+def class_pattern(bank, r):
+    return ((bank * 0x3C3C3C3C3 + r * 0x2468ACE13579) ^ (r << 70) ^ (bank << 90)) & ((1 << 96) - 1)
 
 
 @cocotb.test()
@@ -226,6 +244,45 @@ async def first_code_rows_and_closing(dut):
     assert b.count(EV_SYNC_GAINED) == 1
     assert b.count(EV_IRRELEVANT) == 0
     dut._log.info("missed window counted at published cycle %d, events %s", missed, b.events)
+
+
+@cocotb.test()
+async def class_masks_published(dut):
+    """row_cur_class and row_next_class follow row_cur and row_next: published
+    three cycles after the internal start, and two cycles ahead during
+    closing, through a swap."""
+    b = Bench(dut)
+    dts = fix(1024)
+    await b.setup(cts=4, k=2, dts=dts)
+    for r in range(4):
+        await b.write_row(r, row_pattern(3, r))
+        await b.write_classes(r, class_pattern(3, r))
+    await b.drive(b.cycle(), swap_req=1)
+    x = b.cycle() + 10
+    await b.code(x)
+    # the second table goes into the new shadow bank and is swapped in for
+    # the second epoch
+    for r in range(4):
+        await b.write_row(r, row_pattern(4, r))
+        await b.write_classes(r, class_pattern(4, r))
+    await b.drive(b.cycle(), swap_req=1)
+    exp = schedule(x, dts, 4, epochs=2)
+    for n, (cyc, slot, _) in enumerate(exp[1:]):
+        table = 3 if n < 3 else 4
+        before = 3 if n < 4 else 4
+        await b.goto(cyc - 3)
+        assert b.sig("row_next_class") == class_pattern(before, (slot - 1) % 4), f"row_next_class at {cyc - 3}"
+        await b.goto(cyc - 2)
+        assert b.sig("closing") == 1
+        assert b.sig("row_next_class") == class_pattern(table, slot), f"row_next_class at {cyc - 2}"
+        assert b.sig("row_next") == row_pattern(table, slot)
+        await b.goto(cyc - 1)
+        assert b.sig("row_next_class") == class_pattern(table, slot)
+        assert b.sig("row_cur_class") == class_pattern(before, (slot - 1) % 4), f"row_cur_class at {cyc - 1}"
+        await b.goto(cyc)
+        assert b.sig("row_cur_class") == class_pattern(table, slot), f"row_cur_class at {cyc}"
+        assert b.sig("row_cur") == row_pattern(table, slot)
+    b.check_schedule(exp, "class masks through a swap")
 
 
 @cocotb.test()

@@ -75,8 +75,8 @@ class SlotUnit:
     async def start(self):
         d = self.dut
         for name in ("cfg_master", "cfg_dts_write", "tc_seq", "tc_jump", "sch_read", "sch_write",
-                     "sch_row", "sch_wdata", "swap_req", "scrub_step", "inj_arm", "inj_double",
-                     "inj_bit_a", "inj_bit_b"):
+                     "sch_row", "sch_wdata", "sch_class_sel", "sch_class_wdata", "swap_req",
+                     "scrub_step", "inj_arm", "inj_double", "inj_bit_a", "inj_bit_b"):
             getattr(d, name).value = 0
         d.sch_wmask.value = (1 << ROW_BITS) - 1
         d.rst_n.value = 0
