@@ -5,6 +5,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'ln_lead_valid'*"
 lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'ln_pkt_char'*"
 lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'ln_pkt_cut'*"
 lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'ln_pkt_end'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'ln_char_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'ln_char_data'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'ln_char_close'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'ln_res_pop'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'ln_pkt_win'*"
 
 // slot_start is published for the checkers and the testbench
 lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'slot_start'*"

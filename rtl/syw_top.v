@@ -445,10 +445,10 @@ module syw_top #(
   wire                  ln_char_close;
   wire                  ln_res_pop;
   wire [`SYW_WIN_W-1:0] ln_pkt_win;
-  wire ln_pkt_grant;
-  wire ln_pkt_char;
-  wire ln_pkt_cut;
-  wire ln_pkt_end;
+  wire                  ln_pkt_grant;
+  wire                  ln_pkt_char;
+  wire                  ln_pkt_cut;
+  wire                  ln_pkt_end;
 
   syw_port_in #(
       .N_LINKS(N_LINKS),
