@@ -574,6 +574,41 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
        next row; ``c_event_delayed``: a read event delayed by a row use of
        its bank
      - slot unit (``test_slot_ecc``)
+   * - per-protocol results in the guard
+     - ``c_result_pass``, ``c_result_unsync``, ``c_result_unclassified``,
+       ``c_result_class``, ``c_result_token``: a result of each verdict;
+       ``c_pass_class``, ``c_pass_unclassified``: a pass with a class and a
+       pass unclassified; ``c_parked_behind_lookup``: a result parked behind
+       an outstanding lookup; ``c_input_hold``: the input held;
+       ``c_queue_full``: four results queued; ``c_shared_event``: a result
+       and a released leading character discarded for one reason in one
+       cycle
+     - guard unit (``test_guard``, per-protocol cases)
+   * - guard protocol map lookups
+     - ``c_group_contends``: every link of a group requests at once;
+       ``c_take_at_write``: a lookup taken in the cycle of a map write
+     - classifier unit (``test_classifier``)
+   * - per-protocol packets at the input port
+     - ``c_pp_head_waiting``: a stamped head waits for its result;
+       ``c_pp_discard``: a discarded result; ``c_pp_pass_class0`` to
+       ``c_pp_pass_class3``, ``c_pp_pass_unclassified``: a pass with each
+       window select; ``c_input_hold_stall``: the hold meets a valid
+       character
+     - port_route unit (``test_port_in_per_protocol``)
+   * - class mask words in the schedule banks
+     - ``c_class_word_corrected_at_use``,
+       ``c_class_word_uncorrectable_at_use``: a corrected and an
+       uncorrectable class word at a row use; ``c_class_word_write``,
+       ``c_class_word_read``: window accesses of a class word;
+       ``c_class_scrub_repair``: a scrub write-back of a class word
+     - slot unit (``test_slot_ecc``)
+   * - per-protocol registers
+     - ``c_class_window_write``, ``c_class_window_read``: class mask window
+       accesses; ``c_guard_map_write``, ``c_guard_map_read``: guard map
+       window accesses; ``c_class_count_read``,
+       ``c_unclassified_count_read``, ``c_class_total_read``,
+       ``c_unclassified_total_read``: reads of the new counters
+     - csr unit (``test_csr``, ``test_csr_four_links``)
    * - link error and link stop mid-packet
      - ``c_link_error_mid_packet``, ``c_link_stop_mid_packet``: an error
        pulse or a stopped link while the checker's packet framing has a

@@ -343,9 +343,9 @@ module syw_slot_check #(
   ));
 
   // class words at the window and the scrubber
-  c_class_window_write :
+  c_class_word_write :
   cover property (@(posedge clk) disable iff (!rst_n) window_write && |sch_class_sel);
-  c_class_window_read :
+  c_class_word_read :
   cover property (@(posedge clk) disable iff (!rst_n) sch_read && sch_ready && |sch_class_sel);
   c_class_scrub_repair :
   cover property (@(posedge clk) disable iff (!rst_n) scrub_write && scrub_field >= 3'd2);
