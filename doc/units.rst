@@ -239,12 +239,13 @@ Guard hooks
      - guard
      - verdict for that character, computed in the same cycle from
        registered state, stored with it in the FIFO
-   * - ``start_ok``
+   * - ``start_window``
      - guard
-     - registered start window of the next cycle, formed from the schedule
-       lookahead and the mode bits; a grant decided while it is high takes
-       effect in a cycle that the guard rules allow; the port presents its
-       request only while it is high
+     - registered start windows of the next cycle, one per window select,
+       formed from the schedule lookahead and the mode bits; a grant decided
+       while the head packet's window is open takes effect in a cycle that
+       the guard rules allow; the port presents its request only while it is
+       open
    * - ``pkt_grant``
      - port_in
      - the port's packet is granted (grant pulse)
@@ -266,9 +267,10 @@ Guard hooks
      - the EEP of a cut is transferred (with ``pkt_end``)
 
 A packet whose verdict is not PASS is discarded whole at the FIFO head. A
-packet ready to request while ``start_ok`` is low is spilled as a missed
-window on link ports. The local node port has no guard: its ``start_ok``
-comes from ``syw_lnode`` and a low ``start_ok`` only holds the request back.
+packet ready to request while its window is closed is spilled as a missed
+window on link ports. The local node port has no guard: its windows all come
+from the local node's ``start_ok``, and a closed window only holds the
+request back.
 
 Per-protocol hooks
 ------------------
@@ -424,18 +426,23 @@ Schedule banks
 --------------
 
 Both schedule banks share one register file of 64 words, a word holding a
-row of each bank with bank 1 in the upper half. A bank's row is two SECDED
-code words, the allowed mask (``N_LINKS`` + 1 data bits) in the lower part and
-the protocol field (stream and valid, 3 data bits) above it. A word is 76 bits
-at 24 links, which ``syw_ram_1r1w`` places in two ``fakeregfile_64x64``
-macros, and 32 bits at four links, which it builds from flops.
+row of each bank with bank 1 in the upper half. A bank's row is 2 + *G*
+SECDED code words, from the bottom: the allowed mask (``N_LINKS`` + 1 data
+bits), the protocol field (stream and valid, 3 data bits) and the class mask
+words 0 to *G* - 1 (24 data bits each, zero above ``N_LINKS``). A word is 316
+bits at 24 links, which ``syw_ram_1r1w`` places in five
+``fakeregfile_64x64`` macros, and 94 bits at four links, which take two.
 
 Row 0 of both banks, the row after the current slot and the current row are
 held in registers as code words. They are decoded where the row enters the
 timeline, ahead of the first publication register, so the publication delay
 is unchanged and an epoch start in any cycle, forced by a time-code or not,
-and a swap find their row at once. A row with an uncorrectable field is used
-as zero, so the slot allows no port and no protocol. The row after the
+and a swap find their row at once. A row whose allowed mask or protocol
+field is uncorrectable is used as zero, so the slot allows no port, no
+protocol and no class. An uncorrectable class mask word zeroes only the class
+bits of its six links, and the rest of the row is used as decoded. Row-use
+errors are taken from a decode of the two held rows of their own, so the
+start pulse only selects a finished result. The row after the
 current slot is read again whenever the slot changes, in a cycle without a
 window access or a RAM write, and lands within four cycles, long before the
 next slot start. Every RAM write to a held row (window write, scrub
@@ -449,7 +456,7 @@ csr holds window accesses off until ``sch_ready``, and a window read or write
 made before it is ignored, with no data, error or event.
 
 An armed error (``inj_arm``) is stored by the window write made with it, in
-every field that write names: the code word has bit ``inj_bit_a`` flipped,
+every word that write names: the code word has bit ``inj_bit_a`` flipped,
 and ``inj_bit_b`` as well with ``inj_double``. A bit number outside the code
 word flips nothing, and ``inj_taken`` is high in the cycle of that write.
 
@@ -463,7 +470,8 @@ word flips nothing, and ``inj_taken`` is high in the cycle of that write.
    * - ``sch_err``
      - out
      - 1
-     - the field read is uncorrectable, with ``sch_rdata``
+     - a word read is uncorrectable, with ``sch_rdata`` and
+       ``sch_class_rdata``
    * - ``sch_ready``
      - out
      - 1
@@ -484,7 +492,8 @@ word flips nothing, and ``inj_taken`` is high in the cycle of that write.
    * - ``scrub_wrap``
      - out
      - 1
-     - the step that read bank 1 row 63 protocol field has ended
+     - the step that read class mask word *G* - 1 of bank 1 row 63 has
+       ended
    * - ``inj_arm``, ``inj_double``
      - in
      - 1 each
@@ -507,30 +516,32 @@ word flips nothing, and ``inj_taken`` is high in the cycle of that write.
      - row of the error, per bank
    * - ``ecc_field``
      - out
-     - 2
-     - per bank: 0 allowed mask, 1 protocol field
+     - 2 x ``SYW_SCH_FIELD_W``
+     - per bank: 0 allowed mask, 1 protocol field, 2 + *g* class mask word
+       *g*
    * - ``ecc_found``
      - out
      - 2 x ``SYW_ECC_FOUND_W``
      - per bank: row use, window read or scrubber
 
 A scrub step reads one code word. The words are taken in the order bank 0
-rows 0 to 63, the allowed mask before the protocol field of each row, then
-bank 1. The read is made in the first cycle after ``scrub_step`` with no
+rows 0 to 63, in each row the allowed mask, the protocol field and the class
+mask words 0 to *G* - 1, then bank 1, 128 (2 + *G*) words in all. The read is made in the first cycle after ``scrub_step`` with no
 window read or write, no row fetch and no RAM write, and the word is decoded
 in the next cycle. A corrected word is written back, under the RAM's bit mask,
 in a later cycle without a window read or write, because the register-file
 macro does not define a read of the word written in the same cycle. The write-back is dropped when a
-window write to the same field of the same row and bank comes after the scrub
+window write to the same word of the same row and bank comes after the scrub
 read, because that write carries its own check bits. An uncorrectable word
 is reported and left alone. ``scrub_busy`` is high from the cycle after
 ``scrub_step`` until the cycle after the decode, write-back or drop that ends
 the step, and ``scrub_wrap`` pulses in the cycle it falls after the last word.
 
 Each bank reports at most one error event a cycle. A row use at an internal
-slot or epoch start decodes both fields and reports one event on the bank
-the row came from, uncorrectable when either field is, with the first field
-of the reported kind (the mask before the protocol field). Row-use events
+slot or epoch start decodes every word of the row and reports one event on
+the bank the row came from, uncorrectable when any word is, with the first
+word of the reported kind (allowed mask, protocol field, then the class mask
+words in order). Row-use events
 are reported in the cycle of the start. A window read reports in the cycle
 of ``sch_rdata`` and a scrub read in its decode cycle. When such an event
 meets a row use on the same bank it waits in a queue of two per bank and is
