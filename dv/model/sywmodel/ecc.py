@@ -454,7 +454,10 @@ class TableProtection:
 
     def effective_classes(self, bank, row, classes):
         """Class bits of a row as the slot engine uses them: the links of an
-        uncorrectable class mask word read zero."""
+        uncorrectable class mask word read zero, and every link does when
+        the allowed mask or the protocol field is uncorrectable."""
+        if self.row_status(bank, row, (MASK, PROTOCOL)) == "uncorrectable":
+            return 0
         for group in range(self.groups):
             if self.status(WordKey(SCHEDULE, bank, row, class_field(group))) == "uncorrectable":
                 classes &= ~(((1 << CLASS_WORD_BITS) - 1) << CLASS_WORD_BITS * group)

@@ -461,10 +461,11 @@ def test_uncorrectable_class_word_in_use():
     protection.flips = {WordKey(SCHEDULE, 0, 2, class_field(1)): frozenset({3})}
     assert protection.effective_classes(0, 2, classes) == classes
 
-    # a bad mask closes the slot whatever the class words hold
-    protection.flips = {WordKey(SCHEDULE, 0, 2, MASK): frozenset({3, 4})}
-    assert protection.effective_row(0, 2, row) == 0
-    assert protection.effective_classes(0, 2, classes) == classes
+    # a bad mask or protocol field closes the slot to every port and class
+    for which in (MASK, PROTOCOL):
+        protection.flips = {WordKey(SCHEDULE, 0, 2, which): frozenset({3, 4})}
+        assert protection.effective_row(0, 2, row) == 0
+        assert protection.effective_classes(0, 2, classes) == 0
 
     # bits of links above N_LINKS never count
     assert TableProtection(4).effective_classes(0, 0, classes) == 0xFFFF
