@@ -509,13 +509,19 @@ def schedule_rows(tb, rng):
 def per_protocol_setup(tb, seed):
     """Per-protocol ports, one of them with LA_TWO, random class masks for
     every link in every row and a guard protocol map with about one
-    identifier in five not valid. The draws come from a generator of their
-    own, so that the rest of the stimulus follows the seed as without them."""
+    identifier in five not valid. The identifier of a port's own unicast
+    packets is valid on every port but the last, so that most of their
+    packets have a class. The draws come from a generator of their own, so
+    that the rest of the stimulus follows the seed as without them."""
     rng = random.Random(seed * 7919 + 5)
     candidates = [p for p in range(1, tb.n + 1) if p not in (BABBLER, MASTER_LINK)]
     ports = sorted(rng.sample(candidates, PER_PROTOCOL))
     la_two = ports[:1]
     classes = {i: rng.randrange(4) for i in range(IDENTIFIERS) if rng.random() < 0.8}
+    for port in ports[:-1]:
+        classes.setdefault(port, rng.randrange(4))
+    classes.setdefault(0, rng.randrange(4))
+    classes.pop(ports[-1], None)
     rows = [rng.getrandbits(4 * tb.n) for _ in range(CTS)]
     return PerProtocol(ports, la_two, classes), rows
 
