@@ -538,14 +538,21 @@ async def write_per_protocol(tb, per_protocol, class_rows, engine):
 
 def returned_check(tb, sb, loop):
     """Second deliveries of looped packets against the receiver model, which
-    was given every frame that reached the receiver, in order."""
+    was given every frame that reached the receiver, in order. A looped
+    packet for the local node that output 25 drops (one data character, or
+    an identifier the protocol map does not take) is not expected back, and
+    the discarded ones are returned for LN_PID_DROP."""
     errors = []
     want = {}
     unnamed = []
+    local_discards = 0
     for queue, packets in loop.model.queues.items():
         for chars, end, result in packets:
             key = sb._identify(chars)
             if result.kind != "unicast":
+                continue
+            if result.ports[0] == tb.local_port and tb.pid_map.outcome(chars) != "deliver":
+                local_discards += tb.pid_map.outcome(chars) == "discard"
                 continue
             if key is None:
                 unnamed.append((result.ports[0], chars, end))
@@ -581,7 +588,7 @@ def returned_check(tb, sb, loop):
                 f" model {len(wchars)} chars end {wend:#x}"
             )
     missing = len(set(want) - seen) + len(unnamed)
-    return errors, missing, drained
+    return errors, missing, drained, local_discards
 
 
 @cocotb.test()
@@ -688,7 +695,7 @@ async def test_full_random(dut):
     sb.may_leave = lambda entry: "pass" in judge.verdicts(entry)
     summary = sb.check()
     errors += sb.errors
-    returned_errors, returned_missing, returned_drained = returned_check(tb, sb, loop)
+    returned_errors, returned_missing, returned_drained, returned_discards = returned_check(tb, sb, loop)
     errors += returned_errors
 
     # slot check and start window of every guarded packet
@@ -776,6 +783,9 @@ async def test_full_random(dut):
     receive_losses = sum(counters[n] for n in ("RX_TIMEOUT", "RX_QUEUE_DROP", "RX_NO_CELL"))
     if returned_missing > receive_losses + drains:
         errors.append(f"{returned_missing} looped packets missing, receive losses {receive_losses}, drains {drains}")
+    if returned_discards > counters["LN_PID_DROP"]:
+        errors.append(f"{returned_discards} looped packets dropped by the local node, LN_PID_DROP"
+                      f" {counters['LN_PID_DROP']}")
     if counters["TX_FRAME"] != loop.count - frames_before:
         errors.append(f"TX_FRAME {counters['TX_FRAME']}, the MAC took {loop.count - frames_before} frames"
                       f" after the clear and {frames_before} before")
