@@ -1370,7 +1370,7 @@ async def test_scrub_class_words(dut):
     await tb.write(REGS.SCRUB, interval)
     await pass_marks(tb, 1, interval)
     await clear_ecc(tb)
-    marks = await pass_marks(tb, 1, interval)
+    await pass_marks(tb, 1, interval)
     await tb.write(REGS.SCRUB, 0)
     tb.protection.scrub_pass()
     errors += await counter_errors(tb, "one pass after the repair")
