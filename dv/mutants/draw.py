@@ -20,12 +20,18 @@ HEADING = (
 
 # unit of each file and the test that must catch its faults
 UNITS = (
-    ("syw_port_in", "port_in", "dv/units/port_route/test_port_route.py::test_port_in"),
+    (
+        "syw_port_in",
+        "port_in",
+        "dv/units/port_route/test_port_route.py::test_port_in"
+        " dv/units/port_route/test_port_route.py::test_port_in_per_protocol",
+    ),
     ("syw_route", "route", "dv/units/port_route/test_port_route.py::test_route"),
     ("syw_fifo", "fifo", "dv/units/port_route/test_port_route.py::test_fifo"),
     ("syw_ram_", "ram", "dv/units/port_route/test_port_route.py::test_ram"),
     ("syw_rr_arb", "rr_arb", "dv/units/xbar/test_xbar.py"),
     ("syw_guard", "guard", "dv/units/guard/test_guard.py"),
+    ("syw_classifier", "classifier", "dv/units/classifier/test_classifier.py"),
     ("syw_slot", "slot", "dv/units/slot/test_slot.py::test_slot dv/units/slot/test_slot_ecc.py"),
     ("syw_xbar", "xbar", "dv/units/xbar/test_xbar.py"),
     ("syw_tcode", "tcode", "dv/units/tcode/test_tcode.py"),
@@ -204,6 +210,23 @@ def candidates(root, files):
     return found
 
 
+def changed_lines(root, name, revision):
+    """Line numbers of name that differ from revision, new files whole."""
+    result = subprocess.run(
+        ["git", "-C", str(root), "diff", "-U0", revision, "--", name], capture_output=True, text=True
+    )
+    if result.returncode != 0:
+        raise SystemExit(f"draw.py: git diff against {revision} failed: {result.stderr.strip()}")
+    listed = subprocess.run(["git", "-C", str(root), "cat-file", "-e", f"{revision}:{name}"], capture_output=True)
+    if listed.returncode != 0:
+        return None
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start, count = int(match[1]), int(match[2] or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def random_source(seed, label, directory):
     path = Path(directory) / f"random_{label}"
     with path.open("wb") as stream:
@@ -265,6 +288,7 @@ def main():
     parser.add_argument("--root", type=Path, default=ROOT, help="repository to read the RTL from")
     parser.add_argument("--exclude", nargs="*", default=[], help="RTL files left out of this draw")
     parser.add_argument("--list", action="store_true", help="print the candidate lines only")
+    parser.add_argument("--since", help="draw only lines added or changed since this git revision")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -274,6 +298,9 @@ def main():
     files = [name for name in unit_files(args.root) if name not in args.exclude]
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = [entry for entry in candidates(args.root, files) if entry[:2] not in taken]
+    if args.since:
+        changed = {name: changed_lines(args.root, name, args.since) for name in files}
+        pool = [entry for entry in pool if changed[entry[0]] is None or entry[1] in changed[entry[0]]]
     if args.list:
         for name, number, kind in pool:
             print(f"{kind}\t{name}:{number}\t{(args.root / name).read_text().splitlines()[number - 1].strip()}")
