@@ -255,10 +255,21 @@ def test_register_addresses():
     config = GuardConfig.from_registers(0x3F, 2 | 100 << 16, 0, 0)
     assert config.per_protocol and config.la_two and config.interval == 100
     # the register header, where it names the new fields, agrees
+    names = REGS.names()
     for name, value in (("PORT_CTRL_PER_PROTOCOL", PORT_CTRL_PER_PROTOCOL),
-                        ("PORT_CTRL_LA_TWO", PORT_CTRL_LA_TWO)):
-        if name in REGS.names():
-            assert getattr(REGS, name) == value
+                        ("PORT_CTRL_LA_TWO", PORT_CTRL_LA_TWO),
+                        ("GCNT_GUARD_CLASS", GCNT_GUARD_CLASS),
+                        ("GCNT_GUARD_UNCLASSIFIED", GCNT_GUARD_UNCLASSIFIED)):
+        if name in names:
+            assert getattr(REGS, name) == value, name
+    for link in (1, 24):
+        if "PCNT_CLASS" in names:
+            assert REGS.PCNT_CLASS(link) == class_counter_address(link)
+            assert REGS.PCNT_UNCLASSIFIED(link) == unclassified_counter_address(link)
+    if "GMAP" in names:
+        assert all(REGS.GMAP(i) == guard_map_address(i) for i in (0, 255))
+    if "SCHED_CLASS" in names:
+        assert REGS.SCHED_CLASS(63, 3) == class_word_address(63, 3)
 
 
 def test_guard_counts():
