@@ -926,10 +926,10 @@ async def test_snapshot_at_lead(dut):
 
 
 def race_rows(n):
-    """Class 1 of ports 1 and 3 is allowed in slots 1 and 3 only, port 2
-    may send every class, and every row allows every port."""
+    """Class 1 of port 1 is allowed in slots 1 and 3 only, port 2 may send
+    every class, and every row allows every port."""
     everyone = mask(*range(1, n + 2))
-    return [Row(everyone, {1: class_mask(k % 2), 2: 0xF, 3: class_mask(k % 2), 4: 0xF}) for k in range(4)]
+    return [Row(everyone, {1: class_mask(k % 2), 2: 0xF}) for k in range(4)]
 
 
 async def hold_protocol(bench):
@@ -958,10 +958,41 @@ async def calibrate_protocol(bench):
     return seen[0] - planned
 
 
-async def flowing(bench, cycle):
-    """A long class 1 packet from port 3 that is flowing at `cycle`."""
-    await to_cycle(bench.tb, cycle - 400)
-    return bench.send(3, [bench.address(1)], PIDS[1], length=100)
+async def lose_sync(bench):
+    """Leaves master mode, which makes the engine unsynchronized."""
+    tb = bench.tb
+    await tb.set_ctrl(master=True)
+    await tb.clocks(20)
+    await tb.set_ctrl(master=False)
+    await tb.clocks(20)
+    tb.tcode.counter = (await tb.read(REGS.STATUS)) >> REGS.STATUS_TIME_SHIFT & 0x3F
+
+
+async def flowing_trial(bench, kind, latency, change, undo):
+    """A long class 1 packet from port 1, granted 400 cycles before the
+    change and still flowing after it."""
+    tb = bench.tb
+    long = [(1, [bench.address(2)], PIDS[1], 100)]
+    if kind == "sync":
+        await lose_sync(bench)
+        code = tb.cycle + 450
+        task = cocotb.start_soon(lead_at(bench, code - 400, long))
+        await send_code(tb, 2, code)
+        entry = (await task)[0]
+    else:
+        target = closed_slot_target(tb, bench.watch)
+        if target - 400 < tb.cycle + 20:
+            target += DTS * 4
+        task = cocotb.start_soon(lead_at(bench, target - 400, long))
+        await apply_at(tb, bench.apb, target, latency, change)
+        entry = (await task)[0]
+    await wait_accepted(entry.link_packet, tb.dut.clk)
+    # back on the clock edge before the next APB access
+    await tb.clocks(2)
+    if kind != "sync":
+        await undo()
+    await tb.idle(timeout=40000)
+    return entry
 
 
 async def protocol_race(dut, seed, kind):
@@ -978,7 +1009,7 @@ async def protocol_race(dut, seed, kind):
     if not sync:
         await tb.set_ctrl(master=True)
         await bench.wait_synced()
-    fail_open = {1: True, 2: sync, 3: True}
+    fail_open = {1: True, 2: sync}
     guard_first = kind != "guard"
     for port, opened in fail_open.items():
         await modes.port(port, guard=guard_first, fail_open=opened)
@@ -990,29 +1021,31 @@ async def protocol_race(dut, seed, kind):
     await bench.clear()
     report(tb, f"{kind}: release to grant, APB call to completion (cycles)", (to_grant, latency))
 
+    def change(port):
+        if kind == "scheduling":
+            return modes.sched(True)
+        return modes.port(port, guard=True, fail_open=fail_open[port])
+
+    def undo(port):
+        if kind == "scheduling":
+            return modes.sched(False)
+        return modes.port(port, guard=False, fail_open=fail_open[port])
+
+    long_packet = await flowing_trial(bench, kind, latency, lambda: change(1), lambda: undo(1))
     table = {}
-    long_packet = None
     to_synced = CODE_TO_PUBLISHED
     trials = [(offset, port) for offset in OFFSETS for port in ((1, 2) if kind == "guard" else (1,))]
-    for number, (offset, port) in enumerate(trials):
+    for offset, port in trials:
         if sync:
-            await tb.set_ctrl(master=True)
-            await tb.clocks(20)
-            await tb.set_ctrl(master=False)
-            await tb.clocks(20)
-            tb.tcode.counter = (await tb.read(REGS.STATUS)) >> REGS.STATUS_TIME_SHIFT & 0x3F
-        entries = await hold_protocol(bench)
+            await lose_sync(bench)
+        await hold_protocol(bench)
         trial = tb.cycle
         if sync:
             code = tb.cycle + 450
             planned = code + to_synced + offset - to_grant
             task = cocotb.start_soon(release(tb, planned))
-            if number == 0:
-                long_task = cocotb.start_soon(flowing(bench, code + to_synced))
             sampled = await send_code(tb, 2, code)
             await task
-            if number == 0:
-                long_packet = await long_task
             await tb.clocks(300)
             rise = [c for c, v in watch.synced.changes(sampled) if v]
             if not rise:
@@ -1025,36 +1058,25 @@ async def protocol_race(dut, seed, kind):
             target = closed_slot_target(tb, watch)
             planned = target + offset - to_grant
             task = cocotb.start_soon(release(tb, planned))
-            if number == 0:
-                long_task = cocotb.start_soon(flowing(bench, target))
-            if kind == "scheduling":
-                effect = await apply_at(tb, bench.apb, target, latency, lambda: modes.sched(True))
-            else:
-                effect = await apply_at(tb, bench.apb, target, latency,
-                                        lambda: modes.port(port, guard=True, fail_open=fail_open[port]))
+            effect = await apply_at(tb, bench.apb, target, latency, lambda: change(port))
             await task
-            if number == 0:
-                long_packet = await long_task
             await tb.clocks(300)
-            if kind == "scheduling":
-                await modes.sched(False)
-            else:
-                await modes.port(port, guard=False, fail_open=fail_open[port])
+            await undo(port)
         seen = {p: [g - effect for g in bench.grants.of(p, trial)][:1] for p in SOURCES}
         table.setdefault(offset, []).append(seen)
         await tb.idle(timeout=40000)
     report(tb, f"{kind}: grant cycles relative to the change, by planned offset", table)
 
-    tally = bench.judge([1, 2, 3], must_deliver=False)
-    checked = bench.invariant([1, 2, 3])
+    tally = bench.judge([1, 2], must_deliver=False)
+    checked = bench.invariant([1, 2])
     report(tb, f"{kind}: grants checked at the crossbar entry", checked)
-    if long_packet is None or not long_packet.deliveries:
+    if not long_packet.deliveries:
         bench.errors.append(f"{kind}: the packet flowing at the change did not leave")
     else:
         seen = list(long_packet.deliveries.values())[0]
         if seen.end != EOP or len(seen.chars) != len(long_packet.chars):
             bench.errors.append(f"{kind}: the packet flowing at the change was cut")
-    classified = [e for e in bench.entries([1]) if e.protocol.verdict == "pass"]
+    classified = [e for e in bench.entries([1]) if e.protocol.verdict == "pass" and e is not long_packet]
     delivered = sum(1 for e in classified if e.deliveries)
     if sync:
         if any(e.deliveries for e in bench.entries([2])):
@@ -1285,9 +1307,10 @@ async def test_window_and_overrun_per_class(dut):
                                 f"EEP at the output in {end_cycle}, expected {overrun} to "
                                 f"{overrun + CUT_SLACK} cycles later")
         tally["verdicts"].append((entry.source, "overrun"))
-        bench.sb.drop(entry)
     report(tb, "overrun cuts (class, grant, last open cycle, EEP at the output, characters)", cuts)
     bench.invariant([1, 2])
+    for entry in long:
+        bench.sb.drop(entry)
     bench.scoreboard()
     await bench.check_counters(tally)
     finish(tb, bench.errors)
@@ -1386,6 +1409,20 @@ async def test_group_line_rate(dut):
     bench.errors += errors
     if held:
         bench.errors.append(f"per-protocol mode: links held {held} (released mode {control})")
+
+    # the count itself: a stopped output fills the FIFO of link 1 and holds it
+    tb.links.set_running(links[1], False)
+    holds.start()
+    for _ in range(4):
+        tb.links.send(1, [bench.address(links[1]), PIDS[0], 7, 7, 7, EOP])
+    await tb.clocks(400)
+    tb.links.set_running(links[1], True)
+    await tb.idle()
+    stalled = holds.stop()
+    tb.links.sinks[links[1] - 1].packets.clear()
+    report(tb, "cycles held with a stopped output", stalled)
+    if not stalled.get(1):
+        bench.errors.append("no held cycle counted on link 1 behind a stopped output")
     await bench.check_counters({"verdicts": [], "kept_missing": {}})
     finish(tb, bench.errors)
 
