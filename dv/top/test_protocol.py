@@ -76,3 +76,7 @@ def test_identifier_latency():
 
 def test_released_beside():
     run_protocol("test_released_beside")
+
+
+def test_back_to_back_packets():
+    run_protocol("test_back_to_back_packets")

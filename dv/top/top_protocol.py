@@ -1479,3 +1479,44 @@ async def test_identifier_latency(dut):
     if tally["delivered"] != len(figures):
         bench.errors.append(f"{tally['delivered']} packets delivered, expected {len(figures)}")
     finish(tb, bench.errors)
+
+
+@cocotb.test()
+async def test_back_to_back_packets(dut):
+    """Short per-protocol packets with a character offered in every cycle,
+    so that leading characters arrive while earlier lookups are outstanding:
+    classified, discarded for their class, ended before their identifier and
+    unmapped, in packet order."""
+    bench = await start(dut, 213)
+    tb = bench.tb
+    await bench.class_map()
+    await bench.modes.port(1, guard=True)
+    await bench.schedule(open_rows(tb.n, classes=class_mask(0, 1)))
+    await bench.clear()
+    dest = bench.address(3)
+    source = tb.links.sources[0]
+    saved = source.data_cycles, source.end_cycles
+    source.data_cycles = source.end_cycles = 1.0
+    kinds = [
+        ([dest], PIDS[0], "pass"), ([dest], PIDS[2], "class"), ([dest], None, "unclassified"),
+        ([dest], PIDS[1], "pass"), ([dest], UNMAPPED, "unclassified"), ([3, 25, 0x40], PIDS[1], "pass"),
+        ([dest], None, "unclassified"), ([dest], None, "unclassified"), ([dest], PIDS[3], "class"),
+        ([dest], PIDS[0], "pass"), ([3, 25], None, "unclassified"), ([dest], PIDS[0], "pass"),
+    ]
+    entries = []
+    wants = []
+    for round_ in range(3):
+        for number, (header, identifier, want) in enumerate(kinds):
+            body = [] if identifier is None else [round_ * 16 + number]
+            entries.append(bench.send(1, header, identifier, body=body))
+            wants.append(want)
+    await fully_accepted(tb, entries, limit=20000)
+    source.data_cycles, source.end_cycles = saved
+    await tb.idle()
+    tally = bench.judge([1])
+    want_verdicts(bench, entries, wants, "back to back")
+    bench.invariant([1])
+    bench.scoreboard()
+    await bench.check_counters(tally)
+    report(tb, "verdicts", dict(sorted(tally["by_class"].items(), key=str)))
+    finish(tb, bench.errors)
