@@ -74,6 +74,15 @@ def test_identifier_latency():
     run_protocol("test_identifier_latency")
 
 
+def test_group_latency():
+    run_protocol("test_group_latency")
+
+
+@pytest.mark.full_size
+def test_group_latency_full_size():
+    run_protocol("test_group_latency", n_links=24)
+
+
 def test_released_beside():
     run_protocol("test_released_beside")
 

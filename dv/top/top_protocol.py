@@ -1520,3 +1520,44 @@ async def test_back_to_back_packets(dut):
     await bench.check_counters(tally)
     report(tb, "verdicts", dict(sorted(tally["by_class"].items(), key=str)))
     finish(tb, bench.errors)
+
+
+@cocotb.test()
+async def test_group_latency(dut):
+    """Every link of the first classifier group accepts its identifier in the
+    same cycle. Each identifier of the group served first may add one cycle
+    to the latency of 12 cycles, so no link waits more than 12 plus the
+    number of other links of the group."""
+    bench = await start(dut, 214)
+    tb = bench.tb
+    links = list(range(1, min(6, tb.n) + 1))
+    await bench.class_map()
+    for link in links:
+        await bench.modes.port(link, guard=True)
+    await bench.schedule(open_rows(tb.n, classes=0xF))
+    await bench.clear()
+    limit = LATENCY_LIMIT + len(links) - 1
+    figures = {}
+    for trial in range(3):
+        entries = [bench.send(link, [bench.address(links[(i + 1 + trial) % len(links)])], PIDS[trial], length=8)
+                   for i, link in enumerate(links)]
+        await fully_accepted(tb, entries)
+        await tb.idle()
+        for entry in entries:
+            packet = entry.link_packet
+            output = entry.result.ports[0]
+            accepted = packet.accepted[1][0]
+            rises = [c for c in tb.links.valid_rise.get(output, []) if c > packet.lead_cycle]
+            latency = rises[0] - accepted if rises else None
+            figures.setdefault(entry.source, []).append(latency)
+            if latency is None or latency > limit:
+                bench.errors.append(f"trial {trial}, link {entry.source}: latency {latency}, limit {limit}")
+        pids = {e.link_packet.accepted[1][0] for e in entries}
+        if len(pids) != 1:
+            bench.errors.append(f"trial {trial}: identifiers accepted in cycles {sorted(pids)}, not in one")
+    report(tb, f"latency from the identifier by link, limit {limit}", figures)
+    tally = bench.judge(links)
+    bench.invariant(links)
+    bench.scoreboard()
+    await bench.check_counters(tally)
+    finish(tb, bench.errors)
