@@ -89,3 +89,7 @@ def test_released_beside():
 
 def test_back_to_back_packets():
     run_protocol("test_back_to_back_packets")
+
+
+def test_mode_switch_before_identifier():
+    run_protocol("test_mode_switch_before_identifier")

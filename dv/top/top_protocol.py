@@ -1561,3 +1561,48 @@ async def test_group_latency(dut):
     bench.scoreboard()
     await bench.check_counters(tally)
     finish(tb, bench.errors)
+
+
+@cocotb.test()
+async def test_mode_switch_before_identifier(dut):
+    """PER_PROTOCOL and LA_TWO written between a leading character and its
+    identifier. The settings of the leading character's cycle decide how the
+    header is read and whether the packet waits for a class."""
+    bench = await start(dut, 215)
+    tb = bench.tb
+    good = PIDS[0]
+    await bench.decoy_map({good: 0})
+    await bench.modes.port(1, guard=True)
+    await bench.schedule(open_rows(tb.n))
+    await bench.clear()
+    fill = [3, PATH_FILL[0], 0x40]
+    trials = [
+        # (mode at the lead, mode written after it, header, identifier, verdict)
+        ((True, True), (True, False), fill + [SECOND], good, "pass"),
+        ((True, False), (True, True), fill, good, "pass"),
+        ((True, False), (False, False), fill, PIDS[3], "class"),
+        ((False, False), (True, False), fill, PIDS[3], "pass"),
+    ]
+    entries = []
+    for before, after, header, identifier, want in trials:
+        await bench.modes.port(1, guard=True, per_protocol=before[0], la_two=before[1])
+        await tb.clocks(20)
+        entry = bench.send(1, header, identifier)
+        while entry.link_packet.lead_cycle is None:
+            await RisingEdge(tb.dut.clk)
+        written = await bench.modes.port(1, guard=True, per_protocol=after[0], la_two=after[1])
+        await wait_accepted(entry.link_packet, tb.dut.clk)
+        await tb.clocks(300)
+        identifier_cycle = entry.link_packet.accepted[len(header)][0]
+        if not entry.link_packet.lead_cycle < written - WRITE_TO_GUARD_EFFECT + WRITE_TO_EFFECT <= identifier_cycle:
+            bench.errors.append(f"packet {entry.key}: the write did not fall between lead "
+                                f"{entry.link_packet.lead_cycle} and identifier {identifier_cycle}")
+        entries.append((entry, want))
+    await tb.idle()
+    tally = bench.judge([1])
+    want_verdicts(bench, [e for e, _ in entries], [w for _, w in entries], "switch before identifier")
+    bench.invariant([1])
+    bench.scoreboard()
+    await bench.check_counters(tally)
+    report(tb, "verdicts", [(e.protocol.per_protocol, e.protocol.verdict) for e, _ in entries])
+    finish(tb, bench.errors)
