@@ -9,7 +9,7 @@ the failing case, its severity, the fix now in the specification, and the
 test or run that covers it. Row R7 was found later by the Murphi model of the
 tunnel protocol, and row R8 by the review of its fix. Rows S1 to S3 come
 from the review of the change that registered the guard start windows and
-split the crossbar arbitration, and row C1 from the review of the plan that
+split the crossbar arbitration, and row M1 from the review of the plan that
 moved the counters and the schedule banks into RAMs. Rows B1 to B3 come from
 the review of the shared read path of the tunnel receive queues. Row X1 was
 found by the crossbar progress proof, and row X2 comes from the review of
@@ -24,7 +24,9 @@ replaced the 26 tunnel queue readers by one read engine shared in time. Row
 V9 was found by the Murphi model of that engine. Rows E1 to E5 come from the
 review of the plan that protects the routing table copies and the schedule
 banks with a SECDED code, and rows P1 to P6 from the review of the
-specification and unit ports written from that plan.
+specification and unit ports written from that plan. Rows C1 to C5 come from
+the review of the plan for per-protocol guard rows, and rows U1 to U6 from
+the review of the specification and unit hooks written from that plan.
 
 .. list-table::
    :header-rows: 1
@@ -229,7 +231,7 @@ specification and unit ports written from that plan.
        3 cycles.
      - ``test_sched.py::test_code_at_last_slot_expiry``,
        ``test_time_code_corners`` and ``test_guard``
-   * - C1
+   * - M1
      - Counter reads wait for the RAM pipeline, while the register map still
        says that every register access completes in its access phase, so
        software or a testbench that times out a read early sees a hang.
@@ -693,3 +695,124 @@ specification and unit ports written from that plan.
      - The specification counts one event per row use, uncorrectable if
        either field is.
      - slot unit ``test_slot_ecc`` (row use with errors in both fields).
+   * - C1
+     - Port 3 is per-protocol and fail-open and the engine is
+       unsynchronized. A class-2 packet passes with no class check and
+       waits behind a busy output. Synchronization returns, row 0 allows
+       port 3 for class 0 only, and the packet is granted in slot 0. Turning
+       scheduling or the guard on while it waits does the same, and a
+       flowing packet has no class window for the overrun rule.
+     - high
+     - Every packet of a per-protocol port is classified and waits for its
+       result whatever the state, and carries its class to the grant. The
+       guard registers a start window per class, and an unclassified packet
+       that passed has a closed window whenever the slot rules apply. The
+       overrun rule counts from the flowing packet's own window.
+     - ``test_protocol.py::test_sync_gain_race``, ``test_scheduling_on_race``
+       and ``test_guard_on_race``; ``test_window_and_overrun_per_class``;
+       the per-class grant rule in ``make formal`` (guard proof) and the
+       guard checker
+   * - C2
+     - Entry 40 deletes its header byte and the node sends [40] [200] [PID]
+       for a network with regional addressing. With one logical address
+       before the identifier, 200 is taken as the identifier.
+     - medium
+     - The number of logical addresses before the identifier (one or two)
+       is a per-port setting, read from the header as it arrives at this
+       router.
+     - ``test_protocol.py::test_header_deletion`` and
+       ``test_identifier_positions``
+   * - C3
+     - A double error in the class word of ports 1 to 6 would close slot 5
+       for port 20 and the local node under the bank's rule for a bad row.
+     - medium
+     - An uncorrectable class mask word zeroes only the class bits of its
+       six links. The allowed mask and the protocol field are used as
+       decoded and the row use is still reported as uncorrectable. The log
+       names the word and the scrub pass grows by the class words.
+     - slot unit ``test_slot_ecc`` (class word errors at row use) and the
+       class word cases of ``top_ecc``
+   * - C4
+     - Moving an identifier to another class cannot be made atomic with a
+       bank swap, because the guard protocol map is not double-buffered.
+     - low
+     - None. The map describes the network's protocols, not the schedule.
+       The specification tells software to change an entry only with
+       per-protocol guarding off on the ports concerned, and states which
+       lookups see a write.
+     - csr unit ``test_csr`` (guard map window) and classifier unit
+       ``test_classifier`` (a take in the cycle of a map write)
+   * - C5
+     - With a bucket depth of 2, two class-1 packets in a class-0 slot take
+       both tokens, and the class-0 packet behind them is discarded for want
+       of a token.
+     - low
+     - On a per-protocol port the bucket is checked and charged at the
+       result, in packet order, only for a packet that passed every other
+       rule.
+     - ``test_protocol.py::test_bucket_charged_at_result`` and the guard
+       unit's per-protocol bucket case
+   * - U1
+     - A link error right after an unmapped identifier closes the next
+       packet before its identifier, so two unclassified results would fall
+       in one cycle. A released leading character and a result can also be
+       discarded for the same reason in one cycle after a mode change. An
+       event bit carries one pulse a cycle, so one discard would not be
+       counted.
+     - medium
+     - A result decided without a lookup is given in the cycle after the
+       outstanding one, so at most one result a cycle is given. When a
+       result and a released leading character are discarded for the same
+       reason in one cycle, the second is counted in the next cycle, and
+       the result is charged first when both need a token.
+     - guard unit per-protocol cases (``c_parked_behind_lookup``,
+       ``c_shared_event``) with the checker's assertion that no event is
+       lost; ``test_protocol.py::test_back_to_back_packets``
+   * - U2
+     - The unit manual still described a bank row of two code words, the
+       scrub order of the release and a 2-bit error word, so a scrubber built
+       from it would wrap after 256 schedule steps and never read the class
+       words.
+     - medium
+     - The unit manual now gives 2 + *G* code words a row, the scrub order
+       with the class words and the 3-bit word code.
+     - slot unit ``test_slot_ecc`` (a pass of 128 (2 + *G*) steps with one
+       wrap) and the scrub pass length checked by ``top_ecc``
+   * - U3
+     - On a per-protocol port the first character leaves 11 to 13 cycles
+       after the address character, above the latency target, because the
+       leading character waits for its identifier.
+     - low
+     - None, because the class cannot be known earlier. The specification
+       states the latency from the identifier (at most 12 cycles) and that
+       the target counted from the address holds only in the released mode.
+       Listed as a known issue.
+     - ``test_protocol.py::test_identifier_latency`` and
+       ``test_group_latency``; ``test_top.py::test_latency`` in the released
+       mode
+   * - U4
+     - The bound of eight characters and the queue of four results assume
+       an 8-entry FIFO, while the FIFO depth is a parameter of
+       ``syw_port_in``. With 4 entries a header [1] [2] [3] [40] [PID] never
+       lets the identifier in and the port stops.
+     - low
+     - None in the RTL. Every link port is built with an 8-entry FIFO. The
+       port-in proof, which runs with 4 entries, proves safety properties
+       only.
+     - none (the depth is fixed by ``syw_top``)
+   * - U5
+     - The specification did not say which map entry a lookup gets when the
+       map is written while its identifier waits.
+     - low
+     - A lookup reads the map in the cycle its read port takes it, so one
+       taken in the cycle of the write or earlier gets the old entry.
+     - classifier unit ``test_classifier`` (``c_take_at_write``)
+   * - U6
+     - A change of PER_PROTOCOL or LA_TWO had no row among the run-time mode
+       changes, so the stamp of packets waiting or flowing was not stated.
+     - low
+     - Every packet keeps the stamp of its leading character. A leading
+       character accepted from the cycle after the write completes takes the
+       new setting.
+     - ``test_protocol.py::test_mode_switch_with_waiting_packets`` and
+       ``test_mode_switch_before_identifier``
