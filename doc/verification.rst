@@ -123,7 +123,25 @@ others find up to date.
        ports, leading characters in the last cycles of a slot with every
        request delay, grants at offsets -4 to +4 around a sync rise on a
        fail-open port, a sync loss on a fail-closed port, scheduling turned
-       on, a guard turned on and FAIL_OPEN cleared
+       on, a guard turned on and FAIL_OPEN cleared. Its per-protocol cases
+       (``guard_pp_bench``, against a model of the input port, its FIFO and
+       the classifier) cover identifiers after zero to six path characters
+       and after one and two logical addresses, none among the first eight,
+       an end marker or inserted EEP before the identifier, an unmapped
+       identifier, every verdict, a result parked behind a lookup, the input
+       hold, a bucket of depth 2 with class discards and the start window of
+       every select
+   * - ``dv/units/classifier/test_classifier.py``
+     - the guard protocol map window, every link of a group requesting at
+       once with the wait bound, a lookup taken in the cycle of a map write,
+       at 24 and 7 links
+   * - ``dv/units/port_route/test_port_route.py::test_port_in_per_protocol``
+     - the input port with a stand-in for the guard: per-protocol packets
+       passed and discarded, a head waiting for a late result, stamped and
+       unstamped packets in one FIFO, the window select of each class, the
+       input hold and random traffic; the latency case checks that a
+       stamped packet adds only the result's delay and an unstamped one no
+       cycle
    * - ``dv/units/tcode/test_tcode.py``
      - forwarding rule, loops, port order, enables, master mode, tunnel,
        timing, random against a cycle model
@@ -140,7 +158,9 @@ others find up to date.
        table protection registers, scrub pacer spacing, busy units, phase
        order, pass count and INTERVAL changes, error log priority and clear
        against a model, injection ARM, counters 35 to 48, window errors and
-       the wait for the initialization sweeps
+       the wait for the initialization sweeps, the class mask and guard map
+       windows, the per-protocol counters with events on several links at
+       once and ECC_LOG.WORD
    * - ``dv/units/tun_tx/test_tun_tx.py``
      - single packets of 1 to 17 characters, empty packets and late end
        markers, interleaved sources with MAC backpressure, maximum frame
@@ -211,6 +231,24 @@ others find up to date.
        write-back race at every write offset around the scrub read; a
        routing write from the first cycle after reset; the repair of a bad
        active row; pslverr on window reads
+   * - ``dv/top/test_protocol.py``
+     - per-protocol guarding against the model, on a per-protocol port with
+       the four classes in different slots: every class in allowed and
+       disallowed slots; identifiers after zero to six path characters,
+       after one and two logical addresses, and none among the first
+       eight; an end marker and a link error before the identifier; an
+       unmapped identifier; a bank swap and a sync loss between a leading
+       character and its identifier; packets passed without a class check
+       waiting and flowing when synchronization, scheduling or the guard
+       comes on (offsets -4 to +4); header deletion with two logical
+       addresses; the bucket charged at the result; mode switches with
+       packets waiting and before an identifier; start window and overrun
+       per class; a group at line rate (also at 24 links) with no link
+       held; the latency from the identifier (also a whole group, also at 24
+       links); a released-mode port beside per-protocol ports; back-to-back
+       packets with lookups outstanding. Every verdict, the counters at
+       0xC00, GUARD and globals 49 and 50, interrupt bit 2 and the guard
+       invariant with the class at every grant are checked
    * - ``dv/top/test_full.py``
      - random traffic at ``N_LINKS`` = 24 with scheduling, guards, slave
        timing, the local node and the tunnel looped back through a lossy MAC
