@@ -19,6 +19,7 @@ from sched_common import ApbWatch, configure_slots, swap_tables, write_rows
 from sched_guard import wait_accepted
 from sched_timing import send_code
 from sywmodel import REGS, TunnelReceiver
+from sywmodel.classify import GuardProtocolMap, classify
 from sywmodel.ecc import (
     COUNTER_NAMES,
     IRQ_UNCORRECTABLE,
@@ -34,7 +35,7 @@ from sywmodel.ecc import (
     routing_data_bits,
 )
 from sywmodel.slot import FRACTION, SLOT_LEAD, SlotConfig, SlotEngine
-from sywtb import Scoreboard
+from sywtb import EEP, Scoreboard
 from sywtb.links import CLOCK_PS
 
 DTS = 1024
@@ -64,8 +65,9 @@ SCRUB_INTERVAL = int(os.environ.get("SYW_FULL_SCRUB", "0"))
 # number of link ports in per-protocol mode, with random class masks in
 # every row (0: none, every port in the released mode)
 PER_PROTOCOL = int(os.environ.get("SYW_FULL_PER_PROTOCOL", "0"))
-# identifiers the traffic can carry: a source port or a sequence number's
-# high byte (below 27) and a looped packet's routing address (41 to 66)
+# guard protocol map entries written; the identifiers of the traffic are
+# mostly a source port or a sequence number's high byte (below 27) or a
+# looped packet's routing address (41 to 66)
 IDENTIFIERS = 71
 
 
@@ -179,26 +181,23 @@ class Modes:
 class PerProtocol:
     """Per-protocol ports, their LA_TWO bits and the guard protocol map as
     {identifier: class}, an identifier that is missing being not valid.
-
-    Every packet of these ports starts with a logical address, so its
-    identifier is data character 1, or 2 with LA_TWO. A packet cut by a link
-    error or stop before its identifier was accepted is unclassified."""
+    A packet is classified from its characters as the port accepted them,
+    with the EEP inserted after a link error or stop."""
 
     def __init__(self, ports=(), la_two=(), classes=None):
         self.ports = set(ports)
         self.la_two = set(la_two)
         self.classes = dict(classes or {})
-
-    def identifier(self, entry):
-        position = 2 if entry.source in self.la_two else 1
-        packet = entry.link_packet
-        data = entry.chars
-        if packet is not None and packet.cut is not None:
-            data = [c for _, c in packet.accepted if c < 0x100]
-        return data[position] if len(data) > position else None
+        self.guard_map = GuardProtocolMap()
+        for identifier, klass in self.classes.items():
+            self.guard_map.set(identifier, klass)
 
     def packet_class(self, entry):
-        return self.classes.get(self.identifier(entry))
+        packet = entry.link_packet
+        chars = list(entry.chars) + [entry.end]
+        if packet is not None and packet.cut is not None:
+            chars = [c for _, c in packet.accepted if c < 0x100] + [EEP]
+        return classify(chars, entry.source in self.la_two, self.guard_map).cls
 
 
 class Judge:
@@ -330,7 +329,7 @@ async def master_codes(tb, engine, rng, state):
         await send_code(tb, MASTER_LINK, nominal + rng.randint(-JITTER, JITTER), engine)
 
 
-async def node(tb, sb, engine, rng, link, until, babbler=False, per_protocol=False):
+async def node(tb, sb, engine, rng, link, until, babbler=False):
     while tb.cycle < until:
         if not babbler:
             for _ in range(200):
@@ -350,7 +349,7 @@ async def node(tb, sb, engine, rng, link, until, babbler=False, per_protocol=Fal
             sb.looped.add(entry.key)
         elif draw < 0.35:
             entry = sb.send_link(link, GROUP_ADDRESS, length, rng, end=end)
-        elif draw < 0.5 and dest <= tb.n and not per_protocol:
+        elif draw < 0.5 and dest <= tb.n:
             entry = sb.send_link(link, dest, length, rng, end=end)
         else:
             entry = sb.send_link(link, ROUTE_BASE + dest, length, rng, end=end)
@@ -666,8 +665,7 @@ async def test_full_random(dut):
     until = start + CYCLES
     state = {"stop": False, "lost": False, "lose_at": start + CYCLES * 45 // 100}
     coder = cocotb.start_soon(master_codes(tb, engine, rng, state))
-    tasks = [cocotb.start_soon(node(tb, sb, engine, rng, link, until, babbler=link == BABBLER,
-                                    per_protocol=link in per_protocol.ports))
+    tasks = [cocotb.start_soon(node(tb, sb, engine, rng, link, until, babbler=link == BABBLER))
              for link in range(1, tb.n + 1)]
     tasks.append(cocotb.start_soon(local_streams(tb, sb, rng, until)))
     tasks.append(cocotb.start_soon(link_errors(tb, rng, until)))
