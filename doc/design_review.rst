@@ -730,8 +730,8 @@ the review of the specification and unit hooks written from that plan.
        six links. The allowed mask and the protocol field are used as
        decoded and the row use is still reported as uncorrectable. The log
        names the word and the scrub pass grows by the class words.
-     - slot unit ``test_slot_ecc`` (class word errors at row use) and the
-       class word cases of ``top_ecc``
+     - slot unit ``test_slot_ecc`` (class word errors at row use) and
+       ``test_top.py::test_ecc_class_word_in_use`` (also at 24 links)
    * - C4
      - Moving an identifier to another class cannot be made atomic with a
        bank swap, because the guard protocol map is not double-buffered.
@@ -777,7 +777,8 @@ the review of the specification and unit hooks written from that plan.
      - The unit manual now gives 2 + *G* code words a row, the scrub order
        with the class words and the 3-bit word code.
      - slot unit ``test_slot_ecc`` (a pass of 128 (2 + *G*) steps with one
-       wrap) and the scrub pass length checked by ``top_ecc``
+       wrap) and ``test_top.py::test_ecc_scrub_pass_length`` (also at 24
+       links)
    * - U3
      - On a per-protocol port the first character leaves 11 to 13 cycles
        after the address character, above the latency target, because the

@@ -230,7 +230,14 @@ others find up to date.
        local node in both sharing modes; a scrub repair within one pass; the
        write-back race at every write offset around the scrub read; a
        routing write from the first cycle after reset; the repair of a bad
-       active row; pslverr on window reads
+       active row; pslverr on window reads. The class mask words: errors at
+       window reads and row uses in both banks, the class word window, a
+       double error in a class word while per-protocol, released-mode and
+       local node traffic runs in the same slot (row 2 and row 0, and at 24
+       links a per-protocol link of another word unaffected), scrub repair
+       of class words and of rows held for the slot engine, the scrub pass
+       length (832 steps at four links and 1,664 at 24, counted in
+       SCRUB_PASS) and the write-back race on a class word
    * - ``dv/top/test_protocol.py``
      - per-protocol guarding against the model, on a per-protocol port with
        the four classes in different slots: every class in allowed and
@@ -252,8 +259,10 @@ others find up to date.
    * - ``dv/top/test_full.py``
      - random traffic at ``N_LINKS`` = 24 with scheduling, guards, slave
        timing, the local node and the tunnel looped back through a lossy MAC
-       all on at once (two seeds, and a third with the scrubber on and
-       single errors planted in the tables), see Full-size random traffic
+       all on at once (two seeds, a third with the scrubber on and single
+       errors planted in the tables, and a fourth with six links in
+       per-protocol mode and random class masks), see Full-size random
+       traffic
    * - ``dv/top/test_sched.py``
      - slot timing target; time-code at the last slot's expiry, loops, swap
        timing, range rule; guard invariant under random guarded traffic,
@@ -403,6 +412,16 @@ why CI runs 30,000 cycles. The figures come from ``make random-soak`` and
      - passed
      - none, before and after the merge of the checker reset fix, and after
        the matching and drain fixes
+   * - 4 with ``SYW_FULL_PER_PROTOCOL`` = 6
+       (``test_full_random_per_protocol_seed4``)
+     - passed
+     - none; the six per-protocol ports delivered 129 packets with 114 class
+       and 32 unclassified discards, and their CLASS, UNCLASSIFIED and GUARD
+       counters lay within the model's range. Seed 2 had failed on the
+       per-protocol RTL with two looped packets missing: one was a packet cut
+       to its address on its way to the local node, which drops it and
+       counts it in LN_PID_DROP, and the test expected it back. The test now
+       checks such packets against LN_PID_DROP, and seed 2 passes.
    * - 3 with ``SYW_FULL_SCRUB`` = 4 (``test_full_random_scrub_seed3``)
      - passed
      - none; 15 single errors planted (4 in routing copy 1, 4 in copy 2, 7
