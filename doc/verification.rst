@@ -123,7 +123,25 @@ others find up to date.
        ports, leading characters in the last cycles of a slot with every
        request delay, grants at offsets -4 to +4 around a sync rise on a
        fail-open port, a sync loss on a fail-closed port, scheduling turned
-       on, a guard turned on and FAIL_OPEN cleared
+       on, a guard turned on and FAIL_OPEN cleared. Its per-protocol cases
+       (``guard_pp_bench``, against a model of the input port, its FIFO and
+       the classifier) cover identifiers after zero to six path characters
+       and after one and two logical addresses, none among the first eight,
+       an end marker or inserted EEP before the identifier, an unmapped
+       identifier, every verdict, a result parked behind a lookup, the input
+       hold, a bucket of depth 2 with class discards and the start window of
+       every select
+   * - ``dv/units/classifier/test_classifier.py``
+     - the guard protocol map window, every link of a group requesting at
+       once with the wait bound, a lookup taken in the cycle of a map write,
+       at 24 and 7 links
+   * - ``dv/units/port_route/test_port_route.py::test_port_in_per_protocol``
+     - the input port with a stand-in for the guard: per-protocol packets
+       passed and discarded, a head waiting for a late result, stamped and
+       unstamped packets in one FIFO, the window select of each class, the
+       input hold and random traffic; the latency case checks that a
+       stamped packet adds only the result's delay and an unstamped one no
+       cycle
    * - ``dv/units/tcode/test_tcode.py``
      - forwarding rule, loops, port order, enables, master mode, tunnel,
        timing, random against a cycle model
@@ -140,7 +158,9 @@ others find up to date.
        table protection registers, scrub pacer spacing, busy units, phase
        order, pass count and INTERVAL changes, error log priority and clear
        against a model, injection ARM, counters 35 to 48, window errors and
-       the wait for the initialization sweeps
+       the wait for the initialization sweeps, the class mask and guard map
+       windows, the per-protocol counters with events on several links at
+       once and ECC_LOG.WORD
    * - ``dv/units/tun_tx/test_tun_tx.py``
      - single packets of 1 to 17 characters, empty packets and late end
        markers, interleaved sources with MAC backpressure, maximum frame
@@ -210,12 +230,39 @@ others find up to date.
        local node in both sharing modes; a scrub repair within one pass; the
        write-back race at every write offset around the scrub read; a
        routing write from the first cycle after reset; the repair of a bad
-       active row; pslverr on window reads
+       active row; pslverr on window reads. The class mask words: errors at
+       window reads and row uses in both banks, the class word window, a
+       double error in a class word while per-protocol, released-mode and
+       local node traffic runs in the same slot (row 2 and row 0, and at 24
+       links a per-protocol link of another word unaffected), scrub repair
+       of class words and of rows held for the slot engine, the scrub pass
+       length (832 steps at four links and 1,664 at 24, counted in
+       SCRUB_PASS) and the write-back race on a class word
+   * - ``dv/top/test_protocol.py``
+     - per-protocol guarding against the model, on a per-protocol port with
+       the four classes in different slots: every class in allowed and
+       disallowed slots; identifiers after zero to six path characters,
+       after one and two logical addresses, and none among the first
+       eight; an end marker and a link error before the identifier; an
+       unmapped identifier; a bank swap and a sync loss between a leading
+       character and its identifier; packets passed without a class check
+       waiting and flowing when synchronization, scheduling or the guard
+       comes on (offsets -4 to +4); header deletion with two logical
+       addresses; the bucket charged at the result; mode switches with
+       packets waiting and before an identifier; start window and overrun
+       per class; a group at line rate (also at 24 links) with no link
+       held; the latency from the identifier (also a whole group, also at 24
+       links); a released-mode port beside per-protocol ports; back-to-back
+       packets with lookups outstanding. Every verdict, the counters at
+       0xC00, GUARD and globals 49 and 50, interrupt bit 2 and the guard
+       invariant with the class at every grant are checked
    * - ``dv/top/test_full.py``
      - random traffic at ``N_LINKS`` = 24 with scheduling, guards, slave
        timing, the local node and the tunnel looped back through a lossy MAC
-       all on at once (two seeds, and a third with the scrubber on and
-       single errors planted in the tables), see Full-size random traffic
+       all on at once (two seeds, a third with the scrubber on and single
+       errors planted in the tables, and a fourth with six links in
+       per-protocol mode and random class masks), see Full-size random
+       traffic
    * - ``dv/top/test_sched.py``
      - slot timing target; time-code at the last slot's expiry, loops, swap
        timing, range rule; guard invariant under random guarded traffic,
@@ -365,6 +412,16 @@ why CI runs 30,000 cycles. The figures come from ``make random-soak`` and
      - passed
      - none, before and after the merge of the checker reset fix, and after
        the matching and drain fixes
+   * - 4 with ``SYW_FULL_PER_PROTOCOL`` = 6
+       (``test_full_random_per_protocol_seed4``)
+     - passed
+     - none; the six per-protocol ports delivered 129 packets with 114 class
+       and 32 unclassified discards, and their CLASS, UNCLASSIFIED and GUARD
+       counters lay within the model's range. Seed 2 had failed on the
+       per-protocol RTL with two looped packets missing: one was a packet cut
+       to its address on its way to the local node, which drops it and
+       counts it in LN_PID_DROP, and the test expected it back. The test now
+       checks such packets against LN_PID_DROP, and seed 2 passes.
    * - 3 with ``SYW_FULL_SCRUB`` = 4 (``test_full_random_scrub_seed3``)
      - passed
      - none; 15 single errors planted (4 in routing copy 1, 4 in copy 2, 7
@@ -574,6 +631,41 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
        next row; ``c_event_delayed``: a read event delayed by a row use of
        its bank
      - slot unit (``test_slot_ecc``)
+   * - per-protocol results in the guard
+     - ``c_result_pass``, ``c_result_unsync``, ``c_result_unclassified``,
+       ``c_result_class``, ``c_result_token``: a result of each verdict;
+       ``c_pass_class``, ``c_pass_unclassified``: a pass with a class and a
+       pass unclassified; ``c_parked_behind_lookup``: a result parked behind
+       an outstanding lookup; ``c_input_hold``: the input held;
+       ``c_queue_full``: four results queued; ``c_shared_event``: a result
+       and a released leading character discarded for one reason in one
+       cycle
+     - guard unit (``test_guard``, per-protocol cases)
+   * - guard protocol map lookups
+     - ``c_group_contends``: every link of a group requests at once;
+       ``c_take_at_write``: a lookup taken in the cycle of a map write
+     - classifier unit (``test_classifier``)
+   * - per-protocol packets at the input port
+     - ``c_pp_head_waiting``: a stamped head waits for its result;
+       ``c_pp_discard``: a discarded result; ``c_pp_pass_class0`` to
+       ``c_pp_pass_class3``, ``c_pp_pass_unclassified``: a pass with each
+       window select; ``c_input_hold_stall``: the hold meets a valid
+       character
+     - port_route unit (``test_port_in_per_protocol``)
+   * - class mask words in the schedule banks
+     - ``c_class_word_corrected_at_use``,
+       ``c_class_word_uncorrectable_at_use``: a corrected and an
+       uncorrectable class word at a row use; ``c_class_word_write``,
+       ``c_class_word_read``: window accesses of a class word;
+       ``c_class_scrub_repair``: a scrub write-back of a class word
+     - slot unit (``test_slot_ecc``)
+   * - per-protocol registers
+     - ``c_class_window_write``, ``c_class_window_read``: class mask window
+       accesses; ``c_guard_map_write``, ``c_guard_map_read``: guard map
+       window accesses; ``c_class_count_read``,
+       ``c_unclassified_count_read``, ``c_class_total_read``,
+       ``c_unclassified_total_read``: reads of the new counters
+     - csr unit (``test_csr``, ``test_csr_four_links``)
    * - link error and link stop mid-packet
      - ``c_link_error_mid_packet``, ``c_link_stop_mid_packet``: an error
        pulse or a stopped link while the checker's packet framing has a
