@@ -180,6 +180,23 @@ others find up to date.
        ready from the cycle after its grant to its end marker, and lanes 25
        and 26 may idle at most once at the start of each cell. Every packet
        is compared with the model.
+   * - ``dv/units/tun_rx/test_tun_rx.py::test_tun_rx_rate[minimum_records]``
+     - every queue holding packets of an earlier burst at ``N_LINKS`` = 24
+       while the MAC sends minimum records for every queue at its limit for
+       1,600 cycles, spaced as the token bucket allows or in bursts of 8
+       beats. Lanes are taken as above, and each lane's idle cycles with
+       packets queued are logged. The case fails on a miss of the rate
+       target above or a link lane idle between packets, and runs as an
+       expected failure (known issue): ``KNOWN_FAILING`` in the entry's file
+       accepts only failures that name starved lanes, and a pass fails it.
+   * - ``dv/units/tun_rx/test_tun_rx.py::test_tun_rx_engine``,
+       ``head_burst_writer``
+     - at 4 and 24 links, a frame of first segments for every queue, then
+       after 0 to 30 cycles a frame of minimum records, which the writer
+       stores during the head burst. Every packet is compared with the
+       model, and the case fails unless a visit held for the cell RAM had
+       four more in flight behind it (the event of ``c_every_stage_busy``),
+       read from the checker's ``stage_valid`` and the engine's stage flops.
    * - ``dv/model/tests``
      - self-tests of the reference model
 
@@ -641,8 +658,9 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
      - ``c_every_stage_busy``: a visit waits for the cell RAM while four
        more are in flight; ``c_crossing_with_data``: a visit leaves a cell
        and moves the successor's first chunk
-     - ``test_tun_rx_rate``, ``test_tunnel.py::test_receive_target``
-       (``c_every_stage_busy`` is missed, known issue)
+     - ``test_tun_rx_rate``, ``test_tunnel.py::test_receive_target``, tun_rx
+       unit ``head_burst_writer`` (``c_every_stage_busy`` cannot be hit as
+       written, known issue)
    * - spill walk of a tunnel queue
      - ``c_spill_walk_crossing``, ``c_spill_walk_end``: a walk leaves a cell
        and ends a packet; ``c_finish_in_discard``: the lane in discard takes
@@ -1320,24 +1338,34 @@ weakness found by probing or reasoning, with its reason.
        writer and state unit. Both units are to be laid out at ``N_LINKS`` =
        4. This is the second attempt at the limit (after the shared read path
        of the queue readers), so the miss is listed with its figure.
-   * - The read engine's cover point ``c_every_stage_busy`` (a visit waiting
-       for the cell RAM while four more are in flight) is missed by every
-       entry of ``make coverage``.
-     - It needs a burst of at least five eligible queues picked in a row
-       while the writer takes the cell RAM. The head burst case commits first
-       segments for every link, but the writer is idle by then. No case
-       was written that sends frames behind such a burst.
-   * - The tunnel read engine's cell RAM reads meet the writer's writes. The
-       sizing of the unit manual rests on the writer taking the RAM in about
-       0.12 cycles of every cycle at the receive target, and the engine in
-       about 0.67 visits a cycle with every link at line rate and queues 25
-       and 26 at one byte a cycle. With minimum-size records at the MAC's
-       limit the writer takes about 0.37, and the engine is then close to
-       saturation.
-     - ``test_tun_rx_rate`` measures the receive target's mix and the
-       minimum-record case of ``test_tunnel.py`` measures line rate at the
-       inputs, but no test runs every queue busy at one byte a cycle against
-       minimum records for other queues.
+   * - The read engine's cover point ``c_every_stage_busy`` is missed by
+       every entry of ``make coverage`` and cannot be hit as written. Its
+       property ``&stage_valid[5:1]`` takes ``s5_valid`` with the held
+       visit's ``retry_valid``, and the RAM stage sets one or the other in a
+       cycle, ``s5_valid`` for an issued read and ``retry_valid`` for a lost
+       one. The event it names, a visit waiting for the cell RAM while four
+       more are in flight (``&stage_valid[4:0]``), is reached: the tun_rx
+       unit case ``head_burst_writer`` requires it (438 cycles at 24 links,
+       18 at 4), and ``every_queue_busy`` of ``test_tun_rx_rate`` reaches it
+       in 257 cycles.
+     - The property's slice is one stage off. Under ``SYW_COVERAGE=1``,
+       ``head_burst_writer`` at 24 links counts 0 hits of the checker's
+       property and 438 of a copy with ``&stage_valid[4:0]``. The checker
+       was not changed with the case.
+   * - Lanes 25 and 26 starve while the writer stores minimum records at the
+       MAC's limit. In ``test_tun_rx_rate[minimum_records]`` (every queue
+       busy, 1,600 cycles, beats spaced or in bursts of 8) no link lane
+       idles, and lanes 25 and 26 idle in 4.1 to 4.6% of the cycles, 36 to
+       59 cycles each inside packets away from a cell start. The entry runs
+       as an expected failure.
+     - A queue has one visit in flight and a visit moves at most 8 bytes, so
+       lanes 25 and 26 need a visit every 8 cycles against the 6 of a visit
+       that is never held. The writer takes the cell RAM in 0.36 of the
+       cycles, and each lost read holds every stage before the RAM for a
+       cycle, which holds them in 0.27 of the cycles. Visits of queues 25 and 26 then take 7.7 to 8.0 cycles
+       from pick to lane command and come every 8.3 cycles with 7.9 bytes,
+       0.95 bytes a cycle, so the 32-byte ring runs dry. The sizing of the
+       unit manual counts visits a cycle, not one queue's visit period.
    * - ``make pnr`` times every port of a unit from the clock at a
        reference flop of the unit, at each corner. Under these constraints
        ``syw_guard``, ``syw_port_in``, ``syw_tcode``, ``syw_route``,

@@ -756,3 +756,84 @@ async def refused_then_waiting(dut):
     await bench.settle()
     bench.check()
     bench.check_idle("waiting queue after the commit")
+
+
+def stage_watch(bench, held, literal):
+    """Cycles in which a visit waits for the cell RAM while four more are in flight (the event of the
+    engine checker's cover point c_every_stage_busy): retry, s4, s3, s2 and s1 valid. The checker's
+    port stage_valid is {s5, retry, s4, s3, s2, s1}, read here beside the engine's stage flops. The
+    cover property itself is &stage_valid[5:1], counted apart in `literal`."""
+    dut = bench.dut
+    engine = dut.u_engine
+    check = engine.u_check
+    flops = (engine.s1_valid_reg, engine.s2_valid_reg, engine.s3_valid_reg, engine.s4_valid_reg, engine.retry_valid_reg)
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            stages = int(check.stage_valid.value)
+            waiting = stages & 0x1F == 0x1F
+            assert waiting == all(int(f.value) for f in flops), (
+                f"cycle {bench.cycle}: checker stage_valid {stages:06b} differs from the engine's stage flops"
+            )
+            if waiting:
+                item = int(engine.retry_item_reg.value)
+                held.append((bench.cycle, item & 0x1F, item >> 5 & 1))
+            if stages >> 1 == 0x1F:
+                literal.append(bench.cycle)
+
+    return cocotb.start_soon(watch())
+
+
+@cocotb.test()
+async def head_burst_writer(dut):
+    """A frame commits a first segment for every queue, and the next frame's minimum records reach the
+    writer while the engine picks the head visits one a cycle: the writer takes the cell RAM once a
+    beat, every 2 to 3 cycles, and a visit held for it has four more in flight behind it (the event of
+    c_every_stage_busy). The pause between the frames and the first segments' sizes are swept."""
+    log = dut._log
+    bench = EngineBench(dut)
+    await bench.start()
+    rng = bench.rng
+    for q in range(1, N_LINKS + 1):
+        bench.lanes[q].paced = True
+    hits = []
+    literal = []
+    stage_watch(bench, hits, literal)
+    seq = 0
+    figures = []
+    for round_index, (size, pause) in enumerate((s, p) for s in (13, 40, 64) for p in (0, 2, 5, 9, 30)):
+        before = len(hits)
+
+        # first segments for every queue, then minimum records for every queue
+        source = 0
+        heads = []
+        for q in range(1, N_Q + 1):
+            source = source % LOCAL + 1
+            heads.append(data_record(source, True, True, payload(rng, address_of(q, (q + round_index) % 2 == 0), size)))
+        bench.send(frame(seq, heads))
+        records = []
+        for index in range(150):
+            q = index % N_Q + 1
+            source = source % LOCAL + 1
+            records.append(data_record(source, True, True, payload(rng, address_of(q, index % 3 == 0), 4)))
+        bench.send(frame(seq + 1, records), pause=pause)
+        seq += 2
+        await bench.settle()
+        bench.check()
+        bench.check_idle(f"round {round_index}")
+        figures.append(f"{size}/{pause}:{len(hits) - before}")
+    bench.check_masks()
+    log.info(
+        "head_burst_writer: cycles with a visit held for the writer and four more in flight, "
+        "per round (first segment bytes/pause in cycles:cycles): %s; %d in all, %d of them head visits, "
+        "first (cycle, queue) %s; cycles with &stage_valid[5:1] (s5 with the held visit): %d",
+        " ".join(figures),
+        len(hits),
+        sum(h for _, _, h in hits),
+        [(c, q + 1) for c, q, _ in hits[:4]],
+        len(literal),
+    )
+    assert hits, "no visit held for the cell RAM with four more in flight (c_every_stage_busy not reached)"
+    assert any(head for _, _, head in hits), "no head visit held for the cell RAM with four more in flight"

@@ -584,3 +584,267 @@ async def one_link_stalled(dut):
     bench.check_rate("one_link_stalled")
     stalled = bench.lanes[5]
     assert stalled.moved == 0, f"stalled lane 5 moved {stalled.moved} characters"
+
+
+# Minimum records: 4 bytes, one MAC beat with the record header, stored by
+# the writer with one cell RAM write, as many to a frame as fit.
+MIN_RECORD = 4
+MIN_FRAME_RECORDS = (MAX_FRAME - FRAME_HEAD) // 8
+
+# Each minimum record takes a cell, 0.37 a cycle at the MAC limit against
+# about 0.07 a cycle that the lanes give back, so the buffer holds the lead
+# and about 1,700 cycles of minimum records.
+MIN_WINDOW = 1600
+MIN_SETTLE = 400
+MIN_LEAD = MIN_SETTLE + MIN_WINDOW + 400
+MIN_BEFORE = 100
+
+
+class MinRecordBench(RateBench):
+    """Every queue holds packets of an earlier burst (the lead). The lanes then drain, link lanes at
+    400 Mbit/s and lanes 25 and 26 at one character a cycle, while the MAC sends frames of minimum
+    records for every queue at its contract limit from MIN_BEFORE cycles before the window to its
+    end, so the writer takes the cell RAM once a beat. The beats are spaced as the token bucket
+    allows (`bursts` False) or sent 8 back to back each time the bucket is full (`bursts` True)."""
+
+    def __init__(self, dut, seed, bursts):
+        super().__init__(dut, range(1, N_Q + 1), seed=seed, lead=MIN_LEAD, window=MIN_WINDOW)
+        self.bursts = bursts
+        self.minimum = False
+        self.min_queue = 0
+        self.min_records = 0
+        self.run_left = 0
+        self.cells_at = {}
+        self.lead_packets = None
+        self.left_at_end = None
+        self.engine = {"cycles": 0, "writes": 0, "stalls": 0, "picks": 0}
+        self.visits = {q: {"picks": [], "ends": [], "bytes": 0} for q in (LOCAL, ROUTED)}
+
+    # minimum records
+    def new_minimum(self):
+        self.min_queue = self.min_queue % N_Q + 1
+        queue = self.min_queue
+        address, skip = self.address(queue)
+        data = bytes([address]) + bytes(self.rng.randrange(256) for _ in range(MIN_RECORD - 1))
+        plan = Plan(queue, [MIN_RECORD], skip)
+        self.plans[queue].append(plan)
+        self.source = self.source % LOCAL + 1
+        self.records.append((data_record(self.source, True, True, data), 1, plan, False))
+        self.min_records += 1
+
+    def fill_records(self):
+        if not self.minimum:
+            super().fill_records()
+            return
+        while self.generate and len(self.records) < MIN_FRAME_RECORDS:
+            self.new_minimum()
+
+    def drive_mac(self):
+        self.tokens = refill(self.tokens)
+        if not self.beats:
+            self.next_frame()
+        send = True
+        if self.bursts and self.minimum:
+            if self.run_left == 0 and self.tokens >= MAC_BURST:
+                self.run_left = MAC_BURST
+            send = self.run_left > 0
+        if send and self.beats and self.tokens >= 1:
+            self.tokens -= 1
+            self.run_left = max(0, self.run_left - 1)
+            chunk, plans = self.beats.popleft()
+            drive_beat(self.dut, chunk, plans is not None, False)
+            if self.window_start is not None and self.window_start <= self.cycle < self.window_end:
+                self.window_beats += 1
+            if plans is not None:
+                self.frames_sent += 1
+                for plan in plans:
+                    plan.sent = self.cycle
+        else:
+            idle_beat(self.dut)
+
+    # the read engine in the window, from its flops: writer cycles, held cycles and the visits of
+    # queues 25 and 26 (pick, lane command cycle and bytes moved)
+    async def watch_engine(self):
+        dut = self.dut
+        engine = dut.u_engine
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if self.window_start is None or not self.window_start <= self.cycle < self.window_end:
+                continue
+            self.engine["cycles"] += 1
+            self.engine["writes"] += int(engine.data_busy.value)
+            self.engine["stalls"] += int(engine.retry_valid_reg.value)
+            self.engine["picks"] += int(engine.pick_any.value)
+            grant = int(engine.pick_grant.value)
+            fill = int(engine.fill.value)
+            s6_queue = int(engine.s6_queue_reg.value) + 1 if int(engine.s6_valid_reg.value) else None
+            for q, visits in self.visits.items():
+                if grant >> (q - 1) & 1:
+                    visits["picks"].append(self.cycle)
+                if s6_queue == q and visits["picks"]:
+                    visits["ends"].append(self.cycle)
+                if fill >> (q - 1) & 1:
+                    visits["bytes"] += int(engine.fill_count.value)
+
+    async def run(self, settle=MIN_SETTLE):
+        """Fill every queue by the lead, start the lanes, send minimum records from MIN_BEFORE
+        cycles before the window to its end, then drain with every sink ready."""
+        await self.start()
+        cocotb.start_soon(self.watch_engine())
+        while not (self.mac_idle() and min(self.planned[q] for q in self.busy) >= self.target):
+            await self.cycles(50)
+        await self.cycles(COMMIT_CYCLES)
+        for q in self.busy:
+            assert self.plans[q][0].sent is not None
+        self.lead_packets = {q: len(self.plans[q]) for q in self.busy}
+        self.granting = True
+        self.window_start = self.cycle + settle
+        self.window_end = self.window_start + self.window
+        while self.cycle < self.window_start - MIN_BEFORE:
+            await self.cycles(1)
+        self.minimum = True
+        self.cells_at["at the first minimum record"] = self.cells_held
+        while self.cycle < self.window_start:
+            await self.cycles(1)
+        self.cells_at["window start"] = self.cells_held
+        while self.cycle < self.window_end:
+            await self.cycles(1)
+        self.cells_at["window end"] = self.cells_held
+        self.left_at_end = {q: self.lead_packets[q] - len(self.lanes[q].packets) for q in self.busy}
+
+        self.generate = False
+        self.pacing = False
+        waited = 0
+        while waited < 200000:
+            if self.mac_idle() and all(len(self.lanes[q].packets) >= len(self.model.delivered(q)) for q in range(1, N_Q + 1)):
+                break
+            await self.cycles(500)
+            waited += 500
+        await self.cycles(200)
+
+    # checks and figures
+    def check_stimulus(self, name):
+        """The MAC kept to its limit through the window, and every lane still had packets of the
+        lead at the window's end, so every lane had committed packets queued throughout."""
+        floor = self.window / MAC_BEAT_CYCLES * (0.98 if self.bursts else 1.0) - 2
+        assert self.window_beats >= floor, (
+            f"{name}: stimulus short, {self.window_beats} MAC beats in the window, below {floor:.0f} "
+            "(the buffer budget held frames back)"
+        )
+        dry = [q for q, left in self.left_at_end.items() if left <= 0]
+        assert not dry, f"{name}: stimulus short, lanes {dry} sent every packet of the lead within the window"
+
+    def idle(self, lane):
+        return lane.idle_grant + lane.idle_between + lane.idle_first + lane.idle_start + lane.idle_cell + lane.idle_body
+
+    def idle_figures(self, name):
+        """Logs every lane's idle cycles: cycles of the window in which its sink was ready and it
+        showed no character, with committed packets queued for it in every cycle of the window."""
+        log = self.dut._log
+        log.info(
+            "%s: %d minimum records, %d MAC beats in the window of %d cycles (limit %.0f, %s), cells held: %s",
+            name,
+            self.min_records,
+            self.window_beats,
+            self.window,
+            self.window / MAC_BEAT_CYCLES,
+            "bursts of 8" if self.bursts else "spaced",
+            ", ".join(f"{k} {v}" for k, v in self.cells_at.items()),
+        )
+        log.info(
+            "%s: lane: characters (line rate), idle cycles and fraction of the window = grant cycle + between "
+            "packets + inside packets (before the first character, at cell starts, elsewhere); worst end marker "
+            "to next character",
+            name,
+        )
+        for q in self.busy:
+            lane = self.lanes[q]
+            log.info(
+                "%s: lane %d: %d (%.0f), idle %d, %.4f = %d + %d + (%d, %d, %d); turn %d",
+                name,
+                q,
+                lane.moved,
+                self.window / DATA_CYCLES if lane.paced else self.window,
+                self.idle(lane),
+                self.idle(lane) / self.window,
+                lane.idle_grant,
+                lane.idle_between,
+                lane.idle_first + lane.idle_start,
+                lane.idle_cell,
+                lane.idle_body,
+                lane.worst_turn,
+            )
+        links = [self.lanes[q] for q in self.busy if q <= N_LINKS]
+        worst = max(links, key=self.idle)
+        log.info(
+            "%s: idle fraction of the window: link lanes mean %.4f, worst %.4f (lane %d); lane 25 %.4f; lane 26 %.4f",
+            name,
+            sum(self.idle(lane) for lane in links) / len(links) / self.window,
+            self.idle(worst) / self.window,
+            worst.queue,
+            self.idle(self.lanes[LOCAL]) / self.window,
+            self.idle(self.lanes[ROUTED]) / self.window,
+        )
+        engine = self.engine
+        log.info(
+            "%s: read engine in the window: writer on the cell RAM %.3f of the cycles, stages held for a lost "
+            "read %.3f, picks %.3f",
+            name,
+            engine["writes"] / engine["cycles"],
+            engine["stalls"] / engine["cycles"],
+            engine["picks"] / engine["cycles"],
+        )
+        for q, visits in self.visits.items():
+            picks = visits["picks"]
+            ends = [c for c in visits["ends"] if c >= picks[0] + 6]
+            latency = [end - pick for pick, end in zip(picks, ends)]
+            log.info(
+                "%s: queue %d: %d visits, one every %.2f cycles, %.2f bytes each, pick to lane command %.2f "
+                "cycles (6 without a held stage)",
+                name,
+                q,
+                len(picks),
+                (picks[-1] - picks[0]) / (len(picks) - 1),
+                visits["bytes"] / len(picks),
+                sum(latency) / len(latency),
+            )
+
+    def starved(self):
+        """The lanes that left a ready sink without a character while committed packets were
+        queued for them: the rate target of rate_misses, and for link lanes any such cycle between
+        packets too (lanes 25 and 26 wait there for the crossbar's offer and grant)."""
+        found = [f"{group} {', '.join(misses)}" for group, misses in self.rate_misses().items() if misses]
+        between = [f"lane {q} {self.lanes[q].idle_between} cycles" for q in self.busy if q <= N_LINKS and self.lanes[q].idle_between]
+        if between:
+            found.append("link between packets " + ", ".join(between))
+        return found
+
+
+async def minimum_records(dut, name, seed, bursts):
+    bench = MinRecordBench(dut, seed=seed, bursts=bursts)
+    await bench.run()
+    bench.report(name)
+    bench.idle_figures(name)
+    bench.check_packets()
+    bench.check_stimulus(name)
+    starved = bench.starved()
+    fractions = {q: bench.idle(bench.lanes[q]) / bench.window for q in bench.busy}
+    figures = (
+        f"idle fraction of the window: link lanes worst {max(fractions[q] for q in range(1, LOCAL)):.4f}, "
+        f"lane 25 {fractions[LOCAL]:.4f}, lane 26 {fractions[ROUTED]:.4f}"
+    )
+    assert not starved, f"{name}: lanes starved with committed packets queued: " + "; ".join(starved) + f" ({figures})"
+
+
+@cocotb.test()
+async def minimum_records_spaced(dut):
+    """Every queue busy from an earlier burst while the MAC sends minimum records at its limit, a beat
+    whenever the token bucket allows."""
+    await minimum_records(dut, "minimum_records_spaced", 404, bursts=False)
+
+
+@cocotb.test()
+async def minimum_records_bursts(dut):
+    """As minimum_records_spaced, with 8 beats back to back each time the token bucket is full."""
+    await minimum_records(dut, "minimum_records_bursts", 505, bursts=True)
