@@ -659,8 +659,7 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
        more are in flight; ``c_crossing_with_data``: a visit leaves a cell
        and moves the successor's first chunk
      - ``test_tun_rx_rate``, ``test_tunnel.py::test_receive_target``, tun_rx
-       unit ``head_burst_writer`` (``c_every_stage_busy`` cannot be hit as
-       written, known issue)
+       unit ``head_burst_writer``
    * - spill walk of a tunnel queue
      - ``c_spill_walk_crossing``, ``c_spill_walk_end``: a walk leaves a cell
        and ends a packet; ``c_finish_in_discard``: the lane in discard takes
@@ -1338,20 +1337,6 @@ weakness found by probing or reasoning, with its reason.
        writer and state unit. Both units are to be laid out at ``N_LINKS`` =
        4. This is the second attempt at the limit (after the shared read path
        of the queue readers), so the miss is listed with its figure.
-   * - The read engine's cover point ``c_every_stage_busy`` is missed by
-       every entry of ``make coverage`` and cannot be hit as written. Its
-       property ``&stage_valid[5:1]`` takes ``s5_valid`` with the held
-       visit's ``retry_valid``, and the RAM stage sets one or the other in a
-       cycle, ``s5_valid`` for an issued read and ``retry_valid`` for a lost
-       one. The event it names, a visit waiting for the cell RAM while four
-       more are in flight (``&stage_valid[4:0]``), is reached: the tun_rx
-       unit case ``head_burst_writer`` requires it (438 cycles at 24 links,
-       18 at 4), and ``every_queue_busy`` of ``test_tun_rx_rate`` reaches it
-       in 257 cycles.
-     - The property's slice is one stage off. Under ``SYW_COVERAGE=1``,
-       ``head_burst_writer`` at 24 links counts 0 hits of the checker's
-       property and 438 of a copy with ``&stage_valid[4:0]``. The checker
-       was not changed with the case.
    * - Lanes 25 and 26 starve while the writer stores minimum records at the
        MAC's limit. In ``test_tun_rx_rate[minimum_records]`` (every queue
        busy, 1,600 cycles, beats spaced or in bursts of 8) no link lane

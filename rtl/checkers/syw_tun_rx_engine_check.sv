@@ -170,8 +170,10 @@ module syw_tun_rx_engine_check #(
   cover property (@(posedge clk) disable iff (!rst_n) s3_valid && visit_walk && finish_now);
   c_crossing_with_data :
   cover property (@(posedge clk) disable iff (!rst_n) s3_valid && crossing && move);
+  // a visit held for the cell RAM with every earlier stage busy; s5 and the
+  // held visit are never valid together
   c_every_stage_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) &stage_valid[5:1]);
+  cover property (@(posedge clk) disable iff (!rst_n) &stage_valid[4:0]);
 
 endmodule
 
