@@ -584,9 +584,10 @@ lanes in turn. The engine keeps the read position of every queue (its
 context) in a register file of 32 words, one word per queue, and visits one
 queue at a time. A visit reads the context, decides from it and from the
 lane what to do, reads the descriptor RAM and the cell RAM, and writes the
-context back. It moves at most one chunk of 8 bytes, and a chunk never
+context back. It moves one chunk of up to 8 bytes, and a chunk never
 crosses an 8-byte boundary of the cell, so it is one 64-bit part of a cell
-word after a deleted address byte has been dropped.
+word after a deleted address byte has been dropped. A visit of queue 25 or
+26 can move two adjacent chunks of one cell word.
 
 .. list-table:: Read context, one register file word per queue
    :header-rows: 1
@@ -636,16 +637,20 @@ the visit in *t* + 2, because the macros do not hold their output.
    * - *t* + 2
      - The context is registered.
    * - *t* + 3
-     - The action is decided from the context and the lane's state, room
-       and ring position. A checked successor read is checked here against
-       the committed reassembly context of the packet's source.
+     - The action and the bytes to move are decided from the context and
+       the lane's state, room and ring position. A checked successor read
+       is checked here against the committed reassembly context of the
+       packet's source.
    * - *t* + 4
      - The descriptor RAM and the cell RAM are read. The writer keeps the
        cell RAM in every cycle it writes, and a visit that needs the cell
-       RAM in such a cycle waits to the next cycle without a write.
+       RAM in such a cycle waits to the next cycle without a write. The
+       ring write enables and the rotation of a data visit are formed.
    * - *t* + 5
      - The descriptor and the word arrive. The new context is formed, and
-       the chunk is selected and rotated to the lane's ring position.
+       the bytes are selected from the word and rotated to the lane's ring
+       position. A head visit's first chunk is sized here from the
+       descriptor.
    * - *t* + 6
      - The context is written, the lane takes its command (head, chunk,
        end) and the cell left behind is released to the free list.
@@ -673,7 +678,8 @@ The lane counts a chunk arriving in *t* + 6 in its room at once.
      - Data: a cell whose bytes have all been moved is left for its
        successor once the successor's descriptor is in, and the first chunk
        of the successor moves in the same visit. A chunk is moved while the
-       cell has bytes left. The successor's descriptor is read, checked,
+       cell has bytes left, two chunks for queues 25 and 26 where the pair
+       rule below allows. The successor's descriptor is read, checked,
        while it is not in and the cell does not end the packet. The end
        goes to the lane with the last byte of the packet, or alone for a
        cell without bytes left.
@@ -681,6 +687,13 @@ The lane counts a chunk arriving in *t* + 6 in its room at once.
      - the queue is not waiting
      - Walk: as a data visit without bytes and without the end marker.
        The walk ignores the byte position.
+
+A data visit of queue 25 or 26 moves the chunk and the next 8-byte part of
+the same cell word, up to the end of the cell, when the chunk starts at an
+8-byte boundary in the first three parts of the word, more than 8 bytes of
+the cell are left and the lane's room in *t* + 3 holds them all. Otherwise
+it moves the chunk alone. The first chunk after a deleted address byte is
+therefore always moved alone, and a head visit moves at most 8 bytes.
 
 A checked read is refused while its cell is still the reserve of an open
 packet of the packet's source. A visit that is refused and has nothing
@@ -695,8 +708,10 @@ Lanes
 ~~~~~
 
 A lane holds a ring of 16 bytes (queues 1 to 24) or 32 bytes (queues 25
-and 26, which run at one byte a cycle). Chunk bytes are written at the ring
-position after the bytes held. Once the packet being sent has its end in
+and 26, which run at one byte a cycle). A fill brings up to 8 bytes, or 16
+for queues 25 and 26, written at the ring position after the bytes held.
+The engine rotates the fill to that position on a 16-byte bus, and ring
+byte *b* takes byte *b* mod 16 of the bus. Once the packet being sent has its end in
 the ring, the next packet's head and chunks are loaded behind it, and the
 lane requests the next packet in the cycle after the end marker is taken.
 
@@ -730,24 +745,44 @@ Sizing
 
 One visit can start every cycle. A link drains a byte every 10.6 cycles at
 400 Mbit/s, so a link needs a data visit every 85 cycles: 24 links take
-0.28 visits a cycle. Queues 25 and 26 at one byte a cycle take 0.125 each,
-0.25 together. A packet adds one head visit, and the end travels with the
-last chunk, so 64-byte packets add 0.035 a cycle for the links and 0.03
-for queues 25 and 26. Crossings to a successor move data and add nothing.
-The total of about 0.6 visits a cycle leaves room for cells shorter than
-8 bytes and for held visits.
+0.28 visits a cycle. Queues 25 and 26 at one byte a cycle take 0.0625 to
+0.125 each, depending on how many of their visits move two chunks. A
+packet adds one head visit, and the end travels with the last chunk, so
+64-byte packets add 0.035 a cycle for the links and 0.03 for queues 25 and
+26. Crossings to a successor move data and add nothing. The total of at
+most 0.6 visits a cycle leaves room for cells shorter than 8 bytes and for
+held visits.
 
-A visit waits for the writer for at most two cycles, because the writer
-never writes the cell RAM in three cycles in a row, and it writes at most
-*n*/2 + 1 times in any *n* cycles. A queue's visits are at least 6 cycles
-apart, so one queue can take 8 bytes every 6 cycles (1.3 bytes a cycle).
-Queues 25 and 26 are picked first and wait at most one pick for each other,
-so their chunk is in the ring within about 10 cycles of their request,
-against 24 cycles that their ring lasts at one byte a cycle. The two queues
-take at most one third of the picks. A link is eligible while it still
-holds 8 bytes, which last 85 cycles. Even with every other cycle held by
-the writer it gets a turn behind the other 23 links within about 70
-cycles, and its chunk is in the ring 6 cycles later.
+Because a queue has one visit in flight, the rate of queues 25 and 26 is
+set by the period of one queue's visits. A visit's lane command comes 6
+cycles after its pick, and the queue can be picked again in that cycle, or
+one cycle later after a head or an end. Every cycle in which the stages
+before the RAM are held adds one cycle. They are held for a cycle after each
+cell RAM write that meets a read, at most twice in a row, because the
+writer never writes in three cycles in a row. The writer writes at most
+*n*/2 + 1 times in any *n* cycles, and queues 25 and 26 wait at most one
+pick for each other, so a period of *p* cycles satisfies
+*p* <= 8 + *p*/2, that is *p* <= 16, or 18 after a head or an end. Over
+longer times the MAC contract allows at most one write per beat, 0.37 of
+the cycles, so the mean period is at most 7 / (1 - 0.37) = 11.1 cycles even
+if every write meets a read.
+
+A visit of queue 25 or 26 in the middle of a cell moves 16 bytes. A
+64-byte packet takes five visits (the head's chunk, then 16, 8, 16 and 16
+bytes), 12.8 bytes a visit, so at the mean period of 11.1 cycles the queue
+gets 1.15 bytes a cycle against the one byte a cycle that its output
+takes, and 1.4 bytes a cycle inside a long cell. With one chunk a visit,
+the same periods give 0.7 bytes a cycle. A visit moves two chunks only
+when the ring has room for 16 bytes, so a nearly full ring is topped up by
+single chunks and a draining one by pairs, and the 32-byte ring absorbs the
+spread of single periods. Queues 25 and 26 are eligible once their ring holds 24
+bytes or fewer, which last 24 cycles, and the visit's bytes are in the ring
+within 16 cycles. The two queues take at most one third of the picks.
+
+A link is eligible while it still holds 8 bytes, which last 85 cycles.
+Even with every other cycle held by the writer it gets a turn behind the
+other 23 links within about 70 cycles, and its chunk is in the ring 6
+cycles later.
 
 A transmitter can fall idle only where the cells are much shorter than a
 chunk, for example a packet sent as many 1-byte segments, because every

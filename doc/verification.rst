@@ -169,8 +169,15 @@ others find up to date.
        held queue take the cell RAM every 2 to 6 cycles (``writer_phase``),
        cut-through reads of segmented packets with refused successors and a
        gap (``refused_then_commit``), first segments for every link while
-       lane 25 streams (``head_burst``) and every link waiting in
-       cut-through while input 26 streams (``waiting_lanes``).
+       lane 25 streams (``head_burst``), every link waiting in
+       cut-through while input 26 streams (``waiting_lanes``), and two
+       chunks a visit on lanes 25 and 26 (``paired_chunks``): packets of 1
+       to 300 bytes in segments of 1 to 100 bytes with minimum link records
+       between them, first behind sinks that stall for 1 to 40 cycles at
+       random, then queued and read at a byte a cycle while minimum records
+       stream at the MAC limit. The case fails unless every pair cover
+       point of the engine and lane checkers was reached, read from the
+       checkers' ports, and lanes 25 and 26 took 16-byte fills.
    * - ``dv/units/tun_rx/test_tun_rx.py::test_tun_rx_rate``
      - the read rate at ``N_LINKS`` = 24 with frames at the MAC contract
        limit and packets of 64 characters and of several cells: every queue
@@ -184,11 +191,14 @@ others find up to date.
      - every queue holding packets of an earlier burst at ``N_LINKS`` = 24
        while the MAC sends minimum records for every queue at its limit for
        1,600 cycles, spaced as the token bucket allows or in bursts of 8
-       beats. Lanes are taken as above, and each lane's idle cycles with
-       packets queued are logged. The case fails on a miss of the rate
-       target above or a link lane idle between packets, and runs as an
-       expected failure (known issue): ``KNOWN_FAILING`` in the entry's file
-       accepts only failures that name starved lanes, and a pass fails it.
+       beats. Lanes are taken as above. Each lane's idle cycles with packets
+       queued are logged, and so are the engine's writer, read and held
+       fractions, the visit period and bytes of queues 25 and 26, and the
+       fewest bytes left in their rings inside a packet. The case fails on
+       a miss of the rate target above or a link lane idle between packets.
+       On the RTL with two chunks a visit, no link lane idles, lanes 25 and
+       26 idle only in grant cycles and between packets (0.4 to 1.7% of the
+       window), and their rings keep at least 8 bytes inside a packet.
    * - ``dv/units/tun_rx/test_tun_rx.py::test_tun_rx_engine``,
        ``head_burst_writer``
      - at 4 and 24 links, a frame of first segments for every queue, then
@@ -660,6 +670,16 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
        and moves the successor's first chunk
      - ``test_tun_rx_rate``, ``test_tunnel.py::test_receive_target``, tun_rx
        unit ``head_burst_writer``
+   * - two chunks a visit on lanes 25 and 26
+     - ``c_pair_full``: a visit moves 16 bytes; ``c_pair_crossing``: a
+       crossing visit moves two chunks of the successor;
+       ``c_pair_to_cell_end``, ``c_pair_end``: two chunks that take the
+       last byte of a cell that does not end the packet, and of the packet;
+       ``c_pair_short_of_room``: a visit that could take two chunks takes
+       one for lack of room; ``c_pair_behind_end``: a lane takes a fill of
+       more than 8 bytes for the packet behind the end; ``c_pair_wraps``:
+       such a fill wraps around the end of the ring
+     - tun_rx unit ``paired_chunks``, ``test_tun_rx_rate``
    * - spill walk of a tunnel queue
      - ``c_spill_walk_crossing``, ``c_spill_walk_end``: a walk leaves a cell
        and ends a packet; ``c_finish_in_discard``: the lane in discard takes
@@ -1337,20 +1357,6 @@ weakness found by probing or reasoning, with its reason.
        writer and state unit. Both units are to be laid out at ``N_LINKS`` =
        4. This is the second attempt at the limit (after the shared read path
        of the queue readers), so the miss is listed with its figure.
-   * - Lanes 25 and 26 starve while the writer stores minimum records at the
-       MAC's limit. In ``test_tun_rx_rate[minimum_records]`` (every queue
-       busy, 1,600 cycles, beats spaced or in bursts of 8) no link lane
-       idles, and lanes 25 and 26 idle in 4.1 to 4.6% of the cycles, 36 to
-       59 cycles each inside packets away from a cell start. The entry runs
-       as an expected failure.
-     - A queue has one visit in flight and a visit moves at most 8 bytes, so
-       lanes 25 and 26 need a visit every 8 cycles against the 6 of a visit
-       that is never held. The writer takes the cell RAM in 0.36 of the
-       cycles, and each lost read holds every stage before the RAM for a
-       cycle, which holds them in 0.27 of the cycles. Visits of queues 25 and 26 then take 7.7 to 8.0 cycles
-       from pick to lane command and come every 8.3 cycles with 7.9 bytes,
-       0.95 bytes a cycle, so the 32-byte ring runs dry. The sizing of the
-       unit manual counts visits a cycle, not one queue's visit period.
    * - ``make pnr`` times every port of a unit from the clock at a
        reference flop of the unit, at each corner. Under these constraints
        ``syw_guard``, ``syw_port_in``, ``syw_tcode``, ``syw_route``,

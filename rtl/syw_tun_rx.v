@@ -351,8 +351,8 @@ module syw_tun_rx #(
   wire [            N_Q-1:0] head_mask;
   wire                       head_multi;
   wire [            N_Q-1:0] fill;
-  wire [                3:0] fill_count;
-  wire [               63:0] fill_data;
+  wire [                4:0] fill_count;
+  wire [              127:0] fill_data;
   wire [               31:0] fill_enable;
   wire [            N_Q-1:0] finish;
   wire                       finish_eep;

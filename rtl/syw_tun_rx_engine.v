@@ -42,8 +42,8 @@ module syw_tun_rx_engine #(
     output wire [N_LINKS+1:0] head_mask,
     output wire               head_multi,
     output reg  [N_LINKS+1:0] fill,
-    output wire [        3:0] fill_count,
-    output wire [       63:0] fill_data,
+    output wire [        4:0] fill_count,
+    output wire [      127:0] fill_data,
     output wire [       31:0] fill_enable,
     output reg  [N_LINKS+1:0] finish,
     output wire               finish_eep
@@ -51,6 +51,7 @@ module syw_tun_rx_engine #(
 
   localparam N_Q = N_LINKS + 2;
   localparam CW = `SYW_TUN_CELL_W;
+  localparam [4:0] FIRST_FAST = N_LINKS[4:0];
 
   localparam [2:0] L_REQ = `SYW_LANE_REQ;
   localparam [2:0] L_LAST = `SYW_LANE_LAST;
@@ -82,8 +83,8 @@ module syw_tun_rx_engine #(
   localparam I_WORD = I_MOVE + 1;
   localparam I_LANE = I_WORD + CW + 1;
   localparam I_OFFSET = I_LANE + 2;
-  localparam I_CHUNK = I_OFFSET + 1;
-  localparam I_TAIL = I_CHUNK + 4;
+  localparam I_SIZE = I_OFFSET + 1;
+  localparam I_TAIL = I_SIZE + 5;
   localparam I_RELEASE = I_TAIL + 5;
   localparam I_RELEASE_CELL = I_RELEASE + 1;
   localparam I_FINISH = I_RELEASE_CELL + CW;
@@ -201,6 +202,7 @@ module syw_tun_rx_engine #(
   wire stored_succ_eep = s3_ctx_reg[C_SUCC_EEP];
   wire [CW-1:0] stored_succ_next = s3_ctx_reg[C_SUCC_NEXT+:CW];
 
+  wire visit_fast = s3_queue_reg >= FIRST_FAST;
   wire [2:0] visit_state = lane_state[3*s3_queue_reg+:3];
   wire [5:0] visit_room = lane_room[6*s3_queue_reg+:6];
   wire [4:0] visit_tail = lane_tail[5*s3_queue_reg+:5];
@@ -221,9 +223,20 @@ module syw_tun_rx_engine #(
   // chunk up to the next chunk boundary or the end of the cell
   wire [3:0] chunk_left = 4'd8 - {1'b0, current_pos[2:0]};
   wire [6:0] cell_left = current_count - current_pos;
-  wire [3:0] chunk = cell_left < {3'd0, chunk_left} ? cell_left[3:0] : chunk_left;
+  wire chunk_to_end = cell_left <= {3'd0, chunk_left};
+  wire [3:0] chunk = chunk_to_end ? cell_left[3:0] : chunk_left;
   wire move = visit_data && !current_done && visit_room >= {2'd0, chunk};
-  wire last_chunk = move && {3'd0, chunk} == cell_left;
+
+  // Queues 25 and 26 drain a byte a cycle, so their visit also takes the
+  // next chunk of the same cell word when the lane has room for both.
+  wire pair_to_end = cell_left <= 7'd16;
+  wire [4:0] pair = pair_to_end ? cell_left[4:0] : 5'd16;
+  wire pair_fits = visit_fast && current_pos[4:3] != 2'd3 && current_pos[2:0] == 3'd0 && !chunk_to_end;
+  wire paired = move && pair_fits && visit_room >= {1'b0, pair};
+  wire [4:0] size = paired ? pair : {1'b0, chunk};
+  wire last_chunk = move && (paired ? pair_to_end : chunk_to_end);
+  wire [6:0] pos_after_chunk = current_pos + {3'd0, chunk};
+  wire [6:0] pos_after_pair = current_pos + {2'd0, pair};
 
   // the end goes with the last byte, or on its own when the cell has no more
   wire finish_now = !crossing && current_end && (visit_walk || visit_data && (current_done || last_chunk));
@@ -239,7 +252,7 @@ module syw_tun_rx_engine #(
   wire [CTX_W-1:0] current_ctx;
   assign current_ctx[C_CELL+:CW] = s3_head_reg ? read_cell : current_cell;
   assign current_ctx[C_COUNT+:7] = current_count;
-  assign current_ctx[C_POS+:7] = current_pos + (move ? {3'd0, chunk} : 7'd0);
+  assign current_ctx[C_POS+:7] = !move ? current_pos : paired ? pos_after_pair : pos_after_chunk;
   assign current_ctx[C_END] = current_end;
   assign current_ctx[C_EEP] = current_eep;
   assign current_ctx[C_NEXT+:CW] = current_next;
@@ -260,8 +273,8 @@ module syw_tun_rx_engine #(
   assign decided[I_MOVE] = s3_head_reg ? visit_room >= 6'd8 : move;
   assign decided[I_WORD+:CW+1] = s3_head_reg ? {read_cell, 1'b0} : {current_cell, current_pos[5]};
   assign decided[I_LANE+:2] = s3_head_reg ? 2'd0 : current_pos[4:3];
-  assign decided[I_OFFSET] = current_pos[0];
-  assign decided[I_CHUNK+:4] = chunk;
+  assign decided[I_OFFSET] = !s3_head_reg && current_pos[0];
+  assign decided[I_SIZE+:5] = move ? size : 5'd0;
   assign decided[I_TAIL+:5] = visit_tail;
   assign decided[I_RELEASE] = crossing || finish_now;
   assign decided[I_RELEASE_CELL+:CW] = stored_cell;
@@ -287,6 +300,18 @@ module syw_tun_rx_engine #(
   assign data_read  = issue && active[I_MOVE];
   assign data_raddr = active[I_WORD+:CW+1];
 
+  // Ring enables and rotation of a data visit are formed here from flops, so
+  // the word from the RAM passes only the word window and the rotation.
+  wire [4:0] active_size = active[I_SIZE+:5];
+  wire [4:0] active_tail = active[I_TAIL+:5];
+  wire [31:0] size_mask = {16'd0, 16'hffff >> (5'd16 - active_size)};
+  wire [31:0] size_enable_1 = active_tail[0] ? {size_mask[30:0], size_mask[31]} : size_mask;
+  wire [31:0] size_enable_2 = active_tail[1] ? {size_enable_1[29:0], size_enable_1[31:30]} : size_enable_1;
+  wire [31:0] size_enable_3 = active_tail[2] ? {size_enable_2[27:0], size_enable_2[31:28]} : size_enable_2;
+  wire [31:0] size_enable_4 = active_tail[3] ? {size_enable_3[23:0], size_enable_3[31:24]} : size_enable_3;
+  wire [31:0] size_enable = active_tail[4] ? {size_enable_4[15:0], size_enable_4[31:16]} : size_enable_4;
+  wire [3:0] active_rotate = active_tail[3:0] - {3'd0, active[I_OFFSET]};
+
   // result stage
   reg s5_valid_reg;
   reg [ITEM_W-1:0] s5_item_reg;
@@ -298,16 +323,17 @@ module syw_tun_rx_engine #(
   wire [1:0] s5_lane = s5_item_reg[I_LANE+:2];
   wire [4:0] s5_tail = s5_item_reg[I_TAIL+:5];
   wire [CTX_W-1:0] s5_ctx = s5_item_reg[I_CTX+:CTX_W];
+  reg [31:0] s5_enable_reg;
+  reg [3:0] s5_rotate_reg;
 
   // first chunk of a head cell, after a deleted address byte
   wire [3:0] head_room = 4'd8 - {3'd0, d_skip};
   wire [6:0] head_left = d_count - {6'd0, d_skip};
   wire [3:0] head_fit = head_left < {3'd0, head_room} ? head_left[3:0] : head_room;
-  wire [3:0] head_chunk = s5_move ? head_fit : 4'd0;
+  wire [3:0] head_chunk = s5_head && s5_move ? head_fit : 4'd0;
   wire head_finish = s5_head && d_end && head_left == {3'd0, head_chunk};
 
-  wire [3:0] fill_size = s5_head ? head_chunk : s5_item_reg[I_CHUNK+:4];
-  wire fill_offset = s5_head ? d_skip : s5_item_reg[I_OFFSET];
+  wire [4:0] fill_size = s5_head ? {1'b0, head_chunk} : s5_item_reg[I_SIZE+:5];
   wire result_finish = s5_item_reg[I_FINISH] || head_finish;
 
   // new context
@@ -332,19 +358,24 @@ module syw_tun_rx_engine #(
     end
   end
 
-  // chunk from the word: drop a deleted address byte, rotate to the lane tail
-  wire [63:0] chunk_lane = data_rdata[64*s5_lane+:64];
-  wire [63:0] shifted = fill_offset ? {8'd0, chunk_lane[63:8]} : chunk_lane;
-  wire [63:0] rotated_1 = s5_tail[0] ? {shifted[55:0], shifted[63:56]} : shifted;
-  wire [63:0] rotated_2 = s5_tail[1] ? {rotated_1[47:0], rotated_1[63:48]} : rotated_1;
-  wire [63:0] rotated = s5_tail[2] ? {rotated_2[31:0], rotated_2[63:32]} : rotated_2;
-  wire [7:0] count_mask = 8'hff >> (4'd8 - fill_size);
-  wire [31:0] unrotated = {24'd0, count_mask};
+  // Chunks from the word, rotated to the lane tail. Rotating one byte less
+  // drops a deleted address byte, which the enables leave out.
+  wire [511:0] word_twice = {data_rdata, data_rdata};
+  wire [127:0] window = word_twice[64*s5_lane+:128];
+  wire [3:0] rotate = s5_rotate_reg - {3'd0, s5_head && d_skip};
+  wire [127:0] rotated_1 = rotate[0] ? {window[119:0], window[127:120]} : window;
+  wire [127:0] rotated_2 = rotate[1] ? {rotated_1[111:0], rotated_1[127:112]} : rotated_1;
+  wire [127:0] rotated_4 = rotate[2] ? {rotated_2[95:0], rotated_2[127:96]} : rotated_2;
+  wire [127:0] rotated = rotate[3] ? {rotated_4[63:0], rotated_4[127:64]} : rotated_4;
+
+  // the head chunk is known only from the descriptor
+  wire [7:0] head_bytes = 8'hff >> (4'd8 - head_chunk);
+  wire [31:0] unrotated = {24'd0, head_bytes};
   wire [31:0] enable_1 = s5_tail[0] ? {unrotated[30:0], unrotated[31]} : unrotated;
   wire [31:0] enable_2 = s5_tail[1] ? {enable_1[29:0], enable_1[31:30]} : enable_1;
   wire [31:0] enable_3 = s5_tail[2] ? {enable_2[27:0], enable_2[31:28]} : enable_2;
   wire [31:0] enable_4 = s5_tail[3] ? {enable_3[23:0], enable_3[31:24]} : enable_3;
-  wire [31:0] rotated_enable = s5_tail[4] ? {enable_4[15:0], enable_4[31:16]} : enable_4;
+  wire [31:0] head_enable = s5_tail[4] ? {enable_4[15:0], enable_4[31:16]} : enable_4;
 
   // lane stage
   reg s6_valid_reg;
@@ -355,8 +386,8 @@ module syw_tun_rx_engine #(
   reg s6_finish_eep_reg;
   reg s6_release_reg;
   reg [CW-1:0] s6_release_cell_reg;
-  reg [3:0] s6_chunk_reg;
-  reg [63:0] s6_data_reg;
+  reg [4:0] s6_chunk_reg;
+  reg [127:0] s6_data_reg;
   reg [31:0] s6_enable_reg;
   reg s6_multi_reg;
   reg [N_Q-1:0] s6_mask_reg;
@@ -451,17 +482,19 @@ module syw_tun_rx_engine #(
     end
 
     s5_item_reg <= active;
+    s5_enable_reg <= size_enable;
+    s5_rotate_reg <= active_rotate;
 
     s6_queue_reg <= s5_queue;
     s6_head_reg <= s5_head;
-    s6_fill_reg <= s5_move && fill_size != 4'd0;
+    s6_fill_reg <= s5_move && fill_size != 5'd0;
     s6_finish_reg <= result_finish;
     s6_finish_eep_reg <= s5_head ? d_eep : s5_ctx[C_EEP];
     s6_release_reg <= s5_item_reg[I_RELEASE] || head_finish;
     s6_release_cell_reg <= s5_head ? s5_ctx[C_CELL+:CW] : s5_item_reg[I_RELEASE_CELL+:CW];
     s6_chunk_reg <= fill_size;
     s6_data_reg <= rotated;
-    s6_enable_reg <= rotated_enable;
+    s6_enable_reg <= head_enable | s5_enable_reg;
     s6_multi_reg <= d_multi;
     s6_mask_reg <= d_mask;
 

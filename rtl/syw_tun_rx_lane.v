@@ -13,8 +13,8 @@ module syw_tun_rx_lane #(
     input wire [N_LINKS+1:0] head_mask,
     input wire               head_multi,
     input wire               fill,
-    input wire [        3:0] fill_count,
-    input wire [       63:0] fill_data,
+    input wire [        4:0] fill_count,
+    input wire [      127:0] fill_data,
     input wire [       31:0] fill_enable,
     input wire               finish,
     input wire               finish_eep,
@@ -86,7 +86,7 @@ module syw_tun_rx_lane #(
   wire to_ahead = ahead_reg || sending && end_reg && head_load;
   wire to_current = !to_ahead && (loading || state_reg == L_IDLE && head_load);
   wire filled = fill && (to_ahead || to_current);
-  wire [5:0] fill_added = filled ? {2'd0, fill_count} : 6'd0;
+  wire [5:0] fill_added = filled ? {1'b0, fill_count} : 6'd0;
 
   // output
   wire show = sending && (count_reg != 6'd0 || end_reg);
@@ -221,7 +221,7 @@ module syw_tun_rx_lane #(
     end
   end
 
-  // ring bytes, byte b from fill byte b mod 8
+  // ring bytes, byte b from fill byte b mod 16
   wire [DEPTH-1:0] ring_enable;
   generate
     if (DEPTH == 16) begin : g_fold
@@ -235,7 +235,7 @@ module syw_tun_rx_lane #(
   always @(posedge clk) begin
     for (b = 0; b < DEPTH; b = b + 1) begin
       if (filled && ring_enable[b]) begin
-        ring_reg[8*b+:8] <= fill_data[8*(b%8)+:8];
+        ring_reg[8*b+:8] <= fill_data[8*(b%16)+:8];
       end
     end
   end

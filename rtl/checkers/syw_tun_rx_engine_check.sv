@@ -18,6 +18,7 @@ module syw_tun_rx_engine_check #(
     input wire ctx_wen,
     input wire [4:0] ctx_waddr,
     input wire s3_valid,
+    input wire [4:0] s3_queue,
     input wire s3_head,
     input wire [2:0] visit_state,
     input wire [5:0] visit_room,
@@ -29,6 +30,9 @@ module syw_tun_rx_engine_check #(
     input wire [6:0] current_pos,
     input wire [6:0] current_count,
     input wire [3:0] chunk,
+    input wire pair_fits,
+    input wire paired,
+    input wire [4:0] size,
     input wire finish_now,
     input wire succ_read,
     input wire still_open,
@@ -118,6 +122,25 @@ module syw_tun_rx_engine_check #(
     s3_valid && move |-> current_pos[2:1] == 2'd0 &&
       (!current_pos[0] || current_pos == 7'd1));
 
+  // a second chunk only for queues 25 and 26, from a chunk boundary of the same cell word and cell
+  a_pair_fast_only :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid && paired |-> s3_queue >= 5'(N_LINKS));
+
+  a_pair_size :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_valid && paired |-> current_pos[2:0] == 3'd0 && chunk == 4'd8 && size > 5'd8 && size <= 5'd16);
+
+  a_pair_in_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_valid && move |-> {1'b0, current_pos[4:0]} + {1'b0, size} <= 6'd32);
+
+  a_move_in_cell :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s3_valid && move |-> {2'd0, size} <= current_count - current_pos && (paired || size == {1'b0, chunk}));
+
+  a_room_for_move :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid && move |-> visit_room >= {1'b0, size});
+
   a_one_release :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> !(crossing && finish_now));
 
@@ -170,6 +193,17 @@ module syw_tun_rx_engine_check #(
   cover property (@(posedge clk) disable iff (!rst_n) s3_valid && visit_walk && finish_now);
   c_crossing_with_data :
   cover property (@(posedge clk) disable iff (!rst_n) s3_valid && crossing && move);
+  c_pair_full :
+  cover property (@(posedge clk) disable iff (!rst_n) s3_valid && paired && size == 5'd16);
+  c_pair_crossing :
+  cover property (@(posedge clk) disable iff (!rst_n) s3_valid && paired && crossing);
+  c_pair_to_cell_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    s3_valid && paired && {2'd0, size} == current_count - current_pos && !finish_now);
+  c_pair_end :
+  cover property (@(posedge clk) disable iff (!rst_n) s3_valid && paired && finish_now);
+  c_pair_short_of_room :
+  cover property (@(posedge clk) disable iff (!rst_n) s3_valid && move && pair_fits && !paired);
   // a visit held for the cell RAM with every earlier stage busy; s5 and the
   // held visit are never valid together
   c_every_stage_busy :
@@ -199,6 +233,7 @@ bind syw_tun_rx_engine syw_tun_rx_engine_check #(
     .ctx_wen(ctx_wen_reg),
     .ctx_waddr(ctx_waddr_reg),
     .s3_valid(s3_valid_reg),
+    .s3_queue(s3_queue_reg),
     .s3_head(s3_head_reg),
     .visit_state(visit_state),
     .visit_room(visit_room),
@@ -210,6 +245,9 @@ bind syw_tun_rx_engine syw_tun_rx_engine_check #(
     .current_pos(current_pos),
     .current_count(current_count),
     .chunk(chunk),
+    .pair_fits(pair_fits),
+    .paired(paired),
+    .size(size),
     .finish_now(finish_now),
     .succ_read(succ_read),
     .still_open(still_open),

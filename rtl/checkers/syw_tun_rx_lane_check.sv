@@ -19,7 +19,7 @@ module syw_tun_rx_lane_check #(
     input wire [4:0] tail,
     input wire head_load,
     input wire fill,
-    input wire [3:0] fill_count,
+    input wire [4:0] fill_count,
     input wire [DEPTH-1:0] ring_enable,
     input wire finish,
     input wire take_byte,
@@ -47,10 +47,12 @@ module syw_tun_rx_lane_check #(
 
   a_fill_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill && (loading || to_ahead) |-> {1'b0, count} + {1'b0, ahead_count} + {3'd0, fill_count} <= 7'(DEPTH));
+    fill && (loading || to_ahead) |-> {1'b0, count} + {1'b0, ahead_count} + {2'd0, fill_count} <= 7'(DEPTH));
 
+  // two chunks a fill only into the 32-byte rings of queues 25 and 26
   a_fill_size :
-  assert property (@(posedge clk) disable iff (!rst_n) fill |-> fill_count != 4'd0 && fill_count <= 4'd8);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fill |-> fill_count != 5'd0 && fill_count <= (DEPTH == 32 ? 5'd16 : 5'd8));
 
   // enables written out from the tail, independent of the engine's shifter
   logic [DEPTH-1:0] expected_enable;
@@ -118,6 +120,11 @@ module syw_tun_rx_lane_check #(
   cover property (@(posedge clk) disable iff (!rst_n) take_end && ahead && ahead_count != 6'd0);
   c_ring_full :
   cover property (@(posedge clk) disable iff (!rst_n) count + ahead_count == 6'(DEPTH));
+  c_pair_behind_end :
+  cover property (@(posedge clk) disable iff (!rst_n) fill && to_ahead && fill_count > 5'd8);
+  c_pair_wraps :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fill && fill_count > 5'd8 && int'(tail) + int'(fill_count) > DEPTH);
 
 endmodule
 

@@ -837,3 +837,154 @@ async def head_burst_writer(dut):
     )
     assert hits, "no visit held for the cell RAM with four more in flight (c_every_stage_busy not reached)"
     assert any(head for _, _, head in hits), "no head visit held for the cell RAM with four more in flight"
+
+
+class StalledLane(Lane):
+    """A sink that takes a character a cycle, with stalls of 1 to 40 cycles at random while `stalling`."""
+
+    def __init__(self, queue, rng):
+        super().__init__(queue)
+        self.rng = rng
+        self.stalling = True
+        self.stall_until = 0
+
+    def sink_ready(self, cycle):
+        if cycle < self.stall_until:
+            return 0
+        if self.stalling and self.rng.random() < 0.03:
+            self.stall_until = cycle + self.rng.randrange(1, 41)
+            return 0
+        return 1
+
+
+def pair_frames(rng, count, minimum):
+    """Frames of packets for queues 25 and 26, each followed by up to `minimum` - 1 minimum records
+    for the links."""
+    special = (1, 2, 8, 9, 15, 16, 17, 24, 31, 32, 33, 63, 64, 65, 129)
+    frames = []
+    records = []
+    source = 0
+    while len(frames) < count:
+        queue = rng.choice((LOCAL, ROUTED))
+        length = rng.choice(special) if rng.random() < 0.4 else rng.randrange(1, 301)
+        lengths = []
+        rest = length
+        while rest:
+            lengths.append(min(rest, rng.choice([1, 3, 8, 16, 17, 40, 64, 65, 100, rng.randrange(1, 101)])))
+            rest -= lengths[-1]
+        source = source % LOCAL + 1
+        packet = segment_records(source, payload(rng, address_of(queue, rng.random() < 0.5), length), lengths)
+        if sum(map(len, packet)) > 1400:
+            continue
+        for _ in range(rng.randrange(minimum)):
+            source = source % LOCAL + 1
+            link = rng.randrange(1, N_LINKS + 1)
+            packet.append(data_record(source, True, True, payload(rng, address_of(link, rng.random() < 0.5), 4)))
+        if sum(map(len, records + packet)) > 1400:
+            frames.append(records)
+            records = []
+        records += packet
+    return frames
+
+
+# events of the engine checker's pair cover points and of the lane checker's, by name
+PAIR_EVENTS = (
+    "c_pair_full",
+    "c_pair_crossing",
+    "c_pair_to_cell_end",
+    "c_pair_end",
+    "c_pair_short_of_room",
+    "c_pair_behind_end",
+    "c_pair_wraps",
+)
+
+
+def pair_watch(bench, counts, sizes):
+    """Counts the cycles of each pair cover point, read from the checkers' ports, and the fill sizes
+    that lanes 25 and 26 take."""
+    dut = bench.dut
+    check = dut.u_engine.u_check
+    lanes = {q: dut.g_lane[q - 1].u_lane.u_check for q in (LOCAL, ROUTED)}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if int(check.s3_valid.value) and int(check.move.value):
+                paired = int(check.paired.value)
+                size = int(check.size.value)
+                pos = int(check.current_pos.value)
+                to_end = size == int(check.current_count.value) - pos
+                finish = int(check.finish_now.value)
+                counts["c_pair_full"] += paired and size == 16
+                counts["c_pair_crossing"] += paired and int(check.crossing.value)
+                counts["c_pair_to_cell_end"] += paired and to_end and not finish
+                counts["c_pair_end"] += paired and finish
+                counts["c_pair_short_of_room"] += int(check.pair_fits.value) and not paired
+            for q, lane in lanes.items():
+                if int(lane.fill.value):
+                    count = int(lane.fill_count.value)
+                    sizes[q][count] = sizes[q].get(count, 0) + 1
+                    counts["c_pair_behind_end"] += count > 8 and int(lane.to_ahead.value)
+                    counts["c_pair_wraps"] += count > 8 and int(lane.tail.value) + count > 32
+
+    return cocotb.start_soon(watch())
+
+
+@cocotb.test()
+async def paired_chunks(dut):
+    """Queues 25 and 26 read two chunks a visit where the lane has room: packets of 1 to 300 bytes in
+    segments of 1 to 100 bytes, with and without a deleted address byte, with minimum records for the
+    links between them. The sinks first stall at random, so that the ring room cuts pairs to one
+    chunk and the next packet loads behind the end. Then queued packets are read at a character a
+    cycle while minimum records stream at the MAC limit and the writer holds visits back. Every packet
+    is compared with the model and every pair case must occur."""
+    log = dut._log
+    bench = EngineBench(dut, seed=7)
+    rng = bench.rng
+    for q in (LOCAL, ROUTED):
+        bench.lanes[q] = StalledLane(q, rng)
+    await bench.start()
+    counts = {name: 0 for name in PAIR_EVENTS}
+    sizes = {LOCAL: {}, ROUTED: {}}
+    pair_watch(bench, counts, sizes)
+    seq = 0
+    for records in pair_frames(rng, 12, 8):
+        bench.send(frame(seq, records))
+        seq += 1
+    await bench.settle()
+
+    # queued packets read at full speed while minimum records stream at the MAC limit
+    for q in (LOCAL, ROUTED):
+        bench.lanes[q].stalling = False
+        bench.hold.add(q)
+    for records in pair_frames(rng, 8, 1):
+        bench.send(frame(seq, records))
+        seq += 1
+    await bench.settle(queues=[], tail=300)
+    bench.hold.clear()
+    source = 0
+    for _ in range(12):
+        records = []
+        for _ in range(170):
+            source = source % LOCAL + 1
+            link = rng.randrange(1, N_LINKS + 1)
+            records.append(data_record(source, True, True, payload(rng, address_of(link, rng.random() < 0.5), 4)))
+        bench.send(frame(seq, records))
+        seq += 1
+    await bench.settle()
+    bench.check()
+    bench.check_idle("paired chunks")
+    bench.check_masks()
+    log.info(
+        "paired_chunks: %d packets on lane 25 and %d on lane 26; fill sizes (bytes: fills) lane 25 %s, lane 26 %s; "
+        "pair events %s",
+        len(bench.out[LOCAL]),
+        len(bench.out[ROUTED]),
+        dict(sorted(sizes[LOCAL].items())),
+        dict(sorted(sizes[ROUTED].items())),
+        counts,
+    )
+    missed = [name for name, count in counts.items() if not count]
+    assert not missed, f"pair cases not reached: {missed}"
+    assert max(sizes[LOCAL]) == max(sizes[ROUTED]) == 16, "lanes 25 and 26 took no 16-byte fill"

@@ -599,6 +599,9 @@ MIN_SETTLE = 400
 MIN_LEAD = MIN_SETTLE + MIN_WINDOW + 400
 MIN_BEFORE = 100
 
+# lane state send (SYW_LANE_SEND)
+LANE_SEND = 3
+
 
 class MinRecordBench(RateBench):
     """Every queue holds packets of an earlier burst (the lead). The lanes then drain, link lanes at
@@ -617,8 +620,8 @@ class MinRecordBench(RateBench):
         self.cells_at = {}
         self.lead_packets = None
         self.left_at_end = None
-        self.engine = {"cycles": 0, "writes": 0, "stalls": 0, "picks": 0}
-        self.visits = {q: {"picks": [], "ends": [], "bytes": 0} for q in (LOCAL, ROUTED)}
+        self.engine = {"cycles": 0, "writes": 0, "reads": 0, "stalls": 0, "picks": 0}
+        self.visits = {q: {"picks": [], "ends": [], "bytes": 0, "lowest": None} for q in (LOCAL, ROUTED)}
 
     # minimum records
     def new_minimum(self):
@@ -662,11 +665,13 @@ class MinRecordBench(RateBench):
         else:
             idle_beat(self.dut)
 
-    # the read engine in the window, from its flops: writer cycles, held cycles and the visits of
-    # queues 25 and 26 (pick, lane command cycle and bytes moved)
+    # the read engine in the window, from its flops: writer cycles, reads, held cycles and the visits
+    # of queues 25 and 26 (pick, lane command cycle, bytes moved, and the fewest bytes of the packet
+    # being sent left in the lane's ring before its end is in)
     async def watch_engine(self):
         dut = self.dut
         engine = dut.u_engine
+        rings = {q: dut.g_lane[q - 1].u_lane for q in self.visits}
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
@@ -674,6 +679,7 @@ class MinRecordBench(RateBench):
                 continue
             self.engine["cycles"] += 1
             self.engine["writes"] += int(engine.data_busy.value)
+            self.engine["reads"] += int(engine.data_read.value)
             self.engine["stalls"] += int(engine.retry_valid_reg.value)
             self.engine["picks"] += int(engine.pick_any.value)
             grant = int(engine.pick_grant.value)
@@ -686,6 +692,10 @@ class MinRecordBench(RateBench):
                     visits["ends"].append(self.cycle)
                 if fill >> (q - 1) & 1:
                     visits["bytes"] += int(engine.fill_count.value)
+                ring = rings[q]
+                if int(ring.state_reg.value) == LANE_SEND and not int(ring.end_reg.value) and self.lanes[q].chars:
+                    held = int(ring.count_reg.value)
+                    visits["lowest"] = held if visits["lowest"] is None else min(visits["lowest"], held)
 
     async def run(self, settle=MIN_SETTLE):
         """Fill every queue by the lead, start the lanes, send minimum records from MIN_BEFORE
@@ -788,10 +798,11 @@ class MinRecordBench(RateBench):
         )
         engine = self.engine
         log.info(
-            "%s: read engine in the window: writer on the cell RAM %.3f of the cycles, stages held for a lost "
-            "read %.3f, picks %.3f",
+            "%s: read engine in the window: writer on the cell RAM %.3f of the cycles, reads %.3f, stages held "
+            "for a lost read %.3f, picks %.3f",
             name,
             engine["writes"] / engine["cycles"],
+            engine["reads"] / engine["cycles"],
             engine["stalls"] / engine["cycles"],
             engine["picks"] / engine["cycles"],
         )
@@ -801,13 +812,14 @@ class MinRecordBench(RateBench):
             latency = [end - pick for pick, end in zip(picks, ends)]
             log.info(
                 "%s: queue %d: %d visits, one every %.2f cycles, %.2f bytes each, pick to lane command %.2f "
-                "cycles (6 without a held stage)",
+                "cycles (6 without a held stage), fewest bytes in the ring inside a packet %s",
                 name,
                 q,
                 len(picks),
                 (picks[-1] - picks[0]) / (len(picks) - 1),
                 visits["bytes"] / len(picks),
                 sum(latency) / len(latency),
+                visits["lowest"],
             )
 
     def starved(self):

@@ -75,15 +75,7 @@ def case_results(test_module, n_links):
 # failures must hold and the reason. Such an entry is an expected failure only
 # when its cases failed, each with that text. Any other failure fails it, and
 # so does a case that passes, so the list follows the design.
-KNOWN_FAILING = {
-    "minimum_records": (
-        "lanes starved",
-        "lanes 25 and 26 starve while the writer stores minimum records at the MAC limit: each visit of a "
-        "queue moves at most 8 bytes and a queue has one visit in flight, and the writer's cell RAM writes "
-        "hold the engine's stages in about 0.27 of the cycles, so the queue gets a visit every 8.3 cycles "
-        "(verification plan, known issues)",
-    ),
-}
+KNOWN_FAILING = {}
 
 
 def run_cases(test_module, n_links, group, cases):
