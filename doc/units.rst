@@ -649,7 +649,7 @@ the visit in *t* + 2, because the macros do not hold their output.
    * - *t* + 5
      - The descriptor and the word arrive. The new context is formed, and
        the bytes are selected from the word and rotated to the lane's ring
-       position. A head visit's first chunk is sized here from the
+       position. A head visit's first bytes are sized here from the
        descriptor.
    * - *t* + 6
      - The context is written, the lane takes its command (head, chunk,
@@ -671,8 +671,8 @@ The lane counts a chunk arriving in *t* + 6 in its room at once.
      - the head cell differs from the committed reserve of the queue
      - Head: an unchecked descriptor read of the head cell and a read of
        its first word. The first chunk starts after a deleted address byte.
-       The lane takes the head (and for queue 26 the route) with the chunk,
-       and with the end if the packet ends in that chunk.
+       The lane takes the head (and for queue 26 the route) with the first
+       bytes, and with the end if the packet ends among them.
    * - request, last request cycle or sending, packet end not yet taken
      - the ring has room for 8 bytes and the queue is not waiting
      - Data: a cell whose bytes have all been moved is left for its
@@ -692,8 +692,11 @@ A data visit of queue 25 or 26 moves the chunk and the next 8-byte part of
 the same cell word, up to the end of the cell, when the chunk starts at an
 8-byte boundary in the first three parts of the word, more than 8 bytes of
 the cell are left and the lane's room in *t* + 3 holds them all. Otherwise
-it moves the chunk alone. The first chunk after a deleted address byte is
-therefore always moved alone, and a head visit moves at most 8 bytes.
+it moves the chunk alone. A head visit of queue 25 or 26 whose lane has
+room for 16 bytes in *t* + 3 moves the first 16 bytes of the cell, or 15
+after a deleted address byte, and fewer if the cell is shorter. A data
+visit that starts after a deleted address byte follows a head visit that
+moved nothing, and it moves its 7 bytes alone.
 
 A checked read is refused while its cell is still the reserve of an open
 packet of the packet's source. A visit that is refused and has nothing
@@ -767,17 +770,20 @@ longer times the MAC contract allows at most one write per beat, 0.37 of
 the cycles, so the mean period is at most 7 / (1 - 0.37) = 11.1 cycles even
 if every write meets a read.
 
-A visit of queue 25 or 26 in the middle of a cell moves 16 bytes. A
-64-byte packet takes five visits (the head's chunk, then 16, 8, 16 and 16
-bytes), 12.8 bytes a visit, so at the mean period of 11.1 cycles the queue
-gets 1.15 bytes a cycle against the one byte a cycle that its output
-takes, and 1.4 bytes a cycle inside a long cell. With one chunk a visit,
-the same periods give 0.7 bytes a cycle. A visit moves two chunks only
+A visit of queue 25 or 26 with room for 16 bytes moves 16 bytes of a cell,
+so a 64-byte packet takes four visits and two one-cycle waits for its head
+and end. At the mean period of 11.1 cycles that is 46 cycles against the
+65 cycles in which the output takes the packet and its end, 1.4 bytes a
+cycle. Even at the writer's own bound of *n*/2 writes, where the mean
+period rises to 14 cycles, it is 58 cycles. With one chunk a visit, eight
+visits at 11.1 cycles would take 91 cycles. A visit moves two chunks only
 when the ring has room for 16 bytes, so a nearly full ring is topped up by
-single chunks and a draining one by pairs, and the 32-byte ring absorbs the
-spread of single periods. Queues 25 and 26 are eligible once their ring holds 24
-bytes or fewer, which last 24 cycles, and the visit's bytes are in the ring
-within 16 cycles. The two queues take at most one third of the picks.
+single chunks and one that drains below 16 bytes by pairs. While the
+supply leads, the ring therefore stays above 16 bytes, which covers the 8
+extra held cycles of an 8-beat MAC burst. Queues 25 and 26 are eligible
+once their ring holds 24 bytes or fewer, and the visit's bytes are in the
+ring within 16 cycles. The two queues take at most one third of the
+picks.
 
 A link is eligible while it still holds 8 bytes, which last 85 cycles.
 Even with every other cycle held by the writer it gets a turn behind the

@@ -676,7 +676,8 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
        ``c_pair_to_cell_end``, ``c_pair_end``: two chunks that take the
        last byte of a cell that does not end the packet, and of the packet;
        ``c_pair_short_of_room``: a visit that could take two chunks takes
-       one for lack of room; ``c_pair_behind_end``: a lane takes a fill of
+       one for lack of room; ``c_pair_head``: a head visit moves more than
+       8 bytes; ``c_pair_behind_end``: a lane takes a fill of
        more than 8 bytes for the packet behind the end; ``c_pair_wraps``:
        such a fill wraps around the end of the ring
      - tun_rx unit ``paired_chunks``, ``test_tun_rx_rate``

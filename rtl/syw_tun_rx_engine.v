@@ -80,7 +80,8 @@ module syw_tun_rx_engine #(
   localparam I_DESC = I_HEAD + 1;
   localparam I_DESC_CELL = I_DESC + 1;
   localparam I_MOVE = I_DESC_CELL + CW;
-  localparam I_WORD = I_MOVE + 1;
+  localparam I_HEAD_PAIR = I_MOVE + 1;
+  localparam I_WORD = I_HEAD_PAIR + 1;
   localparam I_LANE = I_WORD + CW + 1;
   localparam I_OFFSET = I_LANE + 2;
   localparam I_SIZE = I_OFFSET + 1;
@@ -271,6 +272,7 @@ module syw_tun_rx_engine #(
   assign decided[I_DESC] = s3_head_reg || succ_read && !still_open;
   assign decided[I_DESC_CELL+:CW] = read_cell;
   assign decided[I_MOVE] = s3_head_reg ? visit_room >= 6'd8 : move;
+  assign decided[I_HEAD_PAIR] = s3_head_reg && visit_fast && visit_room >= 6'd16;
   assign decided[I_WORD+:CW+1] = s3_head_reg ? {read_cell, 1'b0} : {current_cell, current_pos[5]};
   assign decided[I_LANE+:2] = s3_head_reg ? 2'd0 : current_pos[4:3];
   assign decided[I_OFFSET] = !s3_head_reg && current_pos[0];
@@ -326,14 +328,17 @@ module syw_tun_rx_engine #(
   reg [31:0] s5_enable_reg;
   reg [3:0] s5_rotate_reg;
 
-  // first chunk of a head cell, after a deleted address byte
+  // first chunks of a head cell, after a deleted address byte
+  wire head_pair = s5_item_reg[I_HEAD_PAIR];
   wire [3:0] head_room = 4'd8 - {3'd0, d_skip};
+  wire [4:0] head_pair_room = 5'd16 - {4'd0, d_skip};
+  wire [4:0] head_limit = head_pair ? head_pair_room : {1'b0, head_room};
   wire [6:0] head_left = d_count - {6'd0, d_skip};
-  wire [3:0] head_fit = head_left < {3'd0, head_room} ? head_left[3:0] : head_room;
-  wire [3:0] head_chunk = s5_head && s5_move ? head_fit : 4'd0;
-  wire head_finish = s5_head && d_end && head_left == {3'd0, head_chunk};
+  wire [4:0] head_fit = head_left < {2'd0, head_limit} ? head_left[4:0] : head_limit;
+  wire [4:0] head_chunk = s5_head && s5_move ? head_fit : 5'd0;
+  wire head_finish = s5_head && d_end && head_left == {2'd0, head_chunk};
 
-  wire [4:0] fill_size = s5_head ? {1'b0, head_chunk} : s5_item_reg[I_SIZE+:5];
+  wire [4:0] fill_size = s5_head ? head_chunk : s5_item_reg[I_SIZE+:5];
   wire result_finish = s5_item_reg[I_FINISH] || head_finish;
 
   // new context
@@ -342,7 +347,7 @@ module syw_tun_rx_engine #(
     result_ctx = s5_ctx;
     if (s5_head) begin
       result_ctx[C_COUNT+:7] = d_count;
-      result_ctx[C_POS+:7] = {6'd0, d_skip} + {3'd0, head_chunk};
+      result_ctx[C_POS+:7] = {6'd0, d_skip} + {2'd0, head_chunk};
       result_ctx[C_END] = d_end;
       result_ctx[C_EEP] = d_eep;
       result_ctx[C_NEXT+:CW] = d_next;
@@ -359,7 +364,8 @@ module syw_tun_rx_engine #(
   end
 
   // Chunks from the word, rotated to the lane tail. Rotating one byte less
-  // drops a deleted address byte, which the enables leave out.
+  // drops a deleted address byte, which the enables leave out. The window of
+  // part 3 wraps to part 0, which is never enabled.
   wire [511:0] word_twice = {data_rdata, data_rdata};
   wire [127:0] window = word_twice[64*s5_lane+:128];
   wire [3:0] rotate = s5_rotate_reg - {3'd0, s5_head && d_skip};
@@ -368,9 +374,17 @@ module syw_tun_rx_engine #(
   wire [127:0] rotated_4 = rotate[2] ? {rotated_2[95:0], rotated_2[127:96]} : rotated_2;
   wire [127:0] rotated = rotate[3] ? {rotated_4[63:0], rotated_4[127:64]} : rotated_4;
 
-  // the head chunk is known only from the descriptor
-  wire [7:0] head_bytes = 8'hff >> (4'd8 - head_chunk);
-  wire [31:0] unrotated = {24'd0, head_bytes};
+  // The head's enables compare each byte with the descriptor's count in
+  // parallel, because the descriptor arrives late in the cycle.
+  reg [15:0] head_bytes;
+  integer b;
+  always @(*) begin
+    for (b = 0; b < 16; b = b + 1) begin
+      head_bytes[b] = s5_head && s5_move && head_limit > b[4:0] &&
+          (d_skip ? d_count > b[6:0] + 7'd1 : d_count > b[6:0]);
+    end
+  end
+  wire [31:0] unrotated = {16'd0, head_bytes};
   wire [31:0] enable_1 = s5_tail[0] ? {unrotated[30:0], unrotated[31]} : unrotated;
   wire [31:0] enable_2 = s5_tail[1] ? {enable_1[29:0], enable_1[31:30]} : enable_1;
   wire [31:0] enable_3 = s5_tail[2] ? {enable_2[27:0], enable_2[31:28]} : enable_2;

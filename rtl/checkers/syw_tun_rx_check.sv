@@ -3,6 +3,7 @@ module syw_tun_rx_check #(
 ) (
     input wire clk,
     input wire design_rst_n,
+    input wire s_mac_tvalid,
     input wire s_mac_tready,
     input wire lookup_valid,
     input wire [7:0] lookup_addr,
@@ -230,6 +231,21 @@ module syw_tun_rx_check #(
   a_write_density :
   assert property (write_density);
 
+  // Over time the engine's sizing allows one cell write per MAC beat: a write
+  // takes a record header and a data unit, or eight data units. The count of
+  // beats not yet matched by a write saturates far above the input buffering.
+  logic [10:0] beat_credit;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_credit <= '0;
+    end else begin
+      beat_credit <= beat_credit + 11'(s_mac_tvalid && s_mac_tready && beat_credit != '1) - 11'(data_we);
+    end
+  end
+
+  a_write_per_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) data_we |-> beat_credit != '0);
+
   // at most one time-code record reaches the state unit per frame
   logic tc_held;
   always_ff @(posedge clk) begin
@@ -369,6 +385,7 @@ bind syw_tun_rx syw_tun_rx_check #(
 ) u_check (
     .clk(clk),
     .design_rst_n(rst_n),
+    .s_mac_tvalid(s_mac_tvalid),
     .s_mac_tready(s_mac_tready),
     .lookup_valid(lookup_valid),
     .lookup_addr(lookup_addr),

@@ -40,6 +40,10 @@ module syw_tun_rx_engine_check #(
     input wire [9:0] stored_next,
     input wire [N_LINKS:0] ctx_open,
     input wire [10*(N_LINKS+1)-1:0] ctx_res,
+    input wire s5_valid,
+    input wire s5_head,
+    input wire [4:0] s5_queue,
+    input wire [4:0] head_chunk,
     input wire stall,
     input wire lost,
     input wire active_head,
@@ -141,6 +145,10 @@ module syw_tun_rx_engine_check #(
   a_room_for_move :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid && move |-> visit_room >= {1'b0, size});
 
+  a_head_pair_fast_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s5_valid && s5_head && head_chunk > 5'd8 |-> s5_queue >= 5'(N_LINKS) && head_chunk <= 5'd16);
+
   a_one_release :
   assert property (@(posedge clk) disable iff (!rst_n) s3_valid |-> !(crossing && finish_now));
 
@@ -202,6 +210,8 @@ module syw_tun_rx_engine_check #(
     s3_valid && paired && {2'd0, size} == current_count - current_pos && !finish_now);
   c_pair_end :
   cover property (@(posedge clk) disable iff (!rst_n) s3_valid && paired && finish_now);
+  c_pair_head :
+  cover property (@(posedge clk) disable iff (!rst_n) s5_valid && s5_head && head_chunk > 5'd8);
   c_pair_short_of_room :
   cover property (@(posedge clk) disable iff (!rst_n) s3_valid && move && pair_fits && !paired);
   // a visit held for the cell RAM with every earlier stage busy; s5 and the
@@ -255,6 +265,10 @@ bind syw_tun_rx_engine syw_tun_rx_engine_check #(
     .stored_next(stored_next),
     .ctx_open(ctx_open),
     .ctx_res(ctx_res),
+    .s5_valid(s5_valid_reg),
+    .s5_head(s5_head),
+    .s5_queue(s5_queue),
+    .head_chunk(head_chunk),
     .stall(stall),
     .lost(lost),
     .active_head(active_head),

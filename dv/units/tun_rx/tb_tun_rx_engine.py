@@ -894,6 +894,7 @@ PAIR_EVENTS = (
     "c_pair_to_cell_end",
     "c_pair_end",
     "c_pair_short_of_room",
+    "c_pair_head",
     "c_pair_behind_end",
     "c_pair_wraps",
 )
@@ -921,6 +922,8 @@ def pair_watch(bench, counts, sizes):
                 counts["c_pair_to_cell_end"] += paired and to_end and not finish
                 counts["c_pair_end"] += paired and finish
                 counts["c_pair_short_of_room"] += int(check.pair_fits.value) and not paired
+            if int(check.s5_valid.value) and int(check.s5_head.value):
+                counts["c_pair_head"] += int(check.head_chunk.value) > 8
             for q, lane in lanes.items():
                 if int(lane.fill.value):
                     count = int(lane.fill_count.value)
