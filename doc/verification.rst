@@ -196,9 +196,9 @@ others find up to date.
        fractions, the visit period and bytes of queues 25 and 26, and the
        fewest bytes left in their rings inside a packet. The case fails on
        a miss of the rate target above or a link lane idle between packets.
-       On the RTL with two chunks a visit, no link lane idles, lanes 25 and
-       26 idle only in grant cycles and between packets (0.4 to 1.7% of the
-       window), and their rings keep at least 8 bytes inside a packet.
+       In the last run no link lane idled, lanes 25 and 26 idled only in
+       grant cycles and between packets (0.4 to 1.7% of the window), and
+       their rings kept at least 8 bytes inside a packet.
    * - ``dv/units/tun_rx/test_tun_rx.py::test_tun_rx_engine``,
        ``head_burst_writer``
      - at 4 and 24 links, a frame of first segments for every queue, then

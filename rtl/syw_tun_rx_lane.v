@@ -86,7 +86,11 @@ module syw_tun_rx_lane #(
   wire to_ahead = ahead_reg || sending && end_reg && head_load;
   wire to_current = !to_ahead && (loading || state_reg == L_IDLE && head_load);
   wire filled = fill && (to_ahead || to_current);
-  wire [5:0] fill_added = filled ? {1'b0, fill_count} : 6'd0;
+
+  // A 16-byte ring never gets more than 8 bytes a fill, so the top bit of
+  // the count is left out of its adders.
+  wire [4:0] fill_bytes = DEPTH > 16 ? fill_count : {1'b0, fill_count[3:0]};
+  wire [5:0] fill_added = filled ? {1'b0, fill_bytes} : 6'd0;
 
   // output
   wire show = sending && (count_reg != 6'd0 || end_reg);

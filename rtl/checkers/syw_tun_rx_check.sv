@@ -231,9 +231,10 @@ module syw_tun_rx_check #(
   a_write_density :
   assert property (write_density);
 
-  // Over time the engine's sizing allows one cell write per MAC beat: a write
-  // takes a record header and a data unit, or eight data units. The count of
-  // beats not yet matched by a write saturates far above the input buffering.
+  // The engine's sizing counts on at most one cell write per MAC beat over
+  // time, because a write takes a record header and a data unit, or eight
+  // data units. The count of beats not yet matched by a write saturates far
+  // above the input buffering.
   logic [10:0] beat_credit;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
