@@ -189,8 +189,15 @@ others find up to date.
        held queue take the cell RAM every 2 to 6 cycles (``writer_phase``),
        cut-through reads of segmented packets with refused successors and a
        gap (``refused_then_commit``), first segments for every link while
-       lane 25 streams (``head_burst``) and every link waiting in
-       cut-through while input 26 streams (``waiting_lanes``).
+       lane 25 streams (``head_burst``), every link waiting in
+       cut-through while input 26 streams (``waiting_lanes``), and two
+       chunks a visit on lanes 25 and 26 (``paired_chunks``): packets of 1
+       to 300 bytes in segments of 1 to 100 bytes with minimum link records
+       between them, first behind sinks that stall for 1 to 40 cycles at
+       random, then queued and read at a byte a cycle while minimum records
+       stream at the MAC limit. The case fails unless every pair cover
+       point of the engine and lane checkers was reached, read from the
+       checkers' ports, and lanes 25 and 26 took 16-byte fills.
    * - ``dv/units/tun_rx/test_tun_rx.py::test_tun_rx_rate``
      - the read rate at ``N_LINKS`` = 24 with frames at the MAC contract
        limit and packets of 64 characters and of several cells: every queue
@@ -200,6 +207,26 @@ others find up to date.
        ready from the cycle after its grant to its end marker, and lanes 25
        and 26 may idle at most once at the start of each cell. Every packet
        is compared with the model.
+   * - ``dv/units/tun_rx/test_tun_rx.py::test_tun_rx_rate[minimum_records]``
+     - every queue holding packets of an earlier burst at ``N_LINKS`` = 24
+       while the MAC sends minimum records for every queue at its limit for
+       1,600 cycles, spaced as the token bucket allows or in bursts of 8
+       beats. Lanes are taken as above. Each lane's idle cycles with packets
+       queued are logged, and so are the engine's writer, read and held
+       fractions, the visit period and bytes of queues 25 and 26, and the
+       fewest bytes left in their rings inside a packet. The case fails on
+       a miss of the rate target above or a link lane idle between packets.
+       In the last run no link lane idled, lanes 25 and 26 idled only in
+       grant cycles and between packets (0.4 to 1.7% of the window), and
+       their rings kept at least 8 bytes inside a packet.
+   * - ``dv/units/tun_rx/test_tun_rx.py::test_tun_rx_engine``,
+       ``head_burst_writer``
+     - at 4 and 24 links, a frame of first segments for every queue, then
+       after 0 to 30 cycles a frame of minimum records, which the writer
+       stores during the head burst. Every packet is compared with the
+       model, and the case fails unless a visit held for the cell RAM had
+       four more in flight behind it (the event of ``c_every_stage_busy``),
+       read from the checker's ``stage_valid`` and the engine's stage flops.
    * - ``dv/model/tests``
      - self-tests of the reference model
 
@@ -733,8 +760,19 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
      - ``c_every_stage_busy``: a visit waits for the cell RAM while four
        more are in flight; ``c_crossing_with_data``: a visit leaves a cell
        and moves the successor's first chunk
-     - ``test_tun_rx_rate``, ``test_tunnel.py::test_receive_target``
-       (``c_every_stage_busy`` is missed, known issue)
+     - ``test_tun_rx_rate``, ``test_tunnel.py::test_receive_target``, tun_rx
+       unit ``head_burst_writer``
+   * - two chunks a visit on lanes 25 and 26
+     - ``c_pair_full``: a visit moves 16 bytes; ``c_pair_crossing``: a
+       crossing visit moves two chunks of the successor;
+       ``c_pair_to_cell_end``, ``c_pair_end``: two chunks that take the
+       last byte of a cell that does not end the packet, and of the packet;
+       ``c_pair_short_of_room``: a visit that could take two chunks takes
+       one for lack of room; ``c_pair_head``: a head visit moves more than
+       8 bytes; ``c_pair_behind_end``: a lane takes a fill of
+       more than 8 bytes for the packet behind the end; ``c_pair_wraps``:
+       such a fill wraps around the end of the ring
+     - tun_rx unit ``paired_chunks``, ``test_tun_rx_rate``
    * - spill walk of a tunnel queue
      - ``c_spill_walk_crossing``, ``c_spill_walk_end``: a walk leaves a cell
        and ends a packet; ``c_finish_in_discard``: the lane in discard takes
@@ -1412,24 +1450,6 @@ weakness found by probing or reasoning, with its reason.
        writer and state unit. Both units are to be laid out at ``N_LINKS`` =
        4. This is the second attempt at the limit (after the shared read path
        of the queue readers), so the miss is listed with its figure.
-   * - The read engine's cover point ``c_every_stage_busy`` (a visit waiting
-       for the cell RAM while four more are in flight) is missed by every
-       entry of ``make coverage``.
-     - It needs a burst of at least five eligible queues picked in a row
-       while the writer takes the cell RAM. The head burst case commits first
-       segments for every link, but the writer is idle by then. No case
-       was written that sends frames behind such a burst.
-   * - The tunnel read engine's cell RAM reads meet the writer's writes. The
-       sizing of the unit manual rests on the writer taking the RAM in about
-       0.12 cycles of every cycle at the receive target, and the engine in
-       about 0.67 visits a cycle with every link at line rate and queues 25
-       and 26 at one byte a cycle. With minimum-size records at the MAC's
-       limit the writer takes about 0.37, and the engine is then close to
-       saturation.
-     - ``test_tun_rx_rate`` measures the receive target's mix and the
-       minimum-record case of ``test_tunnel.py`` measures line rate at the
-       inputs, but no test runs every queue busy at one byte a cycle against
-       minimum records for other queues.
    * - ``make pnr`` times every port of a unit from the clock at a
        reference flop of the unit, at each corner. Under these constraints
        ``syw_guard``, ``syw_port_in``, ``syw_tcode``, ``syw_route``,
