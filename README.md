@@ -28,6 +28,7 @@ cocotb on Verilator against a Python reference model.
 
  syw_port_in, syw_tun_rx  --> syw_route (routing table lookups)
  syw_tcode <--> syw_slot  --> published schedule to syw_guard and syw_lnode
+ syw_guard x24            --> syw_classifier (guard protocol map lookups)
  syw_csr                  --> APB registers, table windows, counters, interrupts
 ```
 
@@ -60,6 +61,14 @@ cocotb on Verilator against a Python reference model.
   write-back, counters, an error log, interrupts and error injection. A word
   that cannot be corrected spills the packet as a table error or closes the
   slot of its row.
+- Per-protocol guard rows: a link port can be switched to per-protocol
+  guarding, which sorts its packets into four protocol classes by the
+  protocol identifier in their header (after path addresses and one or two
+  logical addresses) through a shared guard protocol map. Each schedule row
+  carries a class mask per link port, coded and scrubbed like the rest of
+  the row, and a packet passes only in a slot that allows its port and its
+  class. Discards for a class or an unclassified packet are counted per
+  port.
 - APB register map with 32-bit counters and interrupts. The ID register
   reads `0x53595710` (version 1.0), and `sw/syw_regs.h` is the register
   header.
