@@ -1346,18 +1346,22 @@ weakness found by probing or reasoning, with its reason.
        proved. The parser proofs fail on both copies, because they let route
        pops happen apart from item pops. At ``N_LINKS`` = 4 the longest real
        writer idle is the 5-cycle sweep, which is why the case uses a force.
-   * - ``u_tun_rx`` (72,189 cells) and ``u_tun_tx`` (56,161 cells) are above the
+   * - ``u_tun_rx`` (73,813 cells) and ``u_tun_tx`` (56,043 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
      - Sharing the read control in time took the receiver from 84,680 to
-       72,189 cells. The 26 lanes are 31,216 of them (1,134 for a link lane),
-       most of it their rings of 16 or 32 bytes in flops with their write
-       enables and output multiplexers, which the engine's one visit a cycle
-       needs to keep every link at line rate. The engine holds 7,326, and the
-       parser, writer and state units about 32,000. A further cut needs the rings in a shared RAM or a smaller
-       writer and state unit. Both units are to be laid out at ``N_LINKS`` =
-       4. This is the second attempt at the limit (after the shared read path
-       of the queue readers), so the miss is listed with its figure.
+       72,189 cells. Two chunks a visit for queues 25 and 26 then took it
+       from 71,737 to 73,813 cells (``make synth`` on the RTL before and
+       after), 1,411 of them in the engine (its 16-byte fill bus and the
+       enables formed a stage early) and the rest in the lanes. The 26 lanes are 31,140 cells (1,130 for a
+       link lane), most of it their rings of 16 or 32 bytes in flops with
+       their write enables and output multiplexers, which the engine's one
+       visit a cycle needs to keep every link at line rate. The engine holds
+       8,431, and the parser, writer and state units 28,365. A further cut
+       needs the rings in a shared RAM or a smaller writer and state unit.
+       Both units are to be laid out at ``N_LINKS`` = 4. This is the second
+       attempt at the limit (after the shared read path of the queue
+       readers), so the miss is listed with its figure.
    * - ``make pnr`` times every port of a unit from the clock at a
        reference flop of the unit, at each corner. Under these constraints
        ``syw_guard``, ``syw_port_in``, ``syw_tcode``, ``syw_route``,
