@@ -26,7 +26,9 @@ review of the plan that protects the routing table copies and the schedule
 banks with a SECDED code, and rows P1 to P6 from the review of the
 specification and unit ports written from that plan. Rows C1 to C5 come from
 the review of the plan for per-protocol guard rows, and rows U1 to U6 from
-the review of the specification and unit hooks written from that plan.
+the review of the specification and unit hooks written from that plan. Rows
+Q1 to Q3 come from the review of the change that lets the read engine move
+two chunks a visit for queues 25 and 26.
 
 .. list-table::
    :header-rows: 1
@@ -817,3 +819,32 @@ the review of the specification and unit hooks written from that plan.
        new setting.
      - ``test_protocol.py::test_mode_switch_with_waiting_packets`` and
        ``test_mode_switch_before_identifier``
+   * - Q1
+     - The change adds lines above three mutant rows of the read engine and
+       two of the lanes, so ``make mutants`` would plant them at lines that
+       no longer hold their text and fail as "line gone".
+     - medium
+     - The rows follow their moved lines and were run again.
+     - ``make mutants`` (M033 to M037)
+   * - Q2
+     - The plan claimed a visit period of at most 14 cycles with 16 bytes a
+       visit at the writer's own bound. A search over the writes that bound
+       allows finds single periods of 13 to 17 cycles, and at 14 cycles a
+       64-byte packet in five visits falls behind a lane drawing one byte a
+       cycle.
+     - medium
+     - The sizing is taken on the MAC limit, at most one cell write per
+       beat, which the receiver checker asserts (``a_write_per_beat``). A
+       head visit of queue 25 or 26 also moves up to 16 bytes when the lane
+       has room, so a 64-byte packet takes four visits.
+     - ``test_tun_rx.py::test_tun_rx_rate[minimum_records]`` and the
+       tun_rx unit case ``paired_chunks``
+   * - Q3
+     - The plan expected fewer cell RAM reads and a lower held fraction.
+       A lane that keeps up is picked as soon as it has room for 8 bytes, so
+       most visits still move one chunk and the reads barely fall.
+     - low
+     - The figures were restated: the gain is spare capacity per visit, not
+       fewer reads. The rate bench logs the reads, the held fraction and the
+       fewest bytes left in the rings of lanes 25 and 26.
+     - ``test_tun_rx.py::test_tun_rx_rate[minimum_records]``
