@@ -1479,6 +1479,48 @@ weakness found by probing or reasoning, with its reason.
        4 about two hours, and the tunnel receiver more. The earlier model's WC latency
        at BC held every output back at BC, which cost the crossbar 6,866
        hold buffers on its outputs and ``syw_tun_tx`` its output hold.
+   * - On a per-protocol port the first character leaves 11 cycles after
+       the identifier for a kept logical address, 9 for a deleted path
+       address and 12 for a deleted logical address
+       (``test_protocol.py::test_identifier_latency``), so counted from the
+       address character the latency target of 10 cycles is not met. The
+       deleted logical address is exactly at the specification's bound of
+       12 cycles.
+     - The leading character cannot be routed before its class is known.
+       The latency target holds for ports in the released mode
+       (``test_top.py::test_latency``, 9, 7 and 10 cycles).
+   * - Mutant M052 of ``syw_guard`` is waived. It pads the start window
+       vector with ones above the six window selects.
+     - The padding is read only for selects 6 and 7, which the input port
+       never gives (its checker asserts every select below 6), so the fault
+       is equivalent within the unit's contract. No proof with that input
+       constraint was written.
+   * - The port-in proof runs with a 4-entry FIFO. A per-protocol header
+       whose identifier is the fifth character or later never enters such a
+       FIFO, so the proof covers the per-protocol rules for safety only
+       (design review U4).
+     - Every link port is built with the 8-entry FIFO that the bound of
+       eight characters assumes, and liveness of the per-protocol wait is
+       shown only in simulation.
+   * - In ``test_protocol.py::test_bucket_charged_at_result`` the model takes
+       the phase of the free-running refill counter from the cycle the guard
+       was turned on. The test uses an interval of 65,535 over about 1,500
+       cycles, so it is deterministic for its seed but not for every seed.
+       In ``test_class_slots`` a passed packet near a slot end may be either
+       delivered or spilled as a missed window, and only the spill counts are
+       checked exactly. ``test_group_line_rate`` has no tag per packet, so it
+       checks order and content per output but not the grant invariant.
+     - The bucket's refill phase is not visible at the ports. The grant
+       invariant with the class is asserted at every grant by the guard
+       checker in every test.
+   * - In the full-size random test with per-protocol ports
+       (``test_full_random_per_protocol_seed4``) the start window is checked
+       only as a necessary condition, as in the other seeds, and in
+       ``test_ecc_class_word_in_use`` a passed packet that never left counts
+       as a missed window only if a closed slot starts within a fixed reach
+       after its leading character.
+     - The per-packet grant cycle is not observed by these tests. The guard
+       checker asserts the invariant with the class at every grant.
    * - The port clock reference of a unit is the flop at its median WC
        insertion delay after clock tree synthesis, so a flop whose own
        insertion delay differs from the reference gains or loses the
