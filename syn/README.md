@@ -242,6 +242,25 @@ not close with these values gets its own values in `syn/pnr/floorplan.mk`,
 and they can also be given on the command line (`UTILIZATION`, `DENSITY`,
 `ASPECT`).
 
+The CSR has 3,993 port bits and the crossbar 1,995, against 316 for the slot
+engine. At 40 % the CSR's die is 116.5 um on a side, and the pin placer put
+its pins two tracks apart (0.096 um, the placer's default minimum) along
+almost the whole of every edge on M4 and M5, so every pin's wire had to
+leave the edge through tracks that its neighbours' pins already held. This
+was read from the placed pins of `3_2_place_iop.odb` of a CSR run at the
+default floorplan, which then stopped. A trial placement of the same pins
+over two layer pairs (M4 and M6, M5 and M7) packed them at the minimum
+distance just the same, because the placer keeps each pin near its cells.
+The two units therefore get their own values:
+
+| Unit | Utilization | Density | Pin distance | Reason |
+| --- | --- | --- | --- | --- |
+| `syw_csr` | 20 % | 0.40 | 3 tracks | die of about 164 um, room for pins three tracks apart on M4 and M5, cells spread towards the pins |
+| `syw_xbar` | 30 % | 0.60 | 3 tracks | die of about 127 um for its 1,995 pins |
+
+The pin distance is passed to the pin placer as `PLACE_PINS_ARGS` and is
+part of the floorplan settings that start a unit over when they change.
+
 The resizer inserts hold buffers for at most 20 % of a unit's instances,
 its default, and every unit laid out under the present constraints stays
 within that limit. The crossbar, which stopped at the limit while its ports
