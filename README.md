@@ -114,10 +114,14 @@ limits (see `syn/README.md`).
 | --- | --- | --- | --- | --- |
 | tunnel transmit, 24 links saturated with 64-byte packets, MAC at 10 Gbit/s, 100 us | nothing lost | every packet delivered once, every link at 1.0000 of line rate, MAC 89% busy | `make test` | `dv/top/test_tunnel.py::test_transmit_24_links` |
 | tunnel receive, frames at 95% of the links' capacity | every transmitter busy 98% of the time from 10 us on, no drop | every transmitter 100% busy from 10 to 100 us, 1,685 of 1,685 packets, no drop, 807 of 1,024 cells free at 100 us | `make test` | `dv/top/test_tunnel.py::test_receive_target` |
-| tunnel receive read rate, every queue busy, 24 link lanes at 400 Mbit/s | every link lane at line rate, lanes 25 and 26 at one character a cycle | no link lane idle after its grant, lanes 25 and 26 idle only in their grant cycles (5,964 and 5,975 characters in 6,000 cycles) | `make test` | `dv/units/tun_rx/test_tun_rx.py::test_tun_rx_rate` |
+| tunnel receive read rate, every queue busy, 24 link lanes at 400 Mbit/s | every link lane at line rate, lanes 25 and 26 at one character a cycle | no link lane idle after its grant, lanes 25 and 26 idle only in their grant cycles (5,964 and 5,975 characters in 6,000 cycles) | `make test` | `dv/units/tun_rx/test_tun_rx.py::test_tun_rx_rate[target]` |
+| tunnel receive read rate while the MAC delivers minimum-size records at its limit (writer on the cell RAM in 0.36 of the cycles), every queue holding data | as above | no lane idle inside a packet; link lanes never idle, lanes 25 and 26 idle in 0.37 to 1.69 % of 1,600 cycles, all in grant cycles and between packets, with at least 8 bytes left in their rings (before two chunks a visit: 4.1 to 4.6 % idle, inside packets) | `make test` | `dv/units/tun_rx/test_tun_rx.py::test_tun_rx_rate[minimum_records]` |
 | latency, kept logical address, guards on | at most 10 cycles | 9 cycles, unchanged by the table protection | `make test` | `dv/top/test_top.py::test_latency` |
 | latency, deleted path address, guards on | at most 10 cycles | 7 cycles | `make test` | `dv/top/test_top.py::test_latency` |
 | latency, deleted logical address, guards on | at most 10 cycles | 10 cycles, no margin (known issue) | `make test` | `dv/top/test_top.py::test_latency` |
+| latency of a per-protocol port from the identifier, idle path | at most 12 cycles (specification) | 11 cycles for a kept logical address, 9 for a deleted path address, 12 for a deleted logical address (no margin); 11 to 16 cycles with a whole group of six links contending at 24 links | `make test` | `dv/top/test_protocol.py::test_identifier_latency`, `test_group_latency` |
+| per-protocol classification, verdicts, class windows and counters | as the model predicts | 17 entries at `N_LINKS` = 4 and 2 at 24 pass, including the review cases C1, C2 and C5 and the races at offsets -4 to +4 | `make test` | `dv/top/test_protocol.py` |
+| a classifier group at line rate in per-protocol mode | nothing lost or wrongly discarded, no link held | every packet delivered, no link held (2,400 characters at 4 links, 3,600 at 24) | `make test` | `dv/top/test_protocol.py::test_group_line_rate` |
 | slot boundaries after a 200 ppm step, 1,024-cycle slots | within 8 cycles of ideal | worst 6.9 cycles | `make test` | `dv/top/test_sched.py::test_slot_timing` |
 | in-slot idle, whole-slot sharing | at most 16 character times (170 cycles) | worst 10 cycles | `make test` | `dv/top/test_sched.py::test_local_node` |
 | in-slot idle, priority sharing | at most 16 character times (170 cycles) | worst 5 cycles | `make test` | `dv/top/test_sched.py::test_local_node` |
@@ -137,6 +141,8 @@ limits (see `syn/README.md`).
 | table protection, single and double errors planted through ECC_INJECT in every routing copy, both schedule banks and both fields of a row | single errors corrected, double errors spilled as table errors or closing the slot, each counted, logged and raising its interrupt as the model predicts | 15 cases pass (the routing copies also at 24 links), including the review cases E1 to E5 | `make test` | `dv/top/top_ecc.py` |
 | scrubber, one pass and a window write racing the write-back | bad words repaired within one pass; a write-back after a window write to the same word dropped | repair passes; the window's word is kept at every offset tried (window write 14 to 47 cycles after the SCRUB write, the scrub read at 21) | `make test` | `dv/top/test_top.py::test_ecc_scrub_repair`, `test_ecc_scrub_write_back_race` |
 | full-size random test with the scrubber on and single errors planted during traffic | passes | seed 3 passes, 15 errors planted, each found and corrected | `make test` | `dv/top/test_full.py::test_full_random_scrub_seed3` |
+| full-size random test with six links in per-protocol mode and random class masks | passes | seed 4 passes: 129 per-protocol packets delivered, 114 class and 32 unclassified discards, counters within the model's range | `make test` | `dv/top/test_full.py::test_full_random_per_protocol_seed4` |
+| class mask words, single and double errors, scrubbing and injection | corrected, or closing only the word's links' classes while released-mode ports and the local node keep the slot (C3) | 9 entries pass (3 also at 24 links); a schedule scrub pass is 832 steps at 4 links and 1,664 at 24 | `make test` | `dv/top/test_top.py::test_ecc_class_*`, `test_ecc_scrub_*` |
 | setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
 | setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 419.9 ps (CSR) | `make synth` | `syn/README.md`, Results |
 | cells per unit, full size | under about 45,000, to lay out a unit alone | 278,097 cells and 43 RAM macros in all, every unit under the limit but the tunnel receiver (71,822) and transmitter (55,823) (known issue) | `make synth` | `syn/README.md`, Results |
