@@ -328,28 +328,37 @@ CSR register through the slot engine back to a CSR register, and the
 full-size synthesis, which times it whole, finds no path of `u_slot` or
 `u_csr` under 419.9 ps of slack.
 
+`syw_tun_tx` at `N_LINKS` = 4 was laid out with its reference at 308.3 ps
+after clock tree synthesis (`u_plan.dist_record_reg[4]`). Its detailed
+routing left 5,642 violations after the first pass, 593 after the second
+and 350 after the third, and ended with none. The run took 1 h 48 min on
+two cores beside other layouts, with a peak of 8.6 GB. Under the earlier
+virtual-clock model it had missed BC hold by 10.3 ps at the output `evt[0]`.
+
 The units that are not listed have no finished layout under these
-constraints. `syw_csr` (reference at 346.4 ps after clock tree synthesis)
-reached detailed routing. After global routing, with 40,947 instances at
-43.2 % utilization, the estimates give it a worst setup slack of 270.3 ps
-and a worst hold slack of 41.0 ps, with 48 hold buffers, where the earlier
-virtual-clock model had found 3,141 hold violations at its outputs after
-clock tree synthesis and then a WC setup miss of -35.5 ps after global
-routing. Its detailed routing left 10,860 violations after the first pass
-and 1,408 after the second, and the run did not finish in the time it was
-given. `syw_xbar`, `syw_tun_tx` and `syw_tun_rx` were not laid out
-again under the reference pin for lack of machine time (each needs two
-hours or more). Under the virtual-clock model of the previous layouts the
-crossbar (latency 302 ps) reached detailed routing, with 46.2 % utilization
-and, on the global route estimate, a worst setup slack of 388.1 ps and a
-worst hold slack of 40.3 ps, and was stopped in the first detailed routing
-pass at 60 % with 11,880 violations open, while 6,866 of its 7,292 hold
-buffers fed an output. `syw_tun_tx` at `N_LINKS` = 4 (latency 312 ps, RTL
-before the table protection) routed with no violation and no unrouted net
-and missed BC hold by 10.3 ps at the output `evt[0]`, whose launching
-flop's clock arrived at 138.8 ps at BC while the virtual clock stood at the
-WC figure, with WC setup / hold 548.5 / 88.5 ps and BC setup 750.5 ps
-(22,201 cells, 10 macros). `syw_tun_rx` has had no finished layout.
+constraints.
+
+`syw_csr` was run again with the floorplan of its own (20 % utilization,
+density 0.40, pins three tracks apart) and its recorded reference on the
+same RTL. Global routing found no overflow on any layer (13.7 % of the
+routing resources used), where the run at 40 % had the pins packed two
+tracks apart around the whole die. The first detailed routing pass held
+3,794 violations at 70 % when the machine ran out of memory and the router
+was stopped at 16.1 GB, 33 minutes into the pass, while two other layouts
+and simulations ran beside it. The previous run under the reference pin,
+at 40 %, had left 10,860 violations after its first pass and 1,408 after
+its second and did not finish in the time it was given. A third run needs
+the machine to itself for about an hour.
+
+`syw_xbar` had its reference found (`g_keep[2].u_keep.mask_reg[18]`) with
+the floorplan of its own (30 %, pins three tracks apart), and its layout was
+stopped during placement to leave memory to the CSR. Under the
+virtual-clock model of earlier layouts the crossbar (latency 302 ps)
+reached detailed routing, with 46.2 % utilization and, on the global route
+estimate, a worst setup slack of 388.1 ps and a worst hold slack of 40.3
+ps, and was stopped in the first detailed routing pass at 60 % with 11,880
+violations open, while 6,866 of its 7,292 hold buffers fed an output.
+`syw_tun_rx` was not laid out again and has had no finished layout.
 
 The following units are laid out at `N_LINKS` = 4, because their
 synthesized size at `N_LINKS` = 24 is above about 45,000 cells, more than a
@@ -357,8 +366,8 @@ layout on this machine can route in memory and time.
 
 | Unit | Cells at `N_LINKS` = 24 after synthesis (`make synth`) |
 | --- | --- |
-| `syw_tun_rx` | 71,822 |
-| `syw_tun_tx` | 55,823 |
+| `syw_tun_rx` | see Results |
+| `syw_tun_tx` | see Results |
 
 ### Layout limits
 
