@@ -674,9 +674,9 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
      - classifier unit (``test_classifier``)
    * - per-protocol packets at the input port
      - ``c_pp_head_waiting``: a stamped head waits for its result;
-       ``c_pp_discard``: a discarded result; ``c_pp_pass_class0`` to
-       ``c_pp_pass_class3``, ``c_pp_pass_unclassified``: a pass with each
-       window select; ``c_input_hold_stall``: the hold meets a valid
+       ``c_pp_discard``: a discarded result; ``c_pp_pass_class0``,
+       ``c_pp_pass_class1``, ``c_pp_pass_class2``, ``c_pp_pass_class3``,
+       ``c_pp_pass_unclassified``: a pass with each window select; ``c_input_hold_stall``: the hold meets a valid
        character
      - port_route unit (``test_port_in_per_protocol``)
    * - class mask words in the schedule banks
