@@ -294,20 +294,25 @@ The insertion delays of `7_unit_report.txt` are taken like those of
 
 Each row was produced by `make pnr UNIT=<unit>` with the reference pin of
 `syn/pnr/clock_reference.txt` (found by `make -C syn/pnr latency
-UNIT=<unit>` on the same RTL) and printed by `syn/pnr/table.py`, on the RTL
-with the table protection. Slack and TNS are in ps. Area includes the RAM
+UNIT=<unit>` on the same RTL) and printed by `syn/pnr/table.py`. The rows of
+`syw_guard`, `syw_port_in`, `syw_classifier` and `syw_slot` are of the RTL
+with per-protocol guarding. The other rows are of the RTL with the table
+protection, which per-protocol guarding and the read engine's two chunks a
+visit leave unchanged in those units. Slack and TNS are in ps. Area includes the RAM
 macros, and utilization is that area over the core area. The port clock is
 the late arrival at the reference pin in the routed unit at each corner,
 and the insertion delays are those of the routed unit at WC.
 
 | Unit | `N_LINKS` | Cells | Macros | Area (um2) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Port clock WC / BC (ps) | Insertion min / median / max (ps) | Router violations | Unrouted nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `syw_guard` (link 1) | 24 | 785 | 0 | 96 | 42.9 % | 475.6 / 0 | 37.2 / 0 | 724.8 / 0 | 28.9 / 0 | 92.4 / 45.6 | 90.9 / 92.2 / 93.0 | 0 | 0 |
-| `syw_port_in` (link 1) | 24 | 1,436 | 0 | 193 | 42.3 % | 613.0 / 0 | 29.7 / 0 | 795.5 / 0 | 25.9 / 0 | 114.5 / 59.2 | 113.0 / 114.9 / 117.1 | 0 | 0 |
+| `syw_guard` (link 1) | 24 | 1,264 | 0 | 163 | 43.8 % | 356.2 / 0 | 27.6 / 0 | 672.3 / 0 | 25.4 / 0 | 125.1 / 59.2 | 124.4 / 125.6 / 126.8 | 0 | 0 |
+| `syw_port_in` (link 1) | 24 | 1,576 | 0 | 213 | 42.2 % | 580.8 / 0 | 33.9 / 0 | 775.8 / 0 | 27.6 / 0 | 122.3 / 63.4 | 117.2 / 120.2 / 124.2 | 0 | 0 |
+| `syw_classifier` | 24 | 10,496 | 0 | 1,234 | 40.1 % | 119.2 / 0 | 70.3 / 0 | 510.6 / 0 | 41.4 / 0 | 140.2 / 80.5 | 130.4 / 139.7 / 143.4 | 0 | 0 |
 | `syw_tcode` | 24 | 1,980 | 0 | 253 | 44.3 % | 436.4 / 0 | 32.6 / 0 | 719.6 / 0 | 25.5 / 0 | 120.7 / 61.7 | 118.8 / 121.1 / 123.1 | 0 | 0 |
 | `syw_route` | 24 | 7,567 | 8 | 3,735 | 41.5 % | 310.0 / 0 | 80.6 / 0 | 640.6 / 0 | 33.7 / 0 | 193.2 / 115.3 | 148.6 / 190.4 / 207.6 | 0 | 0 |
 | `syw_slot` | 24 | 8,019 | 2 | 1,539 | 40.8 % | 30.8 / 0 | 71.6 / 0 | 511.6 / 0 | 32.2 / 0 | 163.2 / 87.7 | 156.9 / 164.1 / 171.8 | 0 | 0 |
 | `syw_lnode` | 24 | 7,737 | 0 | 958 | 41.3 % | 190.8 / 0 | 72.6 / 0 | 575.3 / 0 | 42.6 / 0 | 134.5 / 74.2 | 129.3 / 133.6 / 137.8 | 0 | 0 |
+| `syw_tun_tx` | 4 | 20,787 | 10 | 5,767 | 41.0 % | 640.5 / 0 | 77.0 / 0 | 797.7 / 0 | 38.1 / 0 | 238.4 / 140.1 | 177.2 / 235.6 / 250.1 | 0 | 0 |
 
 The reference pins lie at the routed median within 3 ps at WC in every
 unit, although they were chosen after clock tree synthesis, because the
@@ -327,6 +332,16 @@ row-use error report to the CSR. Such a path through the unit gets only
 CSR register through the slot engine back to a CSR register, and the
 full-size synthesis, which times it whole, finds no path of `u_slot` or
 `u_csr` under 419.9 ps of slack.
+
+The worst WC setup paths of `syw_classifier` (119.2 ps) and `syw_guard`
+(356.2 ps) run from an input to an output through the unit: the guard
+protocol map window's read from `map_addr` to `map_rdata`, and the
+released-mode verdict from `cfg_bucket_depth` to `lead_verdict`. Such paths
+get the period less both port budgets (941 ps). In the block the map read
+runs from a CSR register to a CSR register and the verdict from a CSR
+register into the FIFO of the input port, and the full-size synthesis,
+which times them whole, finds no path of `u_classifier` under 1,151.6 ps
+of slack and none of `u_guard` under 915.6 ps.
 
 `syw_tun_tx` at `N_LINKS` = 4 was laid out with its reference at 308.3 ps
 after clock tree synthesis (`u_plan.dist_record_reg[4]`). Its detailed
