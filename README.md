@@ -127,37 +127,45 @@ limits (see `syn/README.md`).
 | in-slot idle, priority sharing | at most 16 character times (170 cycles) | worst 5 cycles | `make test` | `dv/top/test_sched.py::test_local_node` |
 | guard invariant at the crossbar entry | no exception | holds in every cycle in the bound checkers, and no grant outside an allowed slot at offsets -4 to +4 around a sync rise, scheduling turned on and a guard turned on | `make test` | `dv/top/test_sched.py` |
 | crossbar ownership, four ports | proved | unbounded k-induction proof passes | `make formal` | `formal/xbar` |
-| guard invariant at the grant cycle | proved | unbounded k-induction proof passes | `make formal` | `formal/guard` |
+| guard invariant at the grant cycle, with the class of a per-protocol packet | proved | unbounded k-induction proof passes (depth 6), with the result queue bound | `make formal` | `formal/guard` |
 | input port character stream, 4-entry FIFO | proved | bounded, BMC to depth 14 passes | `make formal` | `formal/port_in` |
 | receive cell ownership, 4 and 8 cells in packed list words, two queues | proved | unbounded k-induction proofs pass | `make formal` | `formal/cells` |
 | tunnel receive parser queue heads and queue room, from reset, 4 and 24 links | proved | unbounded k-induction proofs pass | `make formal` | `formal/tun_rx_parse` |
 | SECDED encoder and decoder, data widths 3, 5, 9, 25 and 29 | one flipped bit corrected, two flagged uncorrectable, code of the specification | complete proof (no state, BMC depth 1) passes for every data word and flip | `make formal` | `formal/ecc` |
 | crossbar progress, four ports | granted within a stated bound | unbounded k-induction proofs pass: unicast, group-adaptive and direct-lane requests granted within 22 cycles without distribution traffic and 77 with it, distribution requests within 35 | `make formal` | `formal/progress` |
-| line coverage per unit | at least 90% | lowest 98.7% (schedule engine and tunnel receiver), 99.3% over all units | `make coverage` | verification plan, Coverage |
-| branch coverage per unit | at least 90% | lowest 96.4% (guard), 98.7% over all units | `make coverage` | verification plan, Coverage |
-| cover points of the test plan | every one hit | 63 of 64 hit, the read engine's `c_every_stage_busy` missed (known issue) | `make coverage` | verification plan, Cover points |
-| mutants | every one killed or proved equivalent, at most two waived | of 41, 35 killed, 5 proved equivalent (M009, M010, M017 and M029 at `N_LINKS` = 24, M030 at 4), 1 waived (M016, its writer half proved at 4 and its reader half not proved, known issue) | `make mutants` | `dv/mutants/mutants.tsv` |
+| line coverage per unit | at least 90% | lowest 98.7% (schedule engine and tunnel receiver), 99.4% over all units | `make coverage` | verification plan, Coverage |
+| branch coverage per unit | at least 90% | lowest 97.9% (schedule engine and tunnel receiver), 98.8% over all units | `make coverage` | verification plan, Coverage |
+| cover points of the test plan | every one hit | 106 of 106 hit | `make coverage` | verification plan, Cover points |
+| mutants | every one killed or proved equivalent, at most two waived | of 48, 41 killed, 5 proved equivalent (M009, M010, M017 and M029 at `N_LINKS` = 24, M030 at 4), 2 waived (M016, its writer half proved at 4 and its reader half not proved, and M052, equivalent within the guard's contract, not proved; known issues) | `make mutants` | `dv/mutants/mutants.tsv` |
 | full-size random test, every feature on | every seed passes | 32 of 32 seeds pass (1, 2 and 101 to 130) before the table protection; seeds 1 and 2 pass with it | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
 | table protection, single and double errors planted through ECC_INJECT in every routing copy, both schedule banks and both fields of a row | single errors corrected, double errors spilled as table errors or closing the slot, each counted, logged and raising its interrupt as the model predicts | 15 cases pass (the routing copies also at 24 links), including the review cases E1 to E5 | `make test` | `dv/top/top_ecc.py` |
 | scrubber, one pass and a window write racing the write-back | bad words repaired within one pass; a write-back after a window write to the same word dropped | repair passes; the window's word is kept at every offset tried (window write 14 to 47 cycles after the SCRUB write, the scrub read at 21) | `make test` | `dv/top/test_top.py::test_ecc_scrub_repair`, `test_ecc_scrub_write_back_race` |
 | full-size random test with the scrubber on and single errors planted during traffic | passes | seed 3 passes, 15 errors planted, each found and corrected | `make test` | `dv/top/test_full.py::test_full_random_scrub_seed3` |
 | full-size random test with six links in per-protocol mode and random class masks | passes | seed 4 passes: 129 per-protocol packets delivered, 114 class and 32 unclassified discards, counters within the model's range | `make test` | `dv/top/test_full.py::test_full_random_per_protocol_seed4` |
 | class mask words, single and double errors, scrubbing and injection | corrected, or closing only the word's links' classes while released-mode ports and the local node keep the slot (C3) | 9 entries pass (3 also at 24 links); a schedule scrub pass is 832 steps at 4 links and 1,664 at 24 | `make test` | `dv/top/test_top.py::test_ecc_class_*`, `test_ecc_scrub_*` |
-| setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
-| setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 419.9 ps (CSR) | `make synth` | `syn/README.md`, Results |
-| cells per unit, full size | under about 45,000, to lay out a unit alone | 278,097 cells and 43 RAM macros in all, every unit under the limit but the tunnel receiver (71,822) and transmitter (55,823) (known issue) | `make synth` | `syn/README.md`, Results |
+| setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps (RTL with per-protocol guarding, before two chunks a visit) | `make synth` | `syn/README.md`, Results |
+| setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 384.1 ps (tunnel receiver) | `make synth` | `syn/README.md`, Results |
+| cells per unit, full size | under about 45,000, to lay out a unit alone | 316,230 cells and 46 RAM macros in all, every unit under the limit but the tunnel receiver (72,326, and 73,813 with two chunks a visit) and transmitter (56,180) (known issue) | `make synth` | `syn/README.md`, Results |
 | layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,567 cells and 8 macros, WC setup / hold 310.0 / 80.6 ps, BC 640.6 / 33.7 ps, no violation or unrouted net, port clock 193.2 / 115.3 ps at WC / BC | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
 | layout of `syw_tcode`, `N_LINKS` = 24 | as above | 1,980 cells, WC 436.4 / 32.6 ps, BC 719.6 / 25.5 ps, no violation or unrouted net | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
-| layout of `syw_slot`, `N_LINKS` = 24 | as above | 8,019 cells and 2 macros, WC 30.8 / 71.6 ps, BC 511.6 / 32.2 ps, no violation or unrouted net | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
+| layout of `syw_slot`, `N_LINKS` = 24 | as above | SLOT_ROW | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
 | layout of `syw_lnode`, `N_LINKS` = 24 | as above | 7,737 cells, WC 190.8 / 72.6 ps, BC 575.3 / 42.6 ps, no violation or unrouted net | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
-| layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,436 cells, WC 613.0 / 29.7 ps, BC 795.5 / 25.9 ps, no violation or unrouted net | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
-| layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 785 cells, WC 475.6 / 37.2 ps, BC 724.8 / 28.9 ps, no violation or unrouted net | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
-| layout of `syw_csr`, `N_LINKS` = 24 | as above | not finished: reached detailed routing with a WC setup slack of 270.3 ps and a hold slack of 41.0 ps on the global route estimate, 1,408 router violations left after the second pass (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
-| layout of `syw_xbar`, `syw_tun_tx` (`N_LINKS` = 4) and `syw_tun_rx` | as above | not laid out under the present constraints (known issue). Under the earlier virtual-clock model the crossbar stopped in detailed routing and `syw_tun_tx` missed BC hold by 10.3 ps at an output | `make pnr UNIT=<unit>` | `syn/README.md`, Layout results |
+| layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,576 cells, WC 580.8 / 33.9 ps, BC 775.8 / 27.6 ps, no violation or unrouted net (per-protocol RTL) | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
+| layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 1,264 cells, WC 356.2 / 27.6 ps, BC 672.3 / 25.4 ps, no violation or unrouted net (per-protocol RTL) | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
+| layout of `syw_classifier`, `N_LINKS` = 24 | as above | 10,496 cells, WC 119.2 / 70.3 ps, BC 510.6 / 41.4 ps, no violation or unrouted net | `make pnr UNIT=syw_classifier` | `syn/README.md`, Layout results |
+| layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 20,787 cells and 10 macros, WC 640.5 / 77.0 ps, BC 797.7 / 38.1 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
+| layout of `syw_csr`, `N_LINKS` = 24 | as above | not finished: with a floorplan sized for its 3,993 pins, global routing found no overflow and the first detailed routing pass held 3,794 violations at 70 % when the router ran out of memory at 16.1 GB (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
+| layout of `syw_xbar` and `syw_tun_rx` (`N_LINKS` = 4) | as above | not laid out under the present constraints (known issue); the crossbar's reference was found and its layout stopped in placement for memory | `make pnr UNIT=<unit>` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with the table protection, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with the table protection. 7,974 flop checks per run, none different from the RTL. One flop (bit 0 of the local node receiver's `pack_count_reg`) stays unknown from the unknown state alone and is listed as X-pessimistic | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
-The unit layouts time every port from the clock at a reference flop of the unit, at each corner, and the rows above are of the RTL with the table protection. `syw_csr` reached detailed routing without finishing. `syw_xbar`, `syw_tun_tx` and `syw_tun_rx` have not been laid out under these constraints, and the verification plan lists how far their earlier runs came.
+The unit layouts time every port from the clock at a reference flop of the
+unit, at each corner. The rows of the guard, the input port, the classifier
+and the slot engine are of the RTL with per-protocol guarding, and the other
+rows of the RTL with the table protection, which the later changes leave as
+it was in those units. `syw_csr` reached detailed routing without finishing,
+and `syw_xbar` and `syw_tun_rx` have not been laid out under these
+constraints.
 The whole block is too large for one layout on this flow, so `make pnr` lays
 out each unit of `syw_top` on its own, at full size where the unit holds
 under about 45,000 cells and at `N_LINKS` = 4 otherwise. `syn/README.md`
@@ -166,26 +174,27 @@ gives the constraints, the floorplan and the full layout table.
 ## Known issues
 
 The release is marked 1.0 with every feature of the requirements built, but
-it does not yet pass every check of a release. Three units (`syw_xbar`,
-`syw_tun_tx` at `N_LINKS` = 4 and `syw_tun_rx`) have not been laid out
-under the present port constraints, which time every port from the clock at
-a reference flop of the unit at each corner. Under the earlier constraints,
-which used the slow corner's insertion delay at the fast corner as well,
-the crossbar stopped in detailed routing and `syw_tun_tx` missed its
-fast-corner hold slack by 10.3 ps at an output, and `syw_tun_rx` has had no
-finished layout. The layout of `syw_csr` under the present constraints
-meets timing on the global route estimate but did not finish detailed
-routing (1,408 router violations left after the second pass). The tunnel receiver holds 71,822 cells and the
-tunnel transmitter 55,823, above the 45,000 that a unit layout at full size
-can take. The table protection, the first item of the later work, is built,
-tested and laid out in the units it changed except the CSR and the tunnel
-receiver.
-Mutant M016 of the tunnel receiver is waived with only the
-writer half of its equivalence proved, one cover point of the tunnel read
-engine is missed, and the latency with a deleted logical address is exactly
-at its limit. These and every other known issue, each with its reason, are
-listed in the verification plan (`doc/verification.rst`), section Known
-issues.
+it does not yet pass every check of a release. Two units (`syw_xbar` and
+`syw_tun_rx` at `N_LINKS` = 4) have not been laid out under the present port
+constraints, which time every port from the clock at a reference flop of
+the unit at each corner. The CSR, with a floorplan now sized for its 3,993
+pins, routed globally with no overflow, but its detailed routing ran out of
+memory in the first pass beside other layouts. The tunnel receiver holds
+73,813 cells and the tunnel transmitter 56,180, above the 45,000 that a
+unit layout at full size can take, and the transmitter is laid out at
+`N_LINKS` = 4.
+
+Two later-work features are built: the table protection and the
+per-protocol guard rows. On a per-protocol port the first character leaves
+9 to 12 cycles after the protocol identifier, within the specification's
+12 cycles, so the latency target counted from the address character holds
+only for ports in the released mode. The CSR has not been laid out with
+per-protocol guarding. Mutants M016 of the tunnel receiver (only the writer
+half of its equivalence proved) and M052 of the guard (equivalent within
+the unit's contract, not proved) are waived, and the latency with a deleted
+logical address is exactly at its limit in both modes. These and every
+other known issue, each with its reason, are listed in the verification
+plan (`doc/verification.rst`), section Known issues.
 
 ## Documents
 
