@@ -546,19 +546,20 @@ exclusion that matches nothing, on a cover point of the plan that is in no
 checker and on a missed cover point that is not listed under known issues.
 Missed lines and branches are written to ``build/cov/missed.txt``.
 
-The figures below were measured by ``make coverage`` on the RTL with the
-table protection (144 entries on six workers while the full-size model was
-built, then the 11 full-size entries), over the unit, model and top-level
-entries at both sizes, with the SECDED modules carrying no points
-(continuous assignments only). The 144 entries took 903 s and the full-size entries
-262 s more, with the regression's proofs running beside them on the same
-eight cores. Every unit is above both limits. Of the 64 cover points, 63 are
-hit, and ``c_every_stage_busy`` of the read engine is missed (known issue).
-The remaining misses are mostly ``default`` arms of full state ``case``
-statements and rare paths of the receive parser. The routing table's
-constant function ``copy_count``, evaluated only at elaboration, is
-excluded like the RAM wrappers' tiling functions; the report was run again
-with that exclusion on the data of the same run.
+The figures below were measured by ``make coverage`` on the RTL with
+per-protocol guarding and two chunks a visit in the read engine (201 entries
+on six workers while the full-size model was built, then the 17 full-size
+entries), over the unit, model and top-level entries at both sizes, with
+the SECDED modules carrying no points (continuous assignments only). The
+201 entries took 1,057 s and the full-size entries 352 s more, with two unit
+layouts and a synthesis running beside them on the same eight cores. Every
+unit is above both limits, and all 106 cover points are hit. The remaining
+misses are mostly ``default`` arms of full state ``case`` statements and
+rare paths of the receive parser. The routing table's constant function
+``copy_count``, evaluated only at elaboration, is excluded like the RAM
+wrappers' tiling functions. The cover point table was completed after the
+run (two pass points of the input port were missing from it), and the
+report was run again on the data of the same run.
 
 .. list-table:: Coverage measured on ``make coverage``
    :header-rows: 1
@@ -566,21 +567,24 @@ with that exclusion on the data of the same run.
    * - Unit
      - Lines hit
      - Branches hit
+   * - classifier
+     - 16 of 16 (100.0%)
+     - 7 of 7 (100.0%)
    * - csr
-     - 511 of 512 (99.8%)
-     - 215 of 216 (99.5%)
+     - 564 of 565 (99.8%)
+     - 234 of 235 (99.6%)
    * - fifo
      - 24 of 24 (100.0%)
      - 11 of 11 (100.0%)
    * - guard
-     - 69 of 69 (100.0%)
-     - 27 of 28 (96.4%)
+     - 154 of 154 (100.0%)
+     - 86 of 87 (98.9%)
    * - lnode
      - 223 of 223 (100.0%)
      - 82 of 82 (100.0%)
    * - port_in
-     - 186 of 186 (100.0%)
-     - 70 of 70 (100.0%)
+     - 192 of 192 (100.0%)
+     - 75 of 75 (100.0%)
    * - ram
      - 17 of 17 (100.0%)
      - 12 of 12 (100.0%)
@@ -591,14 +595,14 @@ with that exclusion on the data of the same run.
      - 12 of 12 (100.0%)
      - 6 of 6 (100.0%)
    * - slot
-     - 369 of 374 (98.7%)
-     - 184 of 188 (97.9%)
+     - 388 of 393 (98.7%)
+     - 191 of 195 (97.9%)
    * - tcode
      - 60 of 60 (100.0%)
      - 17 of 17 (100.0%)
    * - tun_rx
-     - 989 of 1,002 (98.7%)
-     - 405 of 414 (97.8%)
+     - 994 of 1,007 (98.7%)
+     - 427 of 436 (97.9%)
    * - tun_tx
      - 683 of 687 (99.4%)
      - 194 of 196 (99.0%)
@@ -606,8 +610,8 @@ with that exclusion on the data of the same run.
      - 137 of 137 (100.0%)
      - 34 of 34 (100.0%)
    * - all units
-     - 3,392 of 3,415 (99.3%)
-     - 1,318 of 1,335 (98.7%)
+     - 3,576 of 3,599 (99.4%)
+     - 1,437 of 1,454 (98.8%)
 
 Cover points
 ------------
@@ -1456,29 +1460,24 @@ weakness found by probing or reasoning, with its reason.
        readers), so the miss is listed with its figure.
    * - ``make pnr`` times every port of a unit from the clock at a
        reference flop of the unit, at each corner. Under these constraints
-       ``syw_guard``, ``syw_port_in``, ``syw_tcode``, ``syw_route``,
-       ``syw_slot`` and ``syw_lnode`` met every check on the RTL with the
-       table protection. ``syw_csr`` met setup (270.3 ps) and hold (41.0
-       ps) on the global route estimate but did not finish detailed routing
-       (10,860 violations after the first pass, 1,408 after the second).
-       ``syw_xbar``, ``syw_tun_tx`` (at ``N_LINKS`` = 4) and
-       ``syw_tun_rx`` were not laid out under them. Under the
-       earlier model, which timed the ports from a virtual clock at the
-       unit's WC median insertion delay at both corners, the crossbar
-       (latency 302 ps) reached detailed routing with 388.1 ps of WC setup
-       slack and 40.3 ps of hold slack on the global route estimate and was
-       stopped at 60 % of the first detailed routing pass with 11,880
-       violations open, and ``syw_tun_tx`` (latency 312 ps, RTL before the
-       table protection) missed BC hold by 10.3 ps at the output
-       ``evt[0]``. ``syw_tun_rx`` has had no finished layout in three
-       attempts. These are listed misses, with their best figures here and
-       in the layout notes of the synthesis manual.
-     - Machine time: the first detailed routing pass of ``syw_csr`` took
-       about 45 minutes on a shared machine, the crossbar needs about two
-       hours of detailed routing and 11 GB, ``syw_tun_tx`` at ``N_LINKS`` =
-       4 about two hours, and the tunnel receiver more. The earlier model's WC latency
-       at BC held every output back at BC, which cost the crossbar 6,866
-       hold buffers on its outputs and ``syw_tun_tx`` its output hold.
+       ``syw_tcode``, ``syw_route``, ``syw_lnode`` and ``syw_tun_tx`` (at
+       ``N_LINKS`` = 4) met every check on the RTL with the table protection,
+       and ``syw_guard``, ``syw_port_in``, ``syw_classifier`` and
+       ``syw_slot`` on the RTL with per-protocol guarding. ``syw_csr``, with
+       a floorplan sized for its 3,993 pins (20 % utilization, pins three
+       tracks apart), routed globally with no overflow, and its first
+       detailed routing pass held 3,794 violations at 70 % when the router
+       ran out of memory at 16.1 GB. Its previous run, at 40 %, left 1,408
+       violations after the second pass and did not finish. ``syw_xbar``
+       had its reference found with a floorplan of its own and was stopped
+       in placement to leave memory to the CSR. ``syw_tun_rx`` was not laid
+       out again and has had no finished layout. The CSR has not been laid
+       out with per-protocol guarding, and its reference was found on the
+       RTL before it.
+     - Machine time and memory: the CSR's detailed routing needs about 16
+       GB and an hour with the machine to itself, and it ran beside the
+       tunnel transmitter's layout (8.6 GB) and simulations. The crossbar
+       needs about as much memory, and the tunnel receiver more time.
    * - On a per-protocol port the first character leaves 11 cycles after
        the identifier for a kept logical address, 9 for a deleted path
        address and 12 for a deleted logical address
