@@ -206,7 +206,7 @@ module syw_top #(
   wire [                               1:0] sch_ecc_corrected;
   wire [                               1:0] sch_ecc_uncorrectable;
   wire [                 2*`SYW_SLOT_W-1:0] sch_ecc_row;
-  wire [           2*`SYW_SCH_FIELD_W-1:0] sch_ecc_field;
+  wire [            2*`SYW_SCH_FIELD_W-1:0] sch_ecc_field;
   wire [            2*`SYW_ECC_FOUND_W-1:0] sch_ecc_found;
   wire                                      swap_req;
   wire                                      swap_pending;
@@ -317,20 +317,20 @@ module syw_top #(
   genvar p;
   generate
     for (p = 1; p <= N_LINKS; p = p + 1) begin : g_link
-      wire                       lead_valid;
-      wire [ `SYW_VERDICT_W-1:0] lead_verdict;
-      wire                       lead_pp;
-      wire                       char_valid;
-      wire [             CW-1:0] char_data;
-      wire                       char_close;
-      wire                       input_hold;
-      wire                       res_valid;
-      wire [ `SYW_VERDICT_W-1:0] res_verdict;
-      wire [     `SYW_WIN_W-1:0] res_win;
-      wire                       res_pop;
-      wire [`SYW_WINDOWS-1:0]    start_window;
-      wire [     `SYW_WIN_W-1:0] pkt_win;
-      wire                       cut;
+      wire                      lead_valid;
+      wire [`SYW_VERDICT_W-1:0] lead_verdict;
+      wire                      lead_pp;
+      wire                      char_valid;
+      wire [            CW-1:0] char_data;
+      wire                      char_close;
+      wire                      input_hold;
+      wire                      res_valid;
+      wire [`SYW_VERDICT_W-1:0] res_verdict;
+      wire [    `SYW_WIN_W-1:0] res_win;
+      wire                      res_pop;
+      wire [  `SYW_WINDOWS-1:0] start_window;
+      wire [    `SYW_WIN_W-1:0] pkt_win;
+      wire                      cut;
       wire                      pkt_grant;
       wire                      pkt_char;
       wire                      pkt_cut;
