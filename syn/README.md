@@ -68,15 +68,17 @@ cells in 18 GB). Four stores are held in register file macros to that end.
 
 | Unit | Store | Macro |
 | --- | --- | --- |
-| `u_csr` | 153 counters of 32 bits, two to a word, fed by pre-counters of 8 to 12 bits in flops | one `fakeregfile_128x64` (77 words used) |
-| `u_slot` | both schedule banks as SECDED code words, one row of each bank to a word | two `fakeregfile_64x64` side by side (76 of 128 bits used) |
+| `u_csr` | 203 counters of 32 bits, two to a word, fed by pre-counters of 8 to 13 bits in flops | one `fakeregfile_128x64` (102 words used) |
+| `u_slot` | both schedule banks as SECDED code words, one row of each bank to a word | five `fakeregfile_64x64` side by side (316 of 320 bits used) |
 | `u_tun_rx` | the free list of the 1,024 receive cells, four cell numbers of 10 bits to a word | two `fakeregfile_128x64` (40 bits used) |
 | `u_tun_rx` | the read contexts of the 26 receive queues, 71 bits each | two `fakeregfile_32x46` (26 words used) |
 
-The schedule banks hold 4,864 bits at 24 links, above the 4,096-bit limit
-under which a wrapper uses flops, and the wrapper's cheapest tiling is two
-`fakeregfile_64x64` (792 um2 against 840 for four `fakeregfile_32x46`). At
-four links they hold 2,048 bits and are built from flops. The read contexts
+The schedule banks hold 20,224 bits at 24 links with the class mask words,
+above the 4,096-bit limit under which a wrapper uses flops, in five
+`fakeregfile_64x64` side by side. A separate register file for the class
+words would take six macros, and a word per bank and row (128 words) would
+break the 64-cycle sweep and the single read of a row fetch. At four links
+the banks hold 6,016 bits and take two `fakeregfile_64x64`. The read contexts
 hold 2,272 bits, below the limit, so their wrapper instance sets `FLOP_LIMIT`
 to 0. The tunnel receiver and the tunnel transmitter stay
 above the limit and are laid out at `N_LINKS` = 4 (see the known issues of
@@ -84,25 +86,38 @@ the verification plan).
 
 ## Results
 
-Full size, `make synth`: 278,097 cells and 43 RAM macros, area 68,124 um2.
-Setup and hold are met (worst hold slack 2.6 ps), and every unit keeps the
-353 ps margin. The run took about 30 minutes on a machine that was running a
-layout and simulations beside it.
+Full size, `make synth`, on the RTL with per-protocol guarding and two
+chunks a visit in the read engine: 317,655 cells and 46 RAM macros, area
+73,968 um2. Setup and hold are met (worst hold slack 2.6 ps), and every unit
+keeps the 353 ps margin. The run took 79 minutes at a low priority on a
+machine running the regression and a layout beside it.
 
 | Unit | Cells | Endpoints | Near critical | Worst setup slack (ps) | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `u_tun_rx` | 71,822 | 12,178 | 0 | 439.0 | `u_parse/item_head_reg` to a queue count register of `u_state` |
-| `u_tun_tx` | 55,823 | 10,340 | 0 | 1,032.4 | a lane's released count to `u_plan/staged_sum_reg` |
-| `u_xbar` | 39,888 | 4,257 | 0 | 735.7 | `link_running` to an output's owner register |
-| `u_csr` | 36,051 | 5,026 | 0 | 419.9 | the slot engine's slot register, through a row-use error report, to the error log |
-| `u_port_in` (24) | 33,425 | 4,944 | 0 | 656.6 | `s_apb_pwrite` to `hol_expired_reg` |
-| `u_guard` (24) | 17,352 | 1,728 | 0 | 1,031.6 | `link_error` to `tokens_reg` |
-| `u_slot` | 8,213 | 1,103 | 0 | 677.1 | the CSR's schedule write register to the bank RAM's write mask |
-| `u_lnode` | 7,769 | 909 | 0 | 1,069.5 | `u_tx/index_reg` to `u_tx/count_reg` |
-| `u_route` | 5,269 | 714 | 0 | 787.5 | `s_apb_pwrite` to a table copy's RAM enable |
-| `u_tcode` | 1,755 | 269 | 0 | 1,487.1 | `tc_rx_tick` to `pending_reg` |
-| `u_port_in_ln` | 728 | 81 | 0 | 1,336.2 | `u_xbar` output head flag to `hol_expired_reg` |
-| `syw_top` (outputs) | 2 | 750 | 0 | 588.5 | `link_running` to `s_apb_prdata` |
+| `u_tun_rx` | 73,633 | 12,283 | 0 | 391.9 | `u_parse/item_head_reg` to a queue count register of `u_state` |
+| `u_tun_tx` | 56,190 | 10,340 | 0 | 1,043.5 | a lane's released count to `u_plan/staged_sum_reg` |
+| `u_csr` | 40,485 | 5,584 | 0 | 877.5 | the slot engine's active bank to the error log |
+| `u_xbar` | 39,731 | 4,257 | 0 | 708.8 | `link_running` to an output's owner register |
+| `u_port_in` (24) | 37,540 | 5,448 | 0 | 561.3 | `s_apb_pwrite` to `hol_expired_reg` |
+| `u_guard` (24) | 26,232 | 3,768 | 0 | 915.6 | `link_running` to `tokens_reg` |
+| `u_slot` | 17,330 | 2,557 | 0 | 513.6 | the CSR's class window select to a held row register |
+| `u_classifier` | 10,870 | 828 | 0 | 1,151.6 | `s_apb_psel` to a map entry |
+| `u_lnode` | 7,809 | 909 | 0 | 1,165.2 | `s_ln0_axis_tvalid` to `u_tx/word_reg` |
+| `u_route` | 5,378 | 714 | 0 | 756.1 | `s_apb_pwrite` to a table copy's RAM enable |
+| `u_tcode` | 1,753 | 269 | 0 | 1,489.9 | `tc_rx_tick` to `pending_reg` |
+| `u_port_in_ln` | 702 | 81 | 0 | 1,388.2 | `u_xbar` output head flag to `hol_count_reg` |
+| `syw_top` (outputs) | 2 | 750 | 0 | 618.1 | a slot bank RAM output to `s_apb_prdata` |
+
+Per-protocol guarding adds the classifier (its 256-entry map in flops with
+four read ports), about 370 cells to each guard (header tracker, lookup
+slot, result queue and the start windows per class), the class mask words
+of the schedule banks (the bank RAM word grows from 76 to 316 bits, five
+`fakeregfile_64x64` in place of two, with the held rows and their decoders)
+and about 4,400 cells to the CSR (the windows and 50 more counters, whose
+RAM still fits one `fakeregfile_128x64`). Two chunks a visit added about
+1,900 cells to the tunnel receiver. The previous synthesis, of the RTL with
+the table protection, had 278,097 cells and 43 macros, with a lowest unit
+slack of 419.9 ps (`u_csr`).
 
 The table protection adds the SECDED decoders in the read stages of the
 routing copies and the schedule rows, and each routing copy now takes two
