@@ -1442,7 +1442,7 @@ weakness found by probing or reasoning, with its reason.
        proved. The parser proofs fail on both copies, because they let route
        pops happen apart from item pops. At ``N_LINKS`` = 4 the longest real
        writer idle is the 5-cycle sweep, which is why the case uses a force.
-   * - ``u_tun_rx`` (73,813 cells) and ``u_tun_tx`` (56,043 cells) are above the
+   * - ``u_tun_rx`` (73,633 cells) and ``u_tun_tx`` (56,190 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
      - Sharing the read control in time took the receiver from 84,680 to

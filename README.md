@@ -143,9 +143,9 @@ limits (see `syn/README.md`).
 | full-size random test with the scrubber on and single errors planted during traffic | passes | seed 3 passes, 15 errors planted, each found and corrected | `make test` | `dv/top/test_full.py::test_full_random_scrub_seed3` |
 | full-size random test with six links in per-protocol mode and random class masks | passes | seed 4 passes: 129 per-protocol packets delivered, 114 class and 32 unclassified discards, counters within the model's range | `make test` | `dv/top/test_full.py::test_full_random_per_protocol_seed4` |
 | class mask words, single and double errors, scrubbing and injection | corrected, or closing only the word's links' classes while released-mode ports and the local node keep the slot (C3) | 9 entries pass (3 also at 24 links); a schedule scrub pass is 832 steps at 4 links and 1,664 at 24 | `make test` | `dv/top/test_top.py::test_ecc_class_*`, `test_ecc_scrub_*` |
-| setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps (RTL with per-protocol guarding, before two chunks a visit) | `make synth` | `syn/README.md`, Results |
-| setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 384.1 ps (tunnel receiver) | `make synth` | `syn/README.md`, Results |
-| cells per unit, full size | under about 45,000, to lay out a unit alone | 316,230 cells and 46 RAM macros in all, every unit under the limit but the tunnel receiver (72,326, and 73,813 with two chunks a visit) and transmitter (56,180) (known issue) | `make synth` | `syn/README.md`, Results |
+| setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
+| setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 391.9 ps (tunnel receiver) | `make synth` | `syn/README.md`, Results |
+| cells per unit, full size | under about 45,000, to lay out a unit alone | 317,655 cells and 46 RAM macros in all, every unit under the limit but the tunnel receiver (73,633) and transmitter (56,190) (known issue) | `make synth` | `syn/README.md`, Results |
 | layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,567 cells and 8 macros, WC setup / hold 310.0 / 80.6 ps, BC 640.6 / 33.7 ps, no violation or unrouted net, port clock 193.2 / 115.3 ps at WC / BC | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
 | layout of `syw_tcode`, `N_LINKS` = 24 | as above | 1,980 cells, WC 436.4 / 32.6 ps, BC 719.6 / 25.5 ps, no violation or unrouted net | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
 | layout of `syw_slot`, `N_LINKS` = 24 | as above | SLOT_ROW | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
@@ -180,7 +180,7 @@ constraints, which time every port from the clock at a reference flop of
 the unit at each corner. The CSR, with a floorplan now sized for its 3,993
 pins, routed globally with no overflow, but its detailed routing ran out of
 memory in the first pass beside other layouts. The tunnel receiver holds
-73,813 cells and the tunnel transmitter 56,180, above the 45,000 that a
+73,633 cells and the tunnel transmitter 56,190, above the 45,000 that a
 unit layout at full size can take, and the transmitter is laid out at
 `N_LINKS` = 4.
 

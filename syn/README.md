@@ -114,8 +114,9 @@ slot, result queue and the start windows per class), the class mask words
 of the schedule banks (the bank RAM word grows from 76 to 316 bits, five
 `fakeregfile_64x64` in place of two, with the held rows and their decoders)
 and about 4,400 cells to the CSR (the windows and 50 more counters, whose
-RAM still fits one `fakeregfile_128x64`). Two chunks a visit added about
-1,900 cells to the tunnel receiver. The previous synthesis, of the RTL with
+RAM still fits one `fakeregfile_128x64`). Two chunks a visit added 1,307
+cells to the tunnel receiver (73,633 against 72,326 in a synthesis of the
+same RTL without it). The previous synthesis, of the RTL with
 the table protection, had 278,097 cells and 43 macros, with a lowest unit
 slack of 419.9 ps (`u_csr`).
 
