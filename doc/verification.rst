@@ -1528,13 +1528,14 @@ weakness found by probing or reasoning, with its reason.
        beside the reference's arrival. The routed reference lies within 3
        ps of the routed median in every unit laid out.
    * - ``syw_slot`` has a combinational path from its input ``cfg_master``
-       through the decode of a held row to its output ``ecc_row``. In its
-       layout that path gets the period less both port budgets (941 ps) and
-       is the unit's worst WC setup path, with 30.8 ps of slack.
+       through the row-use error decode of the held rows to its output
+       ``ecc_uncorrectable``. In its layout that path gets the period less
+       both port budgets (941 ps) and is the unit's worst WC setup path, with
+       55.2 ps of slack.
      - It meets. In the block the path runs between CSR registers, and
-       the full-size synthesis times it whole with at least 419.9 ps of
-       slack. A register on ``ecc_row`` would remove it, at one cycle more
-       of error report latency, and has not been built.
+       the full-size synthesis times it whole with at least 513.6 ps of
+       slack. A register on the error report would remove it, at one cycle
+       more of error report latency, and has not been built.
    * - Each unit is timed in layout against its own port budgets, and one
        parasitic extraction is used at both corners. OpenSTA warns
        (STA-1111) that some XOR, XNOR and half-adder arcs of the fast library

@@ -148,7 +148,7 @@ limits (see `syn/README.md`).
 | cells per unit, full size | under about 45,000, to lay out a unit alone | 317,655 cells and 46 RAM macros in all, every unit under the limit but the tunnel receiver (73,633) and transmitter (56,190) (known issue) | `make synth` | `syn/README.md`, Results |
 | layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,567 cells and 8 macros, WC setup / hold 310.0 / 80.6 ps, BC 640.6 / 33.7 ps, no violation or unrouted net, port clock 193.2 / 115.3 ps at WC / BC | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
 | layout of `syw_tcode`, `N_LINKS` = 24 | as above | 1,980 cells, WC 436.4 / 32.6 ps, BC 719.6 / 25.5 ps, no violation or unrouted net | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
-| layout of `syw_slot`, `N_LINKS` = 24 | as above | SLOT_ROW | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
+| layout of `syw_slot`, `N_LINKS` = 24 | as above | 17,432 cells and 5 macros, WC 55.2 / 71.7 ps, BC 543.7 / 39.1 ps, no violation or unrouted net (per-protocol RTL) | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
 | layout of `syw_lnode`, `N_LINKS` = 24 | as above | 7,737 cells, WC 190.8 / 72.6 ps, BC 575.3 / 42.6 ps, no violation or unrouted net | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
 | layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,576 cells, WC 580.8 / 33.9 ps, BC 775.8 / 27.6 ps, no violation or unrouted net (per-protocol RTL) | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
 | layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 1,264 cells, WC 356.2 / 27.6 ps, BC 672.3 / 25.4 ps, no violation or unrouted net (per-protocol RTL) | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |

@@ -326,7 +326,7 @@ and the insertion delays are those of the routed unit at WC.
 | `syw_classifier` | 24 | 10,496 | 0 | 1,234 | 40.1 % | 119.2 / 0 | 70.3 / 0 | 510.6 / 0 | 41.4 / 0 | 140.2 / 80.5 | 130.4 / 139.7 / 143.4 | 0 | 0 |
 | `syw_tcode` | 24 | 1,980 | 0 | 253 | 44.3 % | 436.4 / 0 | 32.6 / 0 | 719.6 / 0 | 25.5 / 0 | 120.7 / 61.7 | 118.8 / 121.1 / 123.1 | 0 | 0 |
 | `syw_route` | 24 | 7,567 | 8 | 3,735 | 41.5 % | 310.0 / 0 | 80.6 / 0 | 640.6 / 0 | 33.7 / 0 | 193.2 / 115.3 | 148.6 / 190.4 / 207.6 | 0 | 0 |
-| `syw_slot` | 24 | 8,019 | 2 | 1,539 | 40.8 % | 30.8 / 0 | 71.6 / 0 | 511.6 / 0 | 32.2 / 0 | 163.2 / 87.7 | 156.9 / 164.1 / 171.8 | 0 | 0 |
+| `syw_slot` | 24 | 17,432 | 5 | 3,500 | 41.5 % | 55.2 / 0 | 71.7 / 0 | 543.7 / 0 | 39.1 / 0 | 225.7 / 133.5 | 163.2 / 228.6 / 243.1 | 0 | 0 |
 | `syw_lnode` | 24 | 7,737 | 0 | 958 | 41.3 % | 190.8 / 0 | 72.6 / 0 | 575.3 / 0 | 42.6 / 0 | 134.5 / 74.2 | 129.3 / 133.6 / 137.8 | 0 | 0 |
 | `syw_tun_tx` | 4 | 20,787 | 10 | 5,767 | 41.0 % | 640.5 / 0 | 77.0 / 0 | 797.7 / 0 | 38.1 / 0 | 238.4 / 140.1 | 177.2 / 235.6 / 250.1 | 0 | 0 |
 
@@ -341,13 +341,14 @@ in `syw_lnode` (under the virtual-clock model of the previous layouts 17,
 `syw_route` and `syw_slot` from a flop to an input of a table macro, and
 of `syw_lnode` from a flop to an output.
 
-The worst WC setup path of `syw_slot` (30.8 ps) runs from the input
-`cfg_master` through the decode of a held row to the output `ecc_row`, the
-row-use error report to the CSR. Such a path through the unit gets only
-941 ps, the period less both port budgets. In the block it runs from a
-CSR register through the slot engine back to a CSR register, and the
-full-size synthesis, which times it whole, finds no path of `u_slot` or
-`u_csr` under 419.9 ps of slack.
+The worst WC setup path of `syw_slot` (55.2 ps) runs from the input
+`cfg_master` through the row-use error decode of the held rows to the output
+`ecc_uncorrectable`, the error report to the CSR. Such a path through the
+unit gets only 941 ps, the period less both port budgets. In the block it
+runs from a CSR register through the slot engine back to a CSR register, and
+the full-size synthesis, which times it whole, finds no path of `u_slot`
+under 513.6 ps of slack or of `u_csr` under 877.5 ps. The layout of the
+slot engine took 1 h 33 min on three cores, with a peak of 6.7 GB.
 
 The worst WC setup paths of `syw_classifier` (119.2 ps) and `syw_guard`
 (356.2 ps) run from an input to an output through the unit: the guard
