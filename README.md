@@ -101,7 +101,11 @@ run beside test, mutants starts when test has passed and coverage when
 mutants has passed. Each target given alone runs as the table says.
 
 Python packages are listed in `requirements.txt`. `.ci/run` installs them in
-a virtual environment under `build/` and runs the test command.
+a virtual environment under `build/` and runs the test command. On a clean
+clone with an empty HOME it took 49 min 55 s on eight cores, with one unit
+layout (three cores) running beside it for the whole run and a synthesis for
+part of it: test 21 min, mutants and coverage after it. It has not been
+timed on an idle machine.
 
 ## Measured results
 
