@@ -54,6 +54,23 @@ LEAVE_SLACK = 10 + 2 * 11 + 4
 WINDOW_REACH = 26 * 11 + LEAVE_SLACK
 
 
+def judge_race(tb, results, errors):
+    """Race trials (write offset, corrected count, ...) against the model's single step."""
+    # the model gives 0 before the read and 1 after it: one step, both sides seen
+    counts = [trial[1] for trial in sorted(results)]
+    first = counts.index(1) if 1 in counts else None
+    if first is None or first == 0 or any(c != 0 for c in counts[:first]) or any(c != 1 for c in counts[first:]):
+        errors.append(f"corrected counts by write offset {counts}, expected 0 before one offset and 1 from it")
+    else:
+        read_cycle = sorted(results)[first][0]
+        for offset, count, *_ in results:
+            if scrub_race(offset, read_cycle)[0] != count:
+                errors.append(f"offset {offset}: count {count}, model {scrub_race(offset, read_cycle)[0]}")
+        tb.log.info(f"window writes from {read_cycle} cycles after the SCRUB write came after the scrub read")
+    if len({trial[0] for trial in results}) != len(results):
+        errors.append("two trials completed their window write at the same offset")
+
+
 def mask(*ports):
     value = 0
     for port in ports:
@@ -481,19 +498,7 @@ async def test_scrub_write_back_race(dut):
             errors.append(f"write {written} cycles after the SCRUB write: the lookup found an error")
     tb.log.info(f"(write offset, corrected count, outputs, lookup count) {results}")
 
-    # the model gives 0 before the read and 1 after it: one step, both sides seen
-    counts = [c for _, c, _, _ in sorted(results)]
-    first = counts.index(1) if 1 in counts else None
-    if first is None or first == 0 or any(c != 0 for c in counts[:first]) or any(c != 1 for c in counts[first:]):
-        errors.append(f"corrected counts by write offset {counts}, expected 0 before one offset and 1 from it")
-    else:
-        read_cycle = sorted(results)[first][0]
-        for offset, count, _, _ in results:
-            if scrub_race(offset, read_cycle)[0] != count:
-                errors.append(f"offset {offset}: count {count}, model {scrub_race(offset, read_cycle)[0]}")
-        tb.log.info(f"window writes from {read_cycle} cycles after the SCRUB write came after the scrub read")
-    if len({w for w, _, _, _ in results}) != len(results):
-        errors.append("two trials completed their window write at the same offset")
+    judge_race(tb, results, errors)
     finish(tb, errors)
 
 
@@ -1459,17 +1464,7 @@ async def test_scrub_class_word_race(dut):
             errors.append(f"write {written} cycles after the SCRUB write: the window read found an error")
     tb.log.info(f"(write offset, corrected count, word, read count) {results}")
 
-    counts = [c for _, c, _, _ in sorted(results)]
-    first = counts.index(1) if 1 in counts else None
-    if first is None or first == 0 or any(c != 0 for c in counts[:first]) or any(c != 1 for c in counts[first:]):
-        errors.append(f"corrected counts by write offset {counts}, expected 0 before one offset and 1 from it")
-    else:
-        read_cycle = sorted(results)[first][0]
-        for offset, count, _, _ in results:
-            if scrub_race(offset, read_cycle)[0] != count:
-                errors.append(f"offset {offset}: count {count}, model {scrub_race(offset, read_cycle)[0]}")
-    if len({w for w, _, _, _ in results}) != len(results):
-        errors.append("two trials completed their window write at the same offset")
+    judge_race(tb, results, errors)
     finish(tb, errors)
 
 
