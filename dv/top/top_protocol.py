@@ -832,11 +832,11 @@ def straddle_errors(bench, entries, label, before, after):
     return errors
 
 
-def next_epoch(bench, margin):
-    epoch = DTS * 2
+def next_epoch(bench, margin, slots):
+    """First published epoch start at least margin cycles ahead, epochs of slots slots."""
     start = bench.watch.epoch_starts[-1]
     while start < bench.tb.cycle + margin:
-        start += epoch
+        start += DTS * slots
     return start
 
 
@@ -864,7 +864,7 @@ async def test_snapshot_at_lead(dut):
     # swaps: the lead in the last slot of an epoch, the identifier in the
     # first slot of the next, which comes from the other bank
     for old, new, classes in ((bank_a, bank_b, (0, 1)), (bank_b, bank_a, (1, 0))):
-        epoch = next_epoch(bench, 1500)
+        epoch = next_epoch(bench, 1500, 2)
         await to_cycle(tb, epoch - 1000)
         await swap_tables(tb)
         sends = [(1, headers[1], PIDS[classes[0]]), (2, headers[2], PIDS[classes[1]])]
@@ -1220,14 +1220,6 @@ def window_rows(n):
     return rows
 
 
-def next_slot0(bench, margin):
-    epoch = DTS * 4
-    start = bench.watch.epoch_starts[-1]
-    while start < bench.tb.cycle + margin:
-        start += epoch
-    return start
-
-
 def last_open(bench, port, select, first, last):
     found = None
     for cycle in range(first, last + 1):
@@ -1255,7 +1247,7 @@ async def test_window_and_overrun_per_class(dut):
     first = tb.cycle
 
     # start windows
-    slot0 = next_slot0(bench, 600)
+    slot0 = next_epoch(bench, 600, 4)
     for port in SOURCES:
         tb.links.set_running(DESTINATION[port], False)
     waiting = await lead_at(bench, slot0 + 100, [(1, [bench.address(3)], PIDS[0]),
@@ -1266,7 +1258,7 @@ async def test_window_and_overrun_per_class(dut):
     await tb.idle()
 
     # overrun cuts
-    slot0 = next_slot0(bench, 800)
+    slot0 = next_epoch(bench, 800, 4)
     long = await lead_at(bench, slot0 + 600, [(1, [bench.address(3)], PIDS[0], 250),
                                               (2, [bench.address(4)], PIDS[1], 250)])
     await tb.idle(timeout=40000)
