@@ -1019,13 +1019,16 @@ first draw gave 30 rows, a second draw of one control line added M031, and a
 third draw added six rows (M032 to M037) in the tunnel receiver's read
 engine and lanes when they replaced the queue readers, and a fourth draw
 added eight rows (M038 to M045) in the protected routing table and schedule
-banks. Rows M005, M008, M002 and M023 are dropped, because their lines are
-gone since the receive cell allocator became a free list, since the queue
-readers became one shared read engine, since the schedule window read
-decodes its field, and since the table copies gained the sweep and the
-scrubber, so 41 rows are in the set. Of these, 35 are killed by their unit's
-test, five are proved equivalent (M009 on the routing table, M010 on the
-global registers, M017 on the crossbar and M029 on the tunnel receiver at
+banks, and a fifth draw added eight rows (M046 to M053) among the lines
+added or changed for per-protocol guarding. Rows M005, M008, M002, M023 and
+M044 are dropped, because their lines are gone since the receive cell
+allocator became a free list, since the queue readers became one shared
+read engine, since the schedule window read decodes its field, since the
+table copies gained the sweep and the scrubber, and since the scrubber
+selects its word by number among the class mask words, so 48 rows are in
+the set. Of these, 41 are killed by their unit's test, six are proved
+equivalent (M009 on the routing table, M010 on the global registers, M017
+on the crossbar, M029 on the tunnel receiver and M052 on the guard at
 ``N_LINKS`` = 24, M030 on the tunnel receiver at ``N_LINKS`` = 4), and M016
 of the tunnel receiver is waived with half of its argument proved. Every row
 is in CI. M031, which lets the receive input FIFO take a beat when full, is
@@ -1075,6 +1078,13 @@ in reset. No further invariant is needed for any of the four.
      - The RAM takes the writer's address only while ``data_we`` is
        asserted, and every path that asserts ``data_we`` also sets the
        address.
+   * - M052
+     - the padding of the guard's start window vector above the six window
+       selects set to ones
+     - The padding is read only through the select of the packet in flight,
+       which the input port takes from ``SYW_WIN_PORT`` or a result window
+       below ``SYW_WINDOWS`` (``a_pkt_win`` and ``a_res_win_range`` of its
+       checker), so no select reaches it.
 
 The proofs of M009 and M010 fail on a non-equivalent variant of their
 fault, which was run on a copy and is not kept. For M009 ``lookup_reg`` was
@@ -1139,6 +1149,15 @@ proof of the whole receiver was tried on the engine, so the reader half is
 not proved. It also relies on the parser never committing a frame in the
 middle of a record, which no assertion or proof covers.
 
+M052 is the only proof that assumes an input contract. Its miter
+(``M052.sby``) runs the unmutated and the mutated guard from the same
+inputs and assumes ``pkt_win`` below ``SYW_WINDOWS`` at every grant out of
+reset, the condition under which the input port's checker asserts it. It
+asserts every output and register of the two guards equal, and that the
+stored select ``flow_win_reg`` stays below ``SYW_WINDOWS``, which closes the
+induction. Without the assumption the induction step fails. The guard has no
+logic that depends on ``N_LINKS``, so the proof holds at every size.
+
 .. list-table::
    :header-rows: 1
 
@@ -1170,6 +1189,10 @@ middle of a record, which no assertion or proof covers.
      - sby miter, k-induction of length 2, bitwuzla
      - ``N_LINKS`` = 4, 1,024 cells
      - 24 s
+   * - M052
+     - sby miter, k-induction of length 2, bitwuzla
+     - ``N_LINKS`` = 24
+     - 2 s
 
 A complete ``make mutants`` run of the final table passed in 566 s, with
 four rows at a time on eight cores that a layout and other simulations
@@ -1488,12 +1511,6 @@ weakness found by probing or reasoning, with its reason.
      - The leading character cannot be routed before its class is known.
        The latency target holds for ports in the released mode
        (``test_top.py::test_latency``, 9, 7 and 10 cycles).
-   * - Mutant M052 of ``syw_guard`` is waived. It pads the start window
-       vector with ones above the six window selects.
-     - The padding is read only for selects 6 and 7, which the input port
-       never gives (its checker asserts every select below 6), so the fault
-       is equivalent within the unit's contract. No proof with that input
-       constraint was written.
    * - The port-in proof runs with a 4-entry FIFO. A per-protocol header
        whose identifier is the fifth character or later never enters such a
        FIFO, so the proof covers the per-protocol rules for safety only
