@@ -527,7 +527,7 @@ longer on the large functions of the full-size model at ``-Os``. Toggle
 coverage is not collected. The full-size model (``N_LINKS`` = 24) is built
 in the background with two make jobs (``COVERAGE_BUILD_JOBS``) while the
 other entries run on six pytest workers (``COVERAGE_JOBS``), so the target
-keeps to the eight cores of CI. The nine entries marked ``full_size`` run
+keeps to the eight cores of CI. The 17 entries marked ``full_size`` run
 once that build is done. A build that fails or runs past
 ``COVERAGE_BUILD_TIMEOUT`` (40 minutes) fails the target, and its log is
 kept in ``build/cov/top24_build.log``.
@@ -1471,7 +1471,7 @@ weakness found by probing or reasoning, with its reason.
      - Sharing the read control in time took the receiver from 84,680 to
        72,189 cells. Two chunks a visit for queues 25 and 26 then took it
        from 71,737 to 73,813 cells (``make synth`` on the RTL before and
-       after), 1,411 of them in the engine (its 16-byte fill bus and the
+       after, 73,633 in the final ``make synth``), 1,411 of them in the engine (its 16-byte fill bus and the
        enables formed a stage early) and the rest in the lanes. The 26 lanes are 31,140 cells (1,130 for a
        link lane), most of it their rings of 16 or 32 bytes in flops with
        their write enables and output multiplexers, which the engine's one
@@ -1746,7 +1746,8 @@ weakness found by probing or reasoning, with its reason.
      - See the layout row above. Each copy of the routing table takes two
        ``fakeram7_128x64`` (36-bit words do not fit the 32- and 34-bit
        macros), so ``syw_route`` holds eight macros instead of four, and the
-       schedule banks take two ``fakeregfile_64x64`` instead of one.
+       schedule banks with the class mask words take five
+       ``fakeregfile_64x64`` at 24 links (two at 4 links).
    * - A scrub step waits for a cycle without a lookup of its copy, so
        sources that request a lookup of one copy in every cycle stop the
        scrubber, and the schedule banks are then never scrubbed (review row
@@ -1767,7 +1768,7 @@ weakness found by probing or reasoning, with its reason.
      - Several errors in one cycle need lookups of two bad copies in the same
        cycle, which the top-level tests do not arrange.
    * - The top-level test of the write-back dropped after a window write
-       (``test_ecc_scrub_race``) finds the cycle of the scrub read from a
+       (``test_ecc_scrub_write_back_race``) finds the cycle of the scrub read from a
        first trial on the design and moves the window write around it. The
        outcome expected at each offset comes from the model, but the range of
        offsets comes from the design's own timing.

@@ -84,12 +84,12 @@ make lint test elab formal mutants coverage
 | Target | What it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang at full size (`N_LINKS` = 24) and reduced size (`N_LINKS` = 4), and the checkers under `--assert` at both sizes, failing on any warning. Waivers are in `rtl/syw_lint.vlt`, each with its reason. |
-| `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in one session on eight workers, with the full-size model built in the background from the start |
+| `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in one pytest run on eight workers, with the full-size model built in the background from the start |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
 | `make formal` | SymbiYosys proofs at small sizes (crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership at 4 and 8 cells, the tunnel receive parser's queue heads and queue room, the SECDED encoder and decoder at every data width in use), three at a time. Every proof but the one at 8 cells ends within 2 minutes, and that one takes about 28 minutes on a loaded machine. `make -C formal known-failing` runs the proofs that fail on the current RTL, none at present. |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy of the RTL and run against its test, or against its proof of equivalence (a Yosys equivalence script or an sby miter) when the row is marked equivalent. A proof that a row names as part of its reason runs too and must pass |
 | `make coverage` | the tests of `make test` again with line, branch and cover-property counters, merged by `verilator_coverage`. The full-size model is built in the background while the other tests run, and a build that fails or exceeds 40 minutes fails the target. It also fails below 90% of the lines or branches of a unit or on a missed cover point that is not a known issue. Exclusions are in `dv/coverage/exclusions.txt`, each with its reason. |
-| `make random-soak SEEDS=20` | the full-size random test of `dv/top/test_full.py`, every feature on at once, on seeds 101 onward, two at a time (`SOAK_JOBS`), not in CI |
+| `make random-soak SEEDS=20` | the full-size random test of `dv/top/test_full.py` (through `dv/top/soak_full.py`), every feature on at once, on seeds 101 onward, two at a time (`SOAK_JOBS`), not in CI |
 | `make model` | Murphi models of the tunnel protocol, installs `rumur`, not in CI |
 | `make synth` | ASAP7 synthesis at full size and OpenSTA at the slow corner, about 25 minutes, not in CI |
 | `make pnr UNIT=<unit>` | ASAP7 layout of one unit of `syw_top` to the final routed design, timed at the slow and fast corners, not in CI |
@@ -188,7 +188,7 @@ memory in the first pass beside other layouts. The tunnel receiver holds
 unit layout at full size can take, and the transmitter is laid out at
 `N_LINKS` = 4.
 
-Two later-work features are built: the table protection and the
+Two features beyond release 1.0 are built: the table protection and the
 per-protocol guard rows. On a per-protocol port the first character leaves
 9 to 12 cycles after the protocol identifier, within the specification's
 12 cycles, so the latency target counted from the address character holds

@@ -247,8 +247,9 @@ loses whatever the reference pin does not gain with them.
 | `syw_port_in` | 20 ps | 10.9 ps (missed BC hold by 3.2 ps with a 5 ps margin) |
 | `syw_route` | 40 ps | 23.2 ps (missed BC hold by 2.7 ps with a 20 ps margin) |
 
-`syw_slot`, `syw_lnode` and the larger units, whose clock trees and port
-wires are as long or longer, get 40 ps as well, without a run at 20 ps.
+`syw_slot`, `syw_lnode`, `syw_xbar`, `syw_csr` and `syw_tun_tx`, whose
+clock trees and port wires are as long or longer, get 40 ps as well, without
+a run at 20 ps. `syw_classifier` and `syw_tun_rx` keep 20 ps.
 
 ### Floorplan
 
@@ -332,7 +333,7 @@ and the insertion delays are those of the routed unit at WC.
 
 The reference pins lie at the routed median within 3 ps at WC in every
 unit, although they were chosen after clock tree synthesis, because the
-pin follows the routed tree. At BC the port clock is between 0.49 and 0.60
+pin follows the routed tree. At BC the port clock is between 0.47 and 0.60
 of the WC figure. Hold buffers in the final netlists number none in `syw_guard`,
 `syw_port_in` and `syw_tcode`, 266 in `syw_route`, 25 in `syw_slot` and 5
 in `syw_lnode` (under the virtual-clock model of the previous layouts 17,
