@@ -24,6 +24,16 @@ def slave_model(dts, cts, k=2, tol=16):
     return SlotEngine(SlotConfig(dts=dts * FRACTION, cts=cts, k=k, tol=tol))
 
 
+async def first_code(tb, cts):
+    """Slots of 1,024 cycles, `cts` to an epoch, and a first code 20 cycles
+    on. Returns the slave model and the code's cycle."""
+    await configure_slots(tb, 1024, cts, k=2)
+    model = slave_model(1024, cts)
+    first = await send_code(tb, 1, tb.cycle + 20, model)
+    await tb.clear_counters()
+    return model, first
+
+
 @cocotb.test()
 async def test_code_at_expiry(dut):
     """A code that reaches the engine in the cycle the last slot expires is on
@@ -31,10 +41,7 @@ async def test_code_at_expiry(dut):
     tb, sb, rng = await setup(dut, seed=101)
     watch = SlotWatch(dut)
     errors = []
-    await configure_slots(tb, 1024, 4, k=2)
-    model = slave_model(1024, 4)
-    first = await send_code(tb, 1, tb.cycle + 20, model)
-    await tb.clear_counters()
+    model, first = await first_code(tb, 4)
     code = first
     for _ in range(4):
         code = model.epoch.end - CODE_TO_ENGINE
@@ -185,10 +192,7 @@ async def test_range_rule(dut):
     tb, sb, rng = await setup(dut, seed=104)
     watch = SlotWatch(dut)
     errors = []
-    await configure_slots(tb, 1024, 64, k=2)
-    model = slave_model(1024, 64)
-    first = await send_code(tb, 1, tb.cycle + 20, model)
-    await tb.clear_counters()
+    model, first = await first_code(tb, 64)
     # early by 700: 1024 - 700 / 64 = 1013.06 cycles is rejected
     rejected = await send_code(tb, 1, model.epoch.end - CODE_TO_ENGINE - 700, model)
     await tb.clocks(200)

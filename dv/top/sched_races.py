@@ -144,6 +144,18 @@ async def release(tb, cycle):
         tb.links.set_running(DESTINATION[port], True)
 
 
+async def release_with_code(tb, watch, code, planned):
+    """A code sent for cycle `code` while the held outputs are released for
+    `planned`. Returns the cycle in which the code was sampled and the first
+    published rise of synced after it, or None."""
+    task = cocotb.start_soon(release(tb, planned))
+    sampled = await send_code(tb, 2, code)
+    await task
+    await tb.clocks(300)
+    rise = [c for c, v in watch.synced.changes(sampled) if v]
+    return sampled, rise[0] if rise else None
+
+
 async def calibrate(tb, sb, rng, grants):
     """Cycles from the release of an output to the grant of the request
     waiting there, with the guards off."""
@@ -209,17 +221,23 @@ async def scoreboard_errors(tb, sb, grants, start):
     return errors
 
 
-async def mode_change_race(dut, seed, name, change, undo, ports_of_trial):
-    """Waiting requests released at every offset around a mode change that
-    takes effect in a published slot whose row allows neither source."""
+async def race_setup(dut, seed):
+    """Bench with its watches and mode record, the routes and the schedule."""
     tb, sb, rng = await setup(dut, seed=seed)
     watch = SlotWatch(dut)
     apb = ApbWatch(dut)
     grants = GrantWatch(dut)
     modes = Modes(tb, apb)
-    errors = []
     await routes(tb)
     await schedule(tb)
+    return tb, sb, rng, watch, apb, grants, modes
+
+
+async def mode_change_race(dut, seed, name, change, undo, ports_of_trial):
+    """Waiting requests released at every offset around a mode change that
+    takes effect in a published slot whose row allows neither source."""
+    tb, sb, rng, watch, apb, grants, modes = await race_setup(dut, seed)
+    errors = []
     await tb.set_ctrl(master=True)
     latency = await apb_latency(tb, apb)
     to_grant = await calibrate(tb, sb, rng, grants)
@@ -298,14 +316,8 @@ async def test_sync_rise_race(dut):
     """The first code after slave mode is entered synchronizes the engine
     while fail-open guarded ports wait for their outputs. The epoch it starts
     begins with slot 0, whose row allows port 2 but not port 1."""
-    tb, sb, rng = await setup(dut, seed=123)
-    watch = SlotWatch(dut)
-    apb = ApbWatch(dut)
-    grants = GrantWatch(dut)
-    modes = Modes(tb, apb)
+    tb, sb, rng, watch, _, grants, modes = await race_setup(dut, 123)
     errors = []
-    await routes(tb)
-    await schedule(tb)
     to_grant = await calibrate(tb, sb, rng, grants)
     start = tb.cycle
     await modes.guard(1, True, True)
@@ -330,16 +342,11 @@ async def test_sync_rise_race(dut):
         trial = tb.cycle
         code = tb.cycle + 40
         planned = code + to_synced + offset - to_grant
-        task = cocotb.start_soon(release(tb, planned))
-        sampled = await send_code(tb, 2, code)
-        await task
-        await tb.clocks(300)
-        rise = [c for c, v in watch.synced.changes(sampled) if v]
-        if not rise:
+        sampled, rise = await release_with_code(tb, watch, code, planned)
+        if rise is None:
             errors.append(f"code sampled in {sampled} did not synchronize the engine")
             await tb.idle(timeout=40000)
             continue
-        rise = rise[0]
         rises.append(rise - sampled)
         to_synced = rise - sampled
         if rise not in watch.epoch_starts:

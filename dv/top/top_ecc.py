@@ -78,6 +78,21 @@ def mask(*ports):
     return value
 
 
+async def send_local(tb, sb, address, length, rng):
+    seq, chars = sb.payload(tb.local_port, address, length, rng)
+    sb.add(tb.local_port, seq, chars)
+    await tb.ln_send(0, chars)
+
+
+async def send_tunnel(tb, sb, sequence, source, address, length, rng):
+    """One packet from remote port `source`, alone in tunnel frame `sequence`."""
+    seq, chars = sb.payload(tb.tunnel_port, address, length, rng)
+    sb.add(tb.tunnel_port, seq, chars)
+    frame = build_frame(tb.tunnel, sequence, [DataRecord(source, bytes(chars))],
+                        dst=tb.tunnel.local, src=tb.tunnel.remote)
+    await tb.mac_rx.send(frame)
+
+
 def copy_sources(tb):
     """One source port served by each routing copy."""
     sources = {copy: [8 * copy + 1] for copy in routing_copies(tb.n) if copy < 3}
@@ -108,16 +123,10 @@ async def test_routing_copies(dut):
                 if source <= tb.n:
                     sb.send_link(source, address, 12, rng)
                 elif source == tb.local_port:
-                    seq, chars = sb.payload(source, address, 12, rng)
-                    sb.add(source, seq, chars)
-                    await tb.ln_send(0, chars)
+                    await send_local(tb, sb, address, 12, rng)
                 else:
-                    seq, chars = sb.payload(source, address, 12, rng)
-                    sb.add(source, seq, chars)
-                    frame = build_frame(tb.tunnel, sequence, [DataRecord(1, bytes(chars))],
-                                        dst=tb.tunnel.local, src=tb.tunnel.remote)
+                    await send_tunnel(tb, sb, sequence, 1, address, 12, rng)
                     sequence += 1
-                    await tb.mac_rx.send(frame)
         await tb.mac_rx.wait()
         await tb.idle(timeout=100000)
 
@@ -182,9 +191,7 @@ async def test_injection_register(dut):
         await tb.set_route(address, [3])
         errors += await inject_errors(tb, f"{label} after the write")
         sb.send_link(1, address, 10, rng)
-        seq, chars = sb.payload(tb.local_port, address, 10, rng)
-        sb.add(tb.local_port, seq, chars)
-        await tb.ln_send(0, chars)
+        await send_local(tb, sb, address, 10, rng)
         await tb.idle(timeout=50000)
         errors += await route_read_errors(tb, address, label)
         errors += await counter_errors(tb, label)
@@ -292,15 +299,9 @@ async def test_table_error_spills(dut):
     for address in (link_bad, local_bad, 52):
         sb.send_link(1, address, 9, rng)
         sb.send_link(2, address, 9, rng)
-        seq, chars = sb.payload(tb.local_port, address, 9, rng)
-        sb.add(tb.local_port, seq, chars)
-        await tb.ln_send(0, chars)
-        seq, chars = sb.payload(tb.tunnel_port, address, 9, rng)
-        sb.add(tb.tunnel_port, seq, chars)
-        frame = build_frame(tb.tunnel, sequence, [DataRecord(2, bytes(chars))],
-                            dst=tb.tunnel.local, src=tb.tunnel.remote)
+        await send_local(tb, sb, address, 9, rng)
+        await send_tunnel(tb, sb, sequence, 2, address, 9, rng)
         sequence += 1
-        await tb.mac_rx.send(frame)
     await tb.mac_rx.wait()
     await tb.idle(timeout=100000)
     summary = sb.check()
@@ -408,9 +409,7 @@ async def test_scrub_repair(dut):
     await clear_all(tb)
     for address in planted:
         sb.send_link(1, address, 10, rng)
-        seq, chars = sb.payload(tb.local_port, address, 10, rng)
-        sb.add(tb.local_port, seq, chars)
-        await tb.ln_send(0, chars)
+        await send_local(tb, sb, address, 10, rng)
     await tb.idle(timeout=50000)
     for row, which in ((30, MASK), (31, PROTOCOL)):
         errors += await sched_read_errors(tb, banks, row, which, "after the scrub")
@@ -421,6 +420,59 @@ async def test_scrub_repair(dut):
     finish(tb, errors)
 
 
+async def scrub_read_bounds(tb, started, interval, counter):
+    """Poll global counter `counter` until the scrub read has counted the
+    planted error. Returns the cycles from the SCRUB write to the reads
+    before and after it, or None after two passes."""
+    before = started
+    for _ in range(2 * tb.protection.pass_steps * interval // 4):
+        count, _, done = await apb_access(tb, REGS.GCNT(counter))
+        if count:
+            return before - started, done - started
+        before = done
+    return None
+
+
+async def wait_to_write(tb, target):
+    # the setup phase takes one cycle, a routing write waits one more
+    while tb.cycle < target - 3:
+        await RisingEdge(tb.dut.clk)
+    await FallingEdge(tb.dut.clk)
+
+
+async def window_write_race(tb, what, counter, interval, trial, observe, verdict, seen, read):
+    """Window writes to `what` at every cycle offset around its scrub read.
+    `trial(offset)` runs one trial from reset and returns the offset of the
+    write, or with None the bounds of the read. After each trial `observe()`
+    reads the word back, the `read`, and global counter `counter` must not
+    change across it. `verdict(written, observed)` returns the value logged
+    as `seen` and the errors of the trial."""
+    errors = []
+    bounds = await trial(None)
+    if bounds is None:
+        finish(tb, [f"no scrub read of {what} in two passes"])
+        return
+    low, high = bounds
+    tb.log.info(f"scrub read of {what} between {low} and {high} cycles after the SCRUB write")
+    results = []
+    for offset in range(low - 6, high + 3 * interval):
+        written = await trial(offset)
+        await tb.clocks(4 * interval)
+        await apb_access(tb, REGS.SCRUB, 0)
+        corrected = await tb.read(REGS.GCNT(counter))
+        observed = await observe()
+        after = await tb.read(REGS.GCNT(counter))
+        value, trial_errors = verdict(written, observed)
+        results.append((written, corrected, value, after - corrected))
+        errors += trial_errors
+        if after != corrected:
+            errors.append(f"write {written} cycles after the SCRUB write: the {read} found an error")
+    tb.log.info(f"(write offset, corrected count, {seen}, {read} count) {results}")
+
+    judge_race(tb, results, errors)
+    finish(tb, errors)
+
+
 async def race_trial(tb, address, interval, offset=None):
     """Reset, a single error planted in `address` of copy 0, the scrubber
     started. With `offset`, the window write of the entry is completed that
@@ -428,25 +480,14 @@ async def race_trial(tb, address, interval, offset=None):
     polled until the scrub read has found the error, and the two reads
     around it bound the read cycle. Returns the cycles from the SCRUB write
     to the window write, or the bounds."""
-    dut = tb.dut
     await tb.reset()
     await tb.flush_links()
     await tb.inject(inject_value(4, copy=0))
     await tb.set_route(address, [2])
     _, _, started = await apb_access(tb, REGS.SCRUB, interval)
     if offset is None:
-        before = started
-        for _ in range(2 * tb.protection.pass_steps * interval // 4):
-            count, _, done = await apb_access(tb, REGS.GCNT(37))
-            if count:
-                return before - started, done - started
-            before = done
-        return None
-    target = started + offset
-    # the setup phase takes one cycle, a routing write waits one more
-    while tb.cycle < target - 3:
-        await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
+        return await scrub_read_bounds(tb, started, interval, 37)
+    await wait_to_write(tb, started + offset)
     _, _, written = await apb_access(tb, REGS.ROUTE(address), REGS.ROUTE_VALID | mask(3))
     tb.router.set_entry(address, mask(3))
     tb.protection.route_write(address)
@@ -469,37 +510,26 @@ async def test_scrub_write_back_race(dut):
     count one corrected error, and every trial must end with the window's
     word in copy 0, which a lookup from link 1 shows."""
     tb, sb, rng = await setup(dut, seed=207)
-    errors = []
     interval = 8
     address = ROUTE_FIRST + 2
-    bounds = await race_trial(tb, address, interval)
-    if bounds is None:
-        finish(tb, [f"no scrub read of entry {address} in two passes"])
-        return
-    low, high = bounds
-    tb.log.info(f"scrub read of entry {address} between {low} and {high} cycles after the SCRUB write")
-    results = []
-    for offset in range(low - 6, high + 3 * interval):
-        written = await race_trial(tb, address, interval, offset)
-        await tb.clocks(4 * interval)
-        await apb_access(tb, REGS.SCRUB, 0)
-        corrected = await tb.read(REGS.GCNT(37))
-        sb = type(sb)(tb)
-        sb.send_link(1, address, 10, rng)
-        await tb.idle(timeout=20000)
-        after = await tb.read(REGS.GCNT(37))
-        sb.check()
-        delivered = [p for e in sb.expected.values() for p in e.deliveries]
-        results.append((written, corrected, delivered, after - corrected))
-        if sb.errors or delivered != [3]:
-            errors.append(f"write {written} cycles after the SCRUB write: packet left at {delivered},"
-                          f" the window wrote port 3 ({sb.errors[:1]})")
-        if after != corrected:
-            errors.append(f"write {written} cycles after the SCRUB write: the lookup found an error")
-    tb.log.info(f"(write offset, corrected count, outputs, lookup count) {results}")
 
-    judge_race(tb, results, errors)
-    finish(tb, errors)
+    async def lookup():
+        board = type(sb)(tb)
+        board.send_link(1, address, 10, rng)
+        await tb.idle(timeout=20000)
+        return board
+
+    def verdict(written, board):
+        board.check()
+        delivered = [p for e in board.expected.values() for p in e.deliveries]
+        if board.errors or delivered != [3]:
+            return delivered, [f"write {written} cycles after the SCRUB write: packet left at {delivered},"
+                               f" the window wrote port 3 ({board.errors[:1]})"]
+        return delivered, []
+
+    await window_write_race(tb, f"entry {address}", 37, interval,
+                            lambda offset: race_trial(tb, address, interval, offset),
+                            lookup, verdict, "outputs", "lookup")
 
 
 # sweep and reset
@@ -659,6 +689,19 @@ async def row_use_errors(tb, watch, bad_row, bank, begin, label):
     return uses, [f"{label}: {e}" for e in errors]
 
 
+async def end_of_run(tb, sb, watch, bad_row, bank, begin, label):
+    """Row uses and table error counters read in the middle of a slot, then
+    the scoreboard once the links are idle. Returns the end cycle, the row
+    uses, the scoreboard summary and the errors."""
+    await mid_slot(tb, watch)
+    end = tb.cycle
+    uses, errors = await row_use_errors(tb, watch, bad_row, bank, begin, label)
+    await tb.idle(timeout=50000)
+    summary = sb.check()
+    errors += [f"{label}: {e}" for e in sb.errors]
+    return end, uses, summary, errors
+
+
 async def guarded_run(tb, sb, rng, banks, watch, bad_row, plant, epochs, label):
     """Link 1 guarded, every row allowing it. `plant` is written into
     `bad_row` of the shadow bank before the swap that activates it. Returns
@@ -689,15 +732,9 @@ async def guarded_run(tb, sb, rng, banks, watch, bad_row, plant, epochs, label):
                 break
             await tb.clocks(4)
         await tb.clocks(rng.choice([1, 20, 90, 300]))
-    await mid_slot(tb, watch)
-    end = tb.cycle
-    uses, use_errors = await row_use_errors(tb, watch, bad_row, bank, begin, label)
-    errors += use_errors
-    await tb.idle(timeout=50000)
+    end, uses, _, run_errors = await end_of_run(tb, sb, watch, bad_row, bank, begin, label)
+    errors += run_errors
     use = RowUse(watch)
-
-    sb.check()
-    errors += [f"{label}: {e}" for e in sb.errors]
     refused = 0
     window = 0
     for entry in sb.expected.values():
@@ -788,9 +825,7 @@ async def local_run(tb, sb, rng, banks, watch, share_prio, bad_field, label):
         source = tb.ln_tx[0]
         while running[0]:
             while source.queue_occupancy_frames < 3:
-                seq, chars = sb.payload(local, 43, rng.randint(4, 12), rng)
-                sb.add(local, seq, chars)
-                await tb.ln_send(0, chars)
+                await send_local(tb, sb, 43, rng.randint(4, 12), rng)
             await tb.clocks(8)
 
     feeder = cocotb.start_soon(feed())
@@ -1179,9 +1214,7 @@ async def class_word_guard_run(tb, sb, rng, banks, watch, layout, bad_row, label
         source = tb.ln_tx[0]
         while running[0]:
             while source.queue_occupancy_frames < 2:
-                seq, chars = sb.payload(local, 40 + local, rng.randint(4, 12), rng)
-                sb.add(local, seq, chars)
-                await tb.ln_send(0, chars)
+                await send_local(tb, sb, 40 + local, rng.randint(4, 12), rng)
             await tb.clocks(8)
 
     feeder = cocotb.start_soon(feed())
@@ -1189,14 +1222,9 @@ async def class_word_guard_run(tb, sb, rng, banks, watch, layout, bad_row, label
         await task
     running[0] = False
     await feeder
-    await mid_slot(tb, watch)
-    end = tb.cycle
-    uses, use_errors = await row_use_errors(tb, watch, bad_row, bank, begin, label)
-    errors += use_errors
-    await tb.idle(timeout=50000)
+    end, uses, summary, run_errors = await end_of_run(tb, sb, watch, bad_row, bank, begin, label)
+    errors += run_errors
     use = RowUse(watch)
-    summary = sb.check()
-    errors += [f"{label}: {e}" for e in sb.errors]
 
     discards = {}
     window = 0
@@ -1405,28 +1433,18 @@ async def class_race_trial(tb, row, interval, value, offset=None):
     completed. Without it, the bank's corrected counter is polled until the
     scrub read has found the error. Returns the offset of the write, or the
     bounds of the read."""
-    dut = tb.dut
     await tb.reset()
     await tb.flush_links()
     banks = Banks(tb)
     await banks.write(row, CLASS, 0x5, inject_value(4, schedule=True))
     _, _, started = await apb_access(tb, REGS.SCRUB, interval)
     if offset is None:
-        before = started
-        for _ in range(2 * tb.protection.pass_steps * interval // 4):
-            count, _, done = await apb_access(tb, REGS.GCNT(46))
-            if count:
-                return before - started, done - started
-            before = done
-        return None
-    target = started + offset
-    while tb.cycle < target - 3:
-        await RisingEdge(dut.clk)
-    await FallingEdge(dut.clk)
+        return await scrub_read_bounds(tb, started, interval, 46)
+    await wait_to_write(tb, started + offset)
     _, _, written = await apb_access(tb, REGS.SCHED_CLASS(row, 0), value)
     banks.classes[banks.shadow][row] = value
     tb.protection.sched_write(row, CLASS)
-    return written - started, banks
+    return written - started
 
 
 @cocotb.test()
@@ -1438,34 +1456,24 @@ async def test_scrub_class_word_race(dut):
     ends as the window wrote it, which a window read shows without an
     error."""
     tb, sb, rng = await setup(dut, seed=220)
-    errors = []
     interval = 8
     row = 0
     value = 0xA6 & (1 << 4 * min(tb.n, 6)) - 1
-    bounds = await class_race_trial(tb, row, interval, value)
-    if bounds is None:
-        finish(tb, [f"no scrub read of row {row} class word 0 in two passes"])
-        return
-    low, high = bounds
-    tb.log.info(f"scrub read of row {row} class word 0 between {low} and {high} cycles after the SCRUB write")
-    results = []
-    for offset in range(low - 6, high + 3 * interval):
-        written, banks = await class_race_trial(tb, row, interval, value, offset)
-        await tb.clocks(4 * interval)
-        await apb_access(tb, REGS.SCRUB, 0)
-        corrected = await tb.read(REGS.GCNT(46))
-        data, error, _ = await apb_access(tb, REGS.SCHED_CLASS(row, 0))
-        after = await tb.read(REGS.GCNT(46))
-        results.append((written, corrected, data, after - corrected))
-        if error or data != value:
-            errors.append(f"write {written} cycles after the SCRUB write: the word reads {data:#x}"
-                          f" pslverr {int(error)}, the window wrote {value:#x}")
-        if after != corrected:
-            errors.append(f"write {written} cycles after the SCRUB write: the window read found an error")
-    tb.log.info(f"(write offset, corrected count, word, read count) {results}")
 
-    judge_race(tb, results, errors)
-    finish(tb, errors)
+    async def window_read():
+        data, error, _ = await apb_access(tb, REGS.SCHED_CLASS(row, 0))
+        return data, error
+
+    def verdict(written, read):
+        data, error = read
+        if error or data != value:
+            return data, [f"write {written} cycles after the SCRUB write: the word reads {data:#x}"
+                          f" pslverr {int(error)}, the window wrote {value:#x}"]
+        return data, []
+
+    await window_write_race(tb, f"row {row} class word 0", 46, interval,
+                            lambda offset: class_race_trial(tb, row, interval, value, offset),
+                            window_read, verdict, "word", "window read")
 
 
 @cocotb.test()

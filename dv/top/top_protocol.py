@@ -27,6 +27,7 @@ from sched_races import (
     apply_at,
     closed_slot_target,
     release,
+    release_with_code,
 )
 from sched_timing import send_code, to_cycle
 from sywmodel import REGS
@@ -530,6 +531,17 @@ class Bench:
         self.errors += self.sb.errors
         self.sb.errors = []
 
+    async def check(self, ports, entries=(), wants=(), label=""):
+        """Model verdicts, the test's plan for `entries`, the grants, the
+        scoreboard and the counters, in that order. Returns the tally and the
+        number of grants checked."""
+        tally = self.judge(ports)
+        want_verdicts(self, entries, wants, label)
+        checked = self.invariant(ports)
+        self.scoreboard()
+        await self.check_counters(tally)
+        return tally, checked
+
 
 async def start(dut, seed):
     tb, _, rng = await setup(dut, seed=seed)
@@ -592,10 +604,7 @@ async def class_traffic(dut, seed, released_guarded):
     await tb.idle(timeout=100000)
     bench.errors += published_errors(tb, bench.watch, rows, first, tb.cycle)
     ports = [1, 2, 3, 4] if released_guarded else [1, 2]
-    tally = bench.judge(ports)
-    checked = bench.invariant(ports)
-    bench.scoreboard()
-    await bench.check_counters(tally)
+    tally, checked = await bench.check(ports)
     report(tb, "grants checked at the crossbar entry", checked)
     report(tb, "outcomes by (class, verdict)", dict(sorted(tally["by_class"].items(), key=str)))
     report(tb, "passed but not delivered", tally["kept_missing"])
@@ -657,19 +666,26 @@ def open_rows(n, classes=0b0001, slots=2):
     return [Row(mask(*range(1, n + 2)), {link: classes for link in range(1, n + 1)})] * slots
 
 
+async def start_decoy(dut, seed):
+    """Port 1 guarded per protocol, every slot open to class 0, and PIDS[0]
+    the only identifier that maps to class 0."""
+    bench = await start(dut, seed)
+    await bench.decoy_map({PIDS[0]: 0})
+    await bench.modes.port(1, guard=True)
+    await bench.schedule(open_rows(bench.tb.n))
+    await bench.clear()
+    return bench
+
+
 @cocotb.test()
 async def test_identifier_positions(dut):
     """Identifiers after zero to six path characters, after one and after two
     logical addresses, and packets with none among their first eight
     characters. Only the identifier's class is allowed, and every other
     character value maps to a class that no slot allows."""
-    bench = await start(dut, 202)
+    bench = await start_decoy(dut, 202)
     tb = bench.tb
     good = PIDS[0]
-    await bench.decoy_map({good: 0})
-    await bench.modes.port(1, guard=True)
-    await bench.schedule(open_rows(tb.n))
-    await bench.clear()
     la = 0x40
 
     def fill(count):
@@ -697,11 +713,7 @@ async def test_identifier_positions(dut):
     entries += await one_by_one(bench, sends)
     await tb.idle()
 
-    tally = bench.judge([1])
-    want_verdicts(bench, entries, wants, "identifier positions")
-    bench.invariant([1])
-    bench.scoreboard()
-    await bench.check_counters(tally)
+    await bench.check([1], entries, wants, "identifier positions")
     report(tb, "verdicts", [(e.header, e.protocol.verdict) for e in entries])
     finish(tb, bench.errors)
 
@@ -711,13 +723,9 @@ async def test_end_before_identifier(dut):
     """An EOP and an inserted EEP before the identifier, a packet of path
     characters alone and an unmapped identifier, with the slot rules on and
     then off."""
-    bench = await start(dut, 203)
+    bench = await start_decoy(dut, 203)
     tb = bench.tb
     good = PIDS[0]
-    await bench.decoy_map({good: 0})
-    await bench.modes.port(1, guard=True)
-    await bench.schedule(open_rows(tb.n))
-    await bench.clear()
     dest = bench.address(3)
     entries = []
     wants = []
@@ -861,6 +869,13 @@ async def test_snapshot_at_lead(dut):
     headers = {1: [3, PATH_FILL[0], 0x40], 2: [4, PATH_FILL[1], 0x40]}
     trials = []
 
+    async def record_trial(label, entries, before, after, wants):
+        for entry in entries:
+            await wait_accepted(entry.link_packet, tb.dut.clk)
+        await tb.clocks(300)
+        bench.errors += straddle_errors(bench, entries, label, before, after)
+        trials.append((label, entries, wants))
+
     # swaps: the lead in the last slot of an epoch, the identifier in the
     # first slot of the next, which comes from the other bank
     for old, new, classes in ((bank_a, bank_b, (0, 1)), (bank_b, bank_a, (1, 0))):
@@ -869,43 +884,35 @@ async def test_snapshot_at_lead(dut):
         await swap_tables(tb)
         sends = [(1, headers[1], PIDS[classes[0]]), (2, headers[2], PIDS[classes[1]])]
         entries = await lead_at(bench, epoch - 12, sends)
-        for entry in entries:
-            await wait_accepted(entry.link_packet, tb.dut.clk)
-        await tb.clocks(300)
         old_classes = old[0].classes[1]
-        bench.errors += straddle_errors(
-            bench, entries, "bank swap",
-            lambda port, c: watch.classes(port, c) == old_classes,
-            lambda port, c: watch.classes(port, c) != old_classes)
-        trials.append(("bank swap", entries, ["pass", "class"]))
+        await record_trial("bank swap", entries,
+                           lambda port, c: watch.classes(port, c) == old_classes,
+                           lambda port, c: watch.classes(port, c) != old_classes,
+                           ["pass", "class"])
         await write_table(tb, old)
+
+    def synced(port, cycle):
+        return watch.synced.at(cycle)
+
+    def unsynced(port, cycle):
+        return not watch.synced.at(cycle)
+
+    async def master_change(label, master, before, after, wants):
+        """Port 1 with class 1 and port 2 with class 0, master mode set to
+        `master` between their leads and identifiers."""
+        sends = [(1, headers[1], PIDS[1]), (2, headers[2], PIDS[0])]
+        entries = [bench.send(*s) for s in sends]
+        while any(e.link_packet.lead_cycle is None for e in entries):
+            await RisingEdge(tb.dut.clk)
+        await tb.set_ctrl(master=master)
+        await record_trial(label, entries, before, after, wants)
 
     # synchronization lost by leaving master mode: port 1 fails open and its
     # class is not allowed, port 2 fails closed and its class is allowed
-    sends = [(1, headers[1], PIDS[1]), (2, headers[2], PIDS[0])]
-    entries = [bench.send(*s) for s in sends]
-    while any(e.link_packet.lead_cycle is None for e in entries):
-        await RisingEdge(tb.dut.clk)
-    await tb.set_ctrl(master=False)
-    for entry in entries:
-        await wait_accepted(entry.link_packet, tb.dut.clk)
-    await tb.clocks(300)
-    bench.errors += straddle_errors(bench, entries, "sync loss",
-                                    lambda port, c: watch.synced.at(c), lambda port, c: not watch.synced.at(c))
-    trials.append(("sync loss", entries, ["class", "pass"]))
+    await master_change("sync loss", False, synced, unsynced, ["class", "pass"])
 
     # synchronization gained by entering master mode
-    sends = [(1, headers[1], PIDS[1]), (2, headers[2], PIDS[0])]
-    entries = [bench.send(*s) for s in sends]
-    while any(e.link_packet.lead_cycle is None for e in entries):
-        await RisingEdge(tb.dut.clk)
-    await tb.set_ctrl(master=True)
-    for entry in entries:
-        await wait_accepted(entry.link_packet, tb.dut.clk)
-    await tb.clocks(300)
-    bench.errors += straddle_errors(bench, entries, "sync gain",
-                                    lambda port, c: not watch.synced.at(c), lambda port, c: watch.synced.at(c))
-    trials.append(("sync gain", entries, ["pass", "unsync"]))
+    await master_change("sync gain", True, unsynced, synced, ["pass", "unsync"])
     await tb.idle()
 
     tally = bench.judge([1, 2])
@@ -1043,16 +1050,11 @@ async def protocol_race(dut, seed, kind):
         if sync:
             code = tb.cycle + 450
             planned = code + to_synced + offset - to_grant
-            task = cocotb.start_soon(release(tb, planned))
-            sampled = await send_code(tb, 2, code)
-            await task
-            await tb.clocks(300)
-            rise = [c for c, v in watch.synced.changes(sampled) if v]
-            if not rise:
+            sampled, effect = await release_with_code(tb, watch, code, planned)
+            if effect is None:
                 bench.errors.append(f"code sampled in {sampled} did not synchronize the engine")
                 await tb.idle(timeout=40000)
                 continue
-            effect = rise[0]
             to_synced = effect - sampled
         else:
             target = closed_slot_target(tb, watch)
@@ -1130,11 +1132,7 @@ async def test_bucket_charged_at_result(dut):
     await tb.idle()
     if tb.cycle - effect >= interval:
         bench.errors.append("the sequence ran longer than one refill interval")
-    tally = bench.judge([1])
-    want_verdicts(bench, entries, [want for _, want in plan], "bucket")
-    bench.invariant([1])
-    bench.scoreboard()
-    await bench.check_counters(tally)
+    await bench.check([1], entries, [want for _, want in plan], "bucket")
     report(tb, "verdicts", [e.protocol.verdict for e in entries])
     finish(tb, bench.errors)
 
@@ -1201,11 +1199,7 @@ async def test_mode_switch_with_waiting_packets(dut):
     for entry in queued:
         if entry.link_packet.lead_cycle >= back:
             bench.errors.append(f"packet {entry.key}: lead in {entry.link_packet.lead_cycle}, after the switch back")
-    tally = bench.judge([1])
-    want_verdicts(bench, [e for e, _ in plan], [w for _, w in plan], "mode switch")
-    bench.invariant([1])
-    bench.scoreboard()
-    await bench.check_counters(tally)
+    await bench.check([1], [e for e, _ in plan], [w for _, w in plan], "mode switch")
     report(tb, "verdicts", [(e.identifier, e.protocol.per_protocol, e.protocol.verdict) for e, _ in plan])
     finish(tb, bench.errors)
 
@@ -1464,10 +1458,7 @@ async def test_identifier_latency(dut):
             report(tb, f"latency from the identifier, {label}", latency)
             if latency is None or latency > LATENCY_LIMIT:
                 bench.errors.append(f"latency, {label}: {latency} cycles, limit {LATENCY_LIMIT}")
-    tally = bench.judge([1])
-    bench.invariant([1])
-    bench.scoreboard()
-    await bench.check_counters(tally)
+    tally, _ = await bench.check([1])
     if tally["delivered"] != len(figures):
         bench.errors.append(f"{tally['delivered']} packets delivered, expected {len(figures)}")
     finish(tb, bench.errors)
@@ -1505,11 +1496,7 @@ async def test_back_to_back_packets(dut):
     await fully_accepted(tb, entries, limit=20000)
     source.data_cycles, source.end_cycles = saved
     await tb.idle()
-    tally = bench.judge([1])
-    want_verdicts(bench, entries, wants, "back to back")
-    bench.invariant([1])
-    bench.scoreboard()
-    await bench.check_counters(tally)
+    tally, _ = await bench.check([1], entries, wants, "back to back")
     report(tb, "verdicts", dict(sorted(tally["by_class"].items(), key=str)))
     finish(tb, bench.errors)
 
@@ -1548,10 +1535,7 @@ async def test_group_latency(dut):
         if len(pids) != 1:
             bench.errors.append(f"trial {trial}: identifiers accepted in cycles {sorted(pids)}, not in one")
     report(tb, f"latency from the identifier by link, limit {limit}", figures)
-    tally = bench.judge(links)
-    bench.invariant(links)
-    bench.scoreboard()
-    await bench.check_counters(tally)
+    await bench.check(links)
     finish(tb, bench.errors)
 
 
@@ -1560,13 +1544,9 @@ async def test_mode_switch_before_identifier(dut):
     """PER_PROTOCOL and LA_TWO written between a leading character and its
     identifier. The settings of the leading character's cycle decide how the
     header is read and whether the packet waits for a class."""
-    bench = await start(dut, 215)
+    bench = await start_decoy(dut, 215)
     tb = bench.tb
     good = PIDS[0]
-    await bench.decoy_map({good: 0})
-    await bench.modes.port(1, guard=True)
-    await bench.schedule(open_rows(tb.n))
-    await bench.clear()
     fill = [3, PATH_FILL[0], 0x40]
     trials = [
         # (mode at the lead, mode written after it, header, identifier, verdict)
@@ -1591,10 +1571,6 @@ async def test_mode_switch_before_identifier(dut):
                                 f"{entry.link_packet.lead_cycle} and identifier {identifier_cycle}")
         entries.append((entry, want))
     await tb.idle()
-    tally = bench.judge([1])
-    want_verdicts(bench, [e for e, _ in entries], [w for _, w in entries], "switch before identifier")
-    bench.invariant([1])
-    bench.scoreboard()
-    await bench.check_counters(tally)
+    await bench.check([1], [e for e, _ in entries], [w for _, w in entries], "switch before identifier")
     report(tb, "verdicts", [(e.protocol.per_protocol, e.protocol.verdict) for e, _ in entries])
     finish(tb, bench.errors)

@@ -3,14 +3,7 @@ import cocotb
 from common import finish, setup, spill_checks
 from sywmodel import REGS, DataRecord, TimeCodeRecord, TunnelReceiver, build_frame
 from sywtb import EEP, EOP
-
-
-async def tunnel_on(tb):
-    await tb.set_ctrl(tunnel=True)
-    for _ in range(50):
-        if await tb.read(REGS.STATUS) & REGS.STATUS_TUNNEL_RUNNING:
-            return True
-    return False
+from tunnel_common import tunnel_on
 
 
 @cocotb.test()

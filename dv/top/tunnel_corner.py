@@ -78,15 +78,21 @@ async def rx_sequence(tb):
     return await tb.read(REGS.TUN_SEQ) >> 16
 
 
-async def receiver_setup(dut, seed):
-    """Bench with the tunnel on, address 39 + n routed to link n, and a far
-    end that sends frames."""
-    tb, _, rng = await setup(dut, seed=seed)
+async def tunnel_and_routes(tb):
+    """Tunnel on and address 39 + n routed to link n. Returns the errors."""
     errors = []
     if not await tunnel_on(tb):
         errors.append("STATUS.TUNNEL_RUNNING not set")
     for link in range(1, tb.n + 1):
         await tb.set_route(39 + link, [link])
+    return errors
+
+
+async def receiver_setup(dut, seed):
+    """Bench with the tunnel on, address 39 + n routed to link n, and a far
+    end that sends frames."""
+    tb, _, rng = await setup(dut, seed=seed)
+    errors = await tunnel_and_routes(tb)
     return tb, rng, Remote(tb), errors
 
 
@@ -299,11 +305,7 @@ async def test_queue_limit(dut):
     and its later segments are discarded with it. Queue 3 has its link
     stopped, so its packet's last segment is refused and ends the packet."""
     tb, sb, rng = await setup(dut, seed=103)
-    errors = []
-    if not await tunnel_on(tb):
-        errors.append("STATUS.TUNNEL_RUNNING not set")
-    for link in range(1, tb.n + 1):
-        await tb.set_route(39 + link, [link])
+    errors = await tunnel_and_routes(tb)
     limit = 3
     await tb.write(REGS.PORT_QUEUE_LIMIT(2), limit)
     await tb.write(REGS.PORT_QUEUE_LIMIT(3), limit)
@@ -750,11 +752,7 @@ async def test_refused_segment_followers(dut):
     counted once, as ended with EEP. A new packet of the same source then
     passes."""
     tb, sb, rng = await setup(dut, seed=110)
-    errors = []
-    if not await tunnel_on(tb):
-        errors.append("STATUS.TUNNEL_RUNNING not set")
-    for link in range(1, tb.n + 1):
-        await tb.set_route(39 + link, [link])
+    errors = await tunnel_and_routes(tb)
     await tb.write(REGS.PORT_QUEUE_LIMIT(3), 3)
     tb.links.set_running(3, False)
     await ClockCycles(tb.dut.clk, 20)

@@ -14,14 +14,7 @@ from tunnel_common import (
     tunnel_on,
     wait_frames,
 )
-from tunnel_corner import Remote, packet, segments, whole
-
-FLUSH = 256
-
-
-async def routes(tb):
-    for link in range(1, tb.n + 1):
-        await tb.set_route(39 + link, [link])
+from tunnel_corner import FLUSH, Remote, packet, segments, tunnel_and_routes, whole
 
 
 def splice_errors(tb, link, heads, name):
@@ -44,10 +37,7 @@ async def test_restart_first_frame_lost(dut):
     number the receiver expects. The session number must end the open packet
     with EEP both times, and the continuation must not join it."""
     tb, sb, rng = await setup(dut, seed=131)
-    errors = []
-    if not await tunnel_on(tb):
-        errors.append("STATUS.TUNNEL_RUNNING not set")
-    await routes(tb)
+    errors = await tunnel_and_routes(tb)
     remote = Remote(tb, session=7)
 
     # session 7 frame 0 opens a packet of source 3, session 8 frame 0 is lost
@@ -168,9 +158,7 @@ async def test_session_register(dut):
     errors += checker.errors
 
     # the receive half follows the session of the last committed frame
-    if not await tunnel_on(tb):
-        errors.append("STATUS.TUNNEL_RUNNING not set")
-    await routes(tb)
+    errors += await tunnel_and_routes(tb)
     remote = Remote(tb, session=0x4321)
     await remote.send([whole(1, packet(rng, 41, 10))])
     await tb.idle(timeout=20000, quiet=400)
@@ -191,10 +179,7 @@ async def test_time_code_records(dut):
     its data records have no effect and no code is forwarded. A frame with
     one delivers it at its commit."""
     tb, sb, rng = await setup(dut, seed=133)
-    errors = []
-    if not await tunnel_on(tb):
-        errors.append("STATUS.TUNNEL_RUNNING not set")
-    await routes(tb)
+    errors = await tunnel_and_routes(tb)
     config = tb.tunnel
     start = len(tb.links.tc_received)
     dropped = packet(rng, 41, 20)

@@ -94,6 +94,14 @@ class Bench:
     def pending(self):
         return any(self.req)
 
+    async def fill_map(self, rng):
+        for addr in range(256):
+            await self.step(write=(addr, rng.randrange(8)))
+
+    async def settle(self):
+        while self.pending():
+            await self.step()
+
 
 @cocotb.test()
 async def map_window(dut):
@@ -102,8 +110,7 @@ async def map_window(dut):
     for addr in range(256):
         assert await b.step(read=addr) == 0, f"entry {addr} not cleared by reset"
     rng = random.Random(5)
-    for addr in range(256):
-        await b.step(write=(addr, rng.randrange(8)))
+    await b.fill_map(rng)
     for addr in rng.sample(range(256), 256):
         assert await b.step(read=addr) == b.map[addr], f"entry {addr}"
     # the window read shows the entry before a write in the same cycle
@@ -118,12 +125,10 @@ async def group_contends(dut):
     b = Bench(dut)
     await b.start()
     rng = random.Random(7)
-    for addr in range(256):
-        await b.step(write=(addr, rng.randrange(8)))
+    await b.fill_map(rng)
     for link in range(b.links):
         b.request(link, rng.randrange(256))
-    while b.pending():
-        await b.step()
+    await b.settle()
     assert sorted(r[0] for r in b.results) == list(range(b.links))
     groups = [min(GROUP, b.links - first) for first in range(0, b.links, GROUP)]
     assert max(b.waits) == max(groups) - 1, f"longest wait {max(b.waits)}"
@@ -139,12 +144,10 @@ async def take_at_map_write(dut):
     # the request rises in the cycle of the write to its entry
     b.request(0, 40)
     await b.step(write=(40, 0b111))
-    while b.pending():
-        await b.step()
+    await b.settle()
     assert b.results[-1] == (0, 40, 0b101), b.results[-1]
     b.request(0, 40)
-    while b.pending():
-        await b.step()
+    await b.settle()
     assert b.results[-1] == (0, 40, 0b111), b.results[-1]
     dut._log.info("take in the cycle of a map write reads the old entry")
 
@@ -154,15 +157,13 @@ async def random_lookups(dut):
     b = Bench(dut)
     await b.start()
     rng = random.Random(11)
-    for addr in range(256):
-        await b.step(write=(addr, rng.randrange(8)))
+    await b.fill_map(rng)
     for _ in range(4000):
         for link in range(b.links):
             if not b.req[link] and rng.random() < 0.3:
                 b.request(link, rng.choice([rng.randrange(256), 3, 200]))
         write = (rng.choice([3, 200, rng.randrange(256)]), rng.randrange(8)) if rng.random() < 0.2 else None
         await b.step(write=write)
-    while b.pending():
-        await b.step()
+    await b.settle()
     assert len(b.results) > 1000
     dut._log.info("random: %d lookups, longest wait %d cycles", len(b.results), max(b.waits))

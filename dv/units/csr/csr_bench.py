@@ -421,6 +421,12 @@ class Bench:
         _, err, _, _ = await self.access(addr, True, data)
         assert not err, f"pslverr writing {addr:#x}"
 
+    async def read_back(self, addr, want, label):
+        """A read that must return `want`. Returns pslverr and the wait cycles."""
+        data, err, waits, _ = await self.access(addr)
+        assert data == want, f"{label} {data:#x} != {want:#x}"
+        return err, waits
+
     async def idle(self, cycles):
         for _ in range(cycles):
             await self.cycle()
@@ -932,12 +938,7 @@ async def counters_random(dut):
             else:
                 _, err, waits, _ = await tb.access(addr)
                 assert not err and waits == 2, f"read {addr:#x}: {waits} wait states"
-    tb.event_fn = None
-    await tb.idle(1)
-    for addr in addrs:
-        await tb.read(addr)
-    dut._log.info("counter cases: %s", {k: v for k, v in stats.items() if k != "errors"})
-    assert not stats["errors"], stats["errors"][:10]
+    await read_counters(tb, addrs, stats, "counter")
     assert stats["read_collisions"] > 100 and stats["clear_collisions"] > 30
     assert stats["drain_collisions"] > 20
 
@@ -977,6 +978,16 @@ def counter_hook(tb, model, stats):
     return hook
 
 
+async def read_counters(tb, addrs, stats, name):
+    """Events stopped, then every counter read, and no read away from the model."""
+    tb.event_fn = None
+    await tb.idle(1)
+    for addr in addrs:
+        await tb.read(addr)
+    tb.dut._log.info("%s cases: %s", name, {k: v for k, v in stats.items() if k != "errors"})
+    assert not stats["errors"], stats["errors"][:10]
+
+
 @cocotb.test()
 async def counters_burst(dut):
     """Every event input high in every cycle while counter writes take the
@@ -993,12 +1004,7 @@ async def counters_burst(dut):
         await tb.write(rng.choice(addrs), 0)
     for _ in range(300):
         await tb.read(rng.choice(addrs))
-    tb.event_fn = None
-    await tb.idle(1)
-    for addr in addrs:
-        await tb.read(addr)
-    dut._log.info("burst cases: %s", {k: v for k, v in stats.items() if k != "errors"})
-    assert not stats["errors"], stats["errors"][:10]
+    await read_counters(tb, addrs, stats, "burst")
     big = max(model.values())
     assert big > 500 * NP, f"largest count {big} too small for a burst"
 
@@ -1181,11 +1187,9 @@ async def schedule_and_map_windows(dut):
             data, err, waits, _ = await tb.access(R["SYW_PIDMAP"](i))
             assert data == pid[i]
         elif choice < 0.85:
-            data, err, waits, _ = await tb.access(R["SYW_SCHED_MASK"](r))
-            assert data == masks[r], f"row {r} mask {data:#x} != {masks[r]:#x}"
+            err, waits = await tb.read_back(R["SYW_SCHED_MASK"](r), masks[r], f"row {r} mask")
         else:
-            data, err, waits, _ = await tb.access(R["SYW_SCHED_PROTO"](r))
-            assert data == protos[r], f"row {r} protocol {data:#x} != {protos[r]:#x}"
+            err, waits = await tb.read_back(R["SYW_SCHED_PROTO"](r), protos[r], f"row {r} protocol")
         assert not err and waits == 1
     for r in range(64):
         assert await tb.read(R["SYW_SCHED_MASK"](r)) == masks[r]
@@ -1224,14 +1228,11 @@ async def class_window(dut):
             classes[r][g] = value & class_word_bits(g)
             writes += 1
         elif choice < 0.85:
-            data, err, waits, _ = await tb.access(R["SYW_SCHED_CLASS"](r, g))
-            assert data == classes[r][g], f"row {r} class word {g}: {data:#x} != {classes[r][g]:#x}"
+            err, waits = await tb.read_back(R["SYW_SCHED_CLASS"](r, g), classes[r][g], f"row {r} class word {g}:")
         elif choice < 0.93:
-            data, err, waits, _ = await tb.access(R["SYW_SCHED_MASK"](r))
-            assert data == masks[r], f"row {r} mask {data:#x} != {masks[r]:#x}"
+            err, waits = await tb.read_back(R["SYW_SCHED_MASK"](r), masks[r], f"row {r} mask")
         else:
-            data, err, waits, _ = await tb.access(R["SYW_SCHED_PROTO"](r))
-            assert data == protos[r], f"row {r} protocol {data:#x} != {protos[r]:#x}"
+            err, waits = await tb.read_back(R["SYW_SCHED_PROTO"](r), protos[r], f"row {r} protocol")
         assert not err and waits == 1
     await tb.idle(1)
     assert tb.pulses["sch_write"] == writes
@@ -1288,8 +1289,7 @@ async def guard_map_window(dut):
             _, err, waits, _ = await tb.access(R["SYW_PIDMAP"](i), True, value)
             pid[i] = value & 7
         elif choice < 0.9:
-            data, err, waits, _ = await tb.access(R["SYW_GMAP"](i))
-            assert data == gmap[i], f"entry {i}: {data:#x} != {gmap[i]:#x}"
+            err, waits = await tb.read_back(R["SYW_GMAP"](i), gmap[i], f"entry {i}:")
         else:
             data, err, waits, _ = await tb.access(R["SYW_PIDMAP"](i))
             assert data == pid[i]

@@ -23,7 +23,7 @@ from port_env import (
     Env,
     packet_chars,
 )
-from port_tests import LATENCY_CASES, measure_latency, released_latency, standard_table
+from port_tests import LATENCY_CASES, measure_latency, random_table, released_latency, standard_table
 
 DISCARDS = (VERDICT_SLOT, VERDICT_UNSYNC, VERDICT_TOKEN, VERDICT_CLASS, VERDICT_UNCLASSIFIED)
 PASS_SELECTS = (0, 1, 2, 3, WIN_NONE)
@@ -269,12 +269,7 @@ async def pp_random_traffic(dut):
     env = Env(dut, seed=27)
     await env.start()
     rng = random.Random(27)
-    table = {}
-    for address in range(32, 256):
-        if rng.random() < 0.7:
-            table[address] = Entry(rng.randrange(0, 1 << N_PORTS), rng.random() < 0.5, rng.random() < 0.2,
-                                   rng.random() < 0.9)
-    await env.write_table(table)
+    table = await random_table(env, rng)
     env.running = rng.randrange(1 << N_PORTS) | 0b000110
     env.ready_probability = [0.6, 0.8, 1.0]
     env.source_gap = [0.3, 0.4, 0.0]

@@ -63,6 +63,17 @@ async def standard_table(env):
     await env.write_table(table)
 
 
+async def random_table(env, rng):
+    """About 70 % of the logical addresses mapped, with random ports and flags."""
+    table = {}
+    for address in range(32, 256):
+        if rng.random() < 0.7:
+            table[address] = Entry(rng.randrange(0, 1 << N_PORTS), rng.random() < 0.5,
+                                   rng.random() < 0.2, rng.random() < 0.9)
+    await env.write_table(table)
+    return table
+
+
 @cocotb.test()
 async def decode_and_spill(dut):
     """Every address class, each spill reason with its event, deletion."""
@@ -510,12 +521,7 @@ async def random_traffic(dut):
     env = Env(dut, seed=17)
     await env.start()
     rng = random.Random(99)
-    table = {}
-    for address in range(32, 256):
-        if rng.random() < 0.7:
-            table[address] = Entry(rng.randrange(0, 1 << N_PORTS), rng.random() < 0.5,
-                                   rng.random() < 0.2, rng.random() < 0.9)
-    await env.write_table(table)
+    table = await random_table(env, rng)
     env.allowed[0] = rng.randrange(1 << N_PORTS) | 0b000110
     env.allowed[1] = ALL
     env.allowed[4] = rng.randrange(1 << N_PORTS) | 0b000011

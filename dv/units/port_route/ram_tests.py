@@ -28,6 +28,16 @@ def check_structure(dut):
     dut._log.info("tiled as %d rows by %d columns of macro %d", rows, cols, int(macro.MACRO.value))
 
 
+def check_read(dut, cycle, expect):
+    """rdata against the (address, word) of the read of the cycle before.
+    Returns the number of reads checked."""
+    if expect is None:
+        return 0
+    got = int(dut.rdata.value)
+    assert got == expect[1], f"cycle {cycle}: word {expect[0]} read {got:#x}, expected {expect[1]:#x}"
+    return 1
+
+
 @cocotb.test()
 async def one_port_random(dut):
     """Random reads and writes against a dictionary, data the cycle after the read."""
@@ -40,10 +50,7 @@ async def one_port_random(dut):
     reads = 0
     for cycle in range(6000):
         await FallingEdge(dut.clk)
-        if expect is not None:
-            got = int(dut.rdata.value)
-            assert got == expect[1], f"cycle {cycle}: word {expect[0]} read {got:#x}, expected {expect[1]:#x}"
-            reads += 1
+        reads += check_read(dut, cycle, expect)
         expect = None
         address = rng.randrange(words)
         op = rng.random()
@@ -88,10 +95,7 @@ async def two_port_random(dut):
     full = (1 << width) - 1
     for cycle in range(6000):
         await FallingEdge(dut.clk)
-        if expect is not None:
-            got = int(dut.rdata.value)
-            assert got == expect[1], f"cycle {cycle}: word {expect[0]} read {got:#x}, expected {expect[1]:#x}"
-            reads += 1
+        reads += check_read(dut, cycle, expect)
         expect = None
         dut.ren.value = 0
         dut.wen.value = 0

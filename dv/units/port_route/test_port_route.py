@@ -13,46 +13,41 @@ PRIMITIVES = [
 ]
 
 
-def test_port_in():
+def run_port(test_module):
     run(
         name="port_route_port",
         toplevel="syw_port_route_tb",
         sources=PRIMITIVES + [RTL / "syw_port_in.v", RTL / "syw_route.v", *CHECKERS, HERE / "syw_port_route_tb.v"],
-        test_module="port_tests",
+        test_module=test_module,
         test_dir=HERE,
     )
+
+
+def run_route(name, n_links):
+    run(
+        name=name,
+        toplevel="syw_route",
+        sources=PRIMITIVES + [RTL / "syw_route.v", *CHECKERS],
+        test_module="route_tests",
+        test_dir=HERE,
+        parameters={"N_LINKS": n_links},
+    )
+
+
+def test_port_in():
+    run_port("port_tests")
 
 
 def test_port_in_per_protocol():
-    run(
-        name="port_route_port",
-        toplevel="syw_port_route_tb",
-        sources=PRIMITIVES + [RTL / "syw_port_in.v", RTL / "syw_route.v", *CHECKERS, HERE / "syw_port_route_tb.v"],
-        test_module="port_pp_tests",
-        test_dir=HERE,
-    )
+    run_port("port_pp_tests")
 
 
 def test_route():
-    run(
-        name="port_route_route",
-        toplevel="syw_route",
-        sources=PRIMITIVES + [RTL / "syw_route.v", *CHECKERS],
-        test_module="route_tests",
-        test_dir=HERE,
-        parameters={"N_LINKS": 24},
-    )
+    run_route("port_route_route", 24)
 
 
 def test_route_small():
-    run(
-        name="port_route_route_n4",
-        toplevel="syw_route",
-        sources=PRIMITIVES + [RTL / "syw_route.v", *CHECKERS],
-        test_module="route_tests",
-        test_dir=HERE,
-        parameters={"N_LINKS": 4},
-    )
+    run_route("port_route_route_n4", 4)
 
 
 RAM_CASES = [

@@ -81,42 +81,37 @@ class Bench:
         self.starts.clear()
         self.events.clear()
         if not self.running:
-            cocotb.start_soon(self._watch_starts())
-            cocotb.start_soon(self._watch_events())
+            cocotb.start_soon(self._watch(d.slot_start, RisingEdge, self._record_start))
+            cocotb.start_soon(self._watch(d.evt, ValueChange, self._record_events))
             self.running = True
         await self.goto(self.cycle() + 2)
         if wait_ready:
             await self.goto(self.cycle() + SWEEP)
             assert self.sig("sch_ready") == 1, "tables ready after the sweep"
 
-    async def _watch_starts(self):
-        d = self.dut
+    async def _watch(self, signal, trigger, record):
+        """Call record(cycle, value) in every cycle from a trigger on `signal`
+        until the signal reads zero."""
         while True:
-            await RisingEdge(d.slot_start)
+            await trigger(signal)
             n = self.cycle()
             while True:
                 await ReadOnly()
-                if not int(d.slot_start.value):
-                    break
-                self.starts.append((n, int(d.slot_index.value), bool(int(d.epoch_start.value))))
-                await RisingEdge(d.clk)
-                n += 1
-
-    async def _watch_events(self):
-        d = self.dut
-        while True:
-            await ValueChange(d.evt)
-            n = self.cycle()
-            while True:
-                await ReadOnly()
-                v = int(d.evt.value)
+                v = int(signal.value)
                 if v == 0:
                     break
-                for bit in range(6):
-                    if v >> bit & 1:
-                        self.events.append((n, bit))
-                await RisingEdge(d.clk)
+                record(n, v)
+                await RisingEdge(self.dut.clk)
                 n += 1
+
+    def _record_start(self, n, _):
+        d = self.dut
+        self.starts.append((n, int(d.slot_index.value), bool(int(d.epoch_start.value))))
+
+    def _record_events(self, n, v):
+        for bit in range(6):
+            if v >> bit & 1:
+                self.events.append((n, bit))
 
     async def drive(self, n, **values):
         """Hold the named inputs high (or at the given value) for cycle n only."""
@@ -129,6 +124,12 @@ class Bench:
 
     async def code(self, n, **extra):
         await self.drive(n, tc_seq=1, **extra)
+
+    async def first_code(self):
+        """A code five cycles from now. Returns its cycle."""
+        x = self.cycle() + 5
+        await self.code(x)
+        return x
 
     async def jump(self, n):
         await self.drive(n, tc_jump=1)
@@ -157,6 +158,16 @@ class Bench:
         d.sch_class_sel.value = 0
         d.sch_row.value = 0
         d.sch_wmask.value = mask
+
+    async def write_table(self, table, classes=False):
+        """Rows 0 to 3 of the shadow bank from pattern `table`."""
+        for r in range(4):
+            await self.write_row(r, row_pattern(table, r))
+            if classes:
+                await self.write_classes(r, class_pattern(table, r))
+
+    async def swap(self):
+        await self.drive(self.cycle(), swap_req=1)
 
     def count(self, bit, first=0, last=None):
         return sum(1 for n, b in self.events if b == bit and n >= first and (last is None or n <= last))
@@ -200,12 +211,11 @@ async def first_code_rows_and_closing(dut):
     b = Bench(dut)
     dts = fix(1024.5)
     await b.setup(cts=4, k=2, dts=dts)
-    for r in range(4):
-        await b.write_row(r, row_pattern(1, r))
+    await b.write_table(1)
     dut.sch_row.value = 2
     await b.drive(b.cycle(), sch_read=1)
     assert b.sig("sch_rdata") == row_pattern(1, 2), "shadow row read back"
-    await b.drive(b.cycle(), swap_req=1)
+    await b.swap()
     assert b.sig("swap_pending") == 1
     await b.goto(b.cycle() + 200)
     assert b.sig("synced") == 0 and not b.starts, "no slot before the first code"
@@ -254,18 +264,14 @@ async def class_masks_published(dut):
     b = Bench(dut)
     dts = fix(1024)
     await b.setup(cts=4, k=2, dts=dts)
-    for r in range(4):
-        await b.write_row(r, row_pattern(3, r))
-        await b.write_classes(r, class_pattern(3, r))
-    await b.drive(b.cycle(), swap_req=1)
+    await b.write_table(3, classes=True)
+    await b.swap()
     x = b.cycle() + 10
     await b.code(x)
     # the second table goes into the new shadow bank and is swapped in for
     # the second epoch
-    for r in range(4):
-        await b.write_row(r, row_pattern(4, r))
-        await b.write_classes(r, class_pattern(4, r))
-    await b.drive(b.cycle(), swap_req=1)
+    await b.write_table(4, classes=True)
+    await b.swap()
     exp = schedule(x, dts, 4, epochs=2)
     for n, (cyc, slot, _) in enumerate(exp[1:]):
         table = 3 if n < 3 else 4
@@ -290,8 +296,7 @@ async def on_time_and_configuration_write(dut):
     b = Bench(dut)
     dts = fix(1024)
     await b.setup(cts=4, k=2, dts=dts)
-    x = b.cycle() + 5
-    await b.code(x)
+    x = await b.first_code()
     e = 4 * 1024
     await b.code(x + e)
     await b.goto(x + 2 * e + 10)
@@ -323,8 +328,7 @@ async def late_early_and_watchdogs(dut):
     dts = fix(1100.75)
     cts = 4
     await b.setup(cts=cts, k=4, dts=dts, tol=16)
-    x = b.cycle() + 5
-    await b.code(x)
+    x = await b.first_code()
     e = (cts * dts) // FRAC
 
     # late by 300 in slot 0 of a timer epoch
@@ -394,8 +398,7 @@ async def irrelevant_resync_and_jump(dut):
     dts = fix(1024)
     cts = 4
     await b.setup(cts=cts, k=2, dts=dts)
-    x = b.cycle() + 5
-    await b.code(x)
+    x = await b.first_code()
     await b.code(x + 1500)
     await b.code(x + 1600)
     await b.goto(x + 1700)
@@ -434,53 +437,50 @@ async def irrelevant_resync_and_jump(dut):
     dut._log.info("resync: dt 4500 from the jump, D_TS %d/256, synced %d cycles after the code", d_new, rise - r)
 
 
+async def codes_with_closing(b, table, offsets, end):
+    """Swap in table `table`, send codes at x plus each offset and watch
+    closing from x - 3 to x + end. Returns x and the closing cycles seen."""
+    await b.setup(cts=4, k=2, dts=fix(1024))
+    await b.write_table(table)
+    await b.swap()
+    x = b.cycle() + 5
+    seen = []
+    watch = cocotb.start_soon(b.watch_closing(x - 3, x + end, seen))
+    for offset in offsets:
+        await b.code(x + offset)
+    await watch
+    return x, seen
+
+
+def check_closing(b, seen, table, starts, first, last):
+    """Closing in the two cycles before each of `starts` and nowhere else,
+    and no other start from `first` to `last`."""
+    want = [(n - 2 + lag, row_pattern(table, slot)) for n, slot, _ in starts for lag in (0, 1)]
+    assert seen == want, f"closing (cycle, row_next)\n expected {want}\n seen     {seen}"
+    assert b.starts_between(first, last) == starts
+
+
 @cocotb.test()
 async def irrelevant_codes_leave_closing_low(dut):
     b = Bench(dut)
     dts = fix(1024)
-    await b.setup(cts=4, k=2, dts=dts)
-    for r in range(4):
-        await b.write_row(r, row_pattern(1, r))
-    await b.drive(b.cycle(), swap_req=1)
 
     # two codes outside both windows, then the third
-    x = b.cycle() + 5
+    x, seen = await codes_with_closing(b, 1, (0, 1324, 1724, 2124), 2124 + 1200)
     first = x + 1324
     second = x + 1724
     third = x + 2124
-    end = third + 1200
-    seen = []
-    watch = cocotb.start_soon(b.watch_closing(x - 3, end, seen))
-    for n in (x, first, second, third):
-        await b.code(n)
-    await watch
-
     starts = schedule(x, dts, 4)[:3] + [(third + LEAD, 0, True)]
-    want = [(n - 2 + lag, row_pattern(1, slot)) for n, slot, _ in starts for lag in (0, 1)]
-    assert seen == want, f"closing (cycle, row_next)\n expected {want}\n seen     {seen}"
-    assert b.starts_between(x, end) == starts
+    check_closing(b, seen, 1, starts, x, third + 1200)
     assert b.count(EV_IRRELEVANT, first, second + LEAD) == 2
     assert b.count(EV_IRRELEVANT) == 3 and b.count(EV_SYNC_LOST) == 1
     dut._log.info("irrelevant codes at %d and %d: closing only around the %d starts", first, second, len(starts))
 
     # a code in the cycle after the second is the third and starts an epoch at once
-    await b.setup(cts=4, k=2, dts=dts)
-    for r in range(4):
-        await b.write_row(r, row_pattern(2, r))
-    await b.drive(b.cycle(), swap_req=1)
-    x = b.cycle() + 5
+    x, seen = await codes_with_closing(b, 2, (0, 1324, 1724, 1725), 1724 + 1200)
     second = x + 1724
-    end = second + 1200
-    seen = []
-    watch = cocotb.start_soon(b.watch_closing(x - 3, end, seen))
-    for n in (x, x + 1324, second, second + 1):
-        await b.code(n)
-    await watch
-
     starts = schedule(x, dts, 4)[:2] + [(second + 1 + LEAD, 0, True)]
-    want = [(n - 2 + lag, row_pattern(2, slot)) for n, slot, _ in starts for lag in (0, 1)]
-    assert seen == want, f"closing (cycle, row_next)\n expected {want}\n seen     {seen}"
-    assert b.starts_between(x, end) == starts
+    check_closing(b, seen, 2, starts, x, second + 1200)
     assert b.count(EV_IRRELEVANT) == 3 and b.count(EV_SYNC_LOST) == 1
 
 
@@ -489,8 +489,7 @@ async def range_low(dut):
     b = Bench(dut)
     dts = fix(1024)
     await b.setup(cts=2, k=2, dts=dts)
-    x = b.cycle() + 5
-    await b.code(x)
+    x = await b.first_code()
 
     # early code that would give 550 cycles
     y = x + 1100
@@ -545,8 +544,7 @@ async def range_high_and_long_slot(dut):
     dts = fix(42_500_000)
     await b.setup(cts=2, k=2, dts=dts)
     t_reg = dut.u_timer.t_reg
-    x = b.cycle() + 5
-    await b.code(x)
+    x = await b.first_code()
     await b.goto(x + 100)
     skip = 42_500_000 - 1000
     t_reg.value = int(t_reg.value) + skip
@@ -670,15 +668,13 @@ async def slot_count_and_window_limits(dut):
 
     # C_TS 1 is taken as 2
     await b.setup(cts=1, k=0, dts=dts)
-    x = b.cycle() + 5
-    await b.code(x)
+    x = await b.first_code()
     await b.goto(x + 2 * 2048 + 10)
     b.check_schedule(schedule(x, dts, 2, epochs=2), "C_TS written as 1")
 
     # C_TS 100 is taken as 64, K 64: slot 31 is late and slot 32 early
     await b.setup(cts=100, k=64, dts=dts)
-    x = b.cycle() + 5
-    await b.code(x)
+    x = await b.first_code()
     e = 64 * 1024
     late_t = 31 * 1024 + 10
     y = x + e + late_t
@@ -707,8 +703,7 @@ async def slot_count_and_window_limits(dut):
 
     # K 5 with C_TS 8 is taken as 4: slots 0 and 1 late, 6 and 7 early
     await b.setup(cts=8, k=5, dts=dts)
-    x = b.cycle() + 5
-    await b.code(x)
+    x = await b.first_code()
     e = 8 * 1024
     await b.code(x + e + 2 * 1024 + 5)
     await b.goto(x + e + 2 * 1024 + 10)
@@ -739,13 +734,10 @@ async def swap_rules(dut):
     b = Bench(dut)
     dts = fix(1024)
     await b.setup(cts=4, k=2, dts=dts)
-    for r in range(4):
-        await b.write_row(r, row_pattern(1, r))
-    await b.drive(b.cycle(), swap_req=1)
-    x = b.cycle() + 5
-    await b.code(x)
-    for r in range(4):
-        await b.write_row(r, row_pattern(2, r))
+    await b.write_table(1)
+    await b.swap()
+    x = await b.first_code()
+    await b.write_table(2)
     await b.goto(x + 10)
     assert b.sig("row_cur") == row_pattern(1, 0)
 
@@ -791,8 +783,7 @@ async def swap_rules(dut):
 async def divider_results(dut):
     b = Bench(dut)
     await b.setup(cts=3, k=2, dts=fix(1024))
-    x = b.cycle() + 5
-    await b.code(x)
+    x = await b.first_code()
     n = x
     for cts, dt in [(3, 3500), (15, 20_001), (64, 70_001), (7, 123_457), (2, 2_000_001)]:
         dut.cfg_cts.value = cts

@@ -7,24 +7,21 @@ sys.path.insert(0, str(HERE.parents[1]))
 from sywrun import RTL, run  # noqa: E402
 
 
-def test_tcode():
+def run_tcode(name, n_links, testcase=None):
     run(
-        "tcode",
+        name,
         "syw_tcode",
         [RTL / "syw_tcode.v", RTL / "checkers" / "syw_tcode_check.sv"],
         "tcode_bench",
         HERE,
-        parameters={"N_LINKS": 24},
+        parameters={"N_LINKS": n_links},
+        testcase=testcase,
     )
+
+
+def test_tcode():
+    run_tcode("tcode", 24)
 
 
 def test_tcode_two_links():
-    run(
-        "tcode_n2",
-        "syw_tcode",
-        [RTL / "syw_tcode.v", RTL / "checkers" / "syw_tcode_check.sv"],
-        "tcode_bench",
-        HERE,
-        parameters={"N_LINKS": 2},
-        testcase="random_against_model",
-    )
+    run_tcode("tcode_n2", 2, testcase="random_against_model")

@@ -257,6 +257,18 @@ class EngineBench(Bench):
     def check_masks(self):
         check_routes(self.model, self.masks)
 
+    def pace_links(self):
+        """Sinks of the link lanes take characters at the 400 Mbit/s line rate."""
+        for q in range(1, N_LINKS + 1):
+            self.lanes[q].paced = True
+
+    async def settle_idle(self, what):
+        """Wait until every packet has left, then check the packets against
+        the model and the receiver for idle."""
+        await self.settle()
+        self.check()
+        self.check_idle(what)
+
     def forget(self, queue):
         """Take the spilled packet, the next one the lane has not sent, from the model."""
         return self.model.queues[queue].pop(len(self.out[queue]))
@@ -299,17 +311,13 @@ async def back_to_back_visits(dut):
                 first = payload(rng, address, size)
                 bench.send(frame(seq, [data_record(source, True, True, first)]))
                 seq += 1
-                await bench.settle()
-                bench.check()
-                bench.check_idle(f"queue {queue}, {size} bytes alone")
+                await bench.settle_idle(f"queue {queue}, {size} bytes alone")
                 alone = bench.lanes[queue].packets[-1]
 
                 second = payload(rng, address, size)
                 bench.send(frame(seq, [data_record(source, True, True, first), data_record(LOCAL - source + 1, True, True, second)]))
                 seq += 1
-                await bench.settle()
-                bench.check()
-                bench.check_idle(f"queue {queue}, {size} bytes with a packet behind")
+                await bench.settle_idle(f"queue {queue}, {size} bytes with a packet behind")
                 pair = bench.lanes[queue].packets[-2:]
                 turn = pair[1]["cycles"][0] - pair[0]["end"]
                 chars = size - int(deleted) + 1
@@ -360,9 +368,7 @@ async def spill_then_idle(dut):
             bench.hold.discard(queue)
             bench.send(frame(seq, [data_record(source, True, True, payload(rng, address, 40))]))
             seq += 1
-            await bench.settle()
-            bench.check()
-            bench.check_idle(f"queue {queue}, packet after the spill")
+            await bench.settle_idle(f"queue {queue}, packet after the spill")
 
         # spilled while its tail is still to come
         bench.hold.add(queue)
@@ -384,9 +390,7 @@ async def spill_then_idle(dut):
         bench.check_idle(f"queue {queue}, spilled packet with an open tail")
         bench.send(frame(seq, [data_record(source, True, True, payload(rng, address, 70))]))
         seq += 1
-        await bench.settle()
-        bench.check()
-        bench.check_idle(f"queue {queue}, packet after the open spill")
+        await bench.settle_idle(f"queue {queue}, packet after the open spill")
 
         # spilled with a committed packet behind
         bench.hold.add(queue)
@@ -396,9 +400,7 @@ async def spill_then_idle(dut):
         bench.forget(queue)
         spilled += 1
         bench.hold.discard(queue)
-        await bench.settle()
-        bench.check()
-        bench.check_idle(f"queue {queue}, packet behind a spill")
+        await bench.settle_idle(f"queue {queue}, packet behind a spill")
 
     assert bench.events[EV_TIMEOUT] == spilled, f"{bench.events[EV_TIMEOUT]} timeouts counted, {spilled} packets spilled"
     assert bench.events[EV_SPILL] == 0
@@ -426,8 +428,7 @@ async def frame_at_reset(dut):
         if bench is not None:
             if busy:
                 # packets in flight at the reset
-                for q in range(1, N_LINKS + 1):
-                    bench.lanes[q].paced = True
+                bench.pace_links()
                 source = 0
                 records = []
                 for q in range(1, N_Q + 1):
@@ -457,9 +458,7 @@ async def frame_at_reset(dut):
             records.append(data_record(source, True, True, payload(rng, address_of(q, q % 2 == 1), 13)))
         bench.send(frame(1, records))
         bench.seq = 2
-        await bench.settle()
-        bench.check()
-        bench.check_idle(f"round {round_index}")
+        await bench.settle_idle(f"round {round_index}")
         bench.check_masks()
         last = max(p["end"] for q in range(1, N_Q + 1) for p in bench.lanes[q].packets)
         figures.append(
@@ -515,9 +514,7 @@ async def writer_phase(dut):
             await bench.settle(queues=[queue])
             bench.interval = 1
             bench.hold.discard(held)
-            await bench.settle()
-            bench.check()
-            bench.check_idle(f"lane {queue}, interval {interval}")
+            await bench.settle_idle(f"lane {queue}, interval {interval}")
             results.append(f"lane {queue}, beat every {interval}: {moved / window:.3f} a cycle, longest wait {longest}, {beats} beats in the window")
             assert mac_busy, f"lane {queue}, interval {interval}: records ran out before the window ended"
             if lane.paced:
@@ -573,9 +570,7 @@ async def refused_then_commit(dut):
             bench.send(frame(seq, records), pause=pause)
             seq += 1
             index += 1
-        await bench.settle()
-        bench.check()
-        bench.check_idle(f"interleaved segments, deleted address {deleted}")
+        await bench.settle_idle(f"interleaved segments, deleted address {deleted}")
         for q in queues:
             packet = bench.lanes[q].packets[first_packet[q]]
             commit = bench.frame_ends[last_frame[q]]
@@ -610,9 +605,7 @@ async def refused_then_commit(dut):
             seq += 1
         bench.send(frame(seq + 1, [data_record(source, True, True, payload(rng, address_of(q, True), 30)) for q, source in queues.items()]), pause=pause)
         seq += 2
-        await bench.settle()
-        bench.check()
-        bench.check_idle(f"sequence gap after a pause of {pause}")
+        await bench.settle_idle(f"sequence gap after a pause of {pause}")
     for q, i in ended:
         assert bench.out[q][i][1] == EEP, f"queue {q} packet {i}: ended by the gap without EEP"
     assert bench.events[EV_GAP] == 2 and bench.events[EV_EEP_END] == 2 * len(queues)
@@ -628,8 +621,7 @@ async def head_burst(dut):
     bench = EngineBench(dut)
     await bench.start()
     rng = bench.rng
-    for q in range(1, N_LINKS + 1):
-        bench.lanes[q].paced = True
+    bench.pace_links()
     lane = bench.lanes[LOCAL]
     seq = 0
     figures = []
@@ -649,9 +641,7 @@ async def head_burst(dut):
                 records.append(data_record(q % LOCAL + 1, True, True, payload(rng, address_of(q, q % 2 == 0), 56)))
             bench.send(frame(seq, records))
             seq += 1
-        await bench.settle()
-        bench.check()
-        bench.check_idle(f"head burst behind a {size}-byte packet")
+        await bench.settle_idle(f"head burst behind a {size}-byte packet")
         packet = bench.lanes[LOCAL].packets[first]
         inside, at_start = gaps(packet["cycles"][:-1], cell_starts(lengths, 1))
         links = [p for q in range(1, N_LINKS + 1) for p in bench.lanes[q].packets[-2:]]
@@ -710,9 +700,7 @@ async def waiting_lanes(dut):
     for start in range(0, len(tails), 5):
         bench.send(frame(seq, tails[start : start + 5]))
         seq += 1
-    await bench.settle()
-    bench.check()
-    bench.check_idle("waiting lanes")
+    await bench.settle_idle("waiting lanes")
     bench.check_masks()
     log.info(
         "waiting_lanes: %d link lanes waiting, input 26 sent %d characters at %.3f a cycle, longest wait %d inside a cell and %d at a cell start",
@@ -753,9 +741,7 @@ async def refused_then_waiting(dut):
     assert visits == 0, f"queue {queue} picked {visits} times while waiting for a commit"
 
     bench.send(frame(1, [tail]))
-    await bench.settle()
-    bench.check()
-    bench.check_idle("waiting queue after the commit")
+    await bench.settle_idle("waiting queue after the commit")
 
 
 def stage_watch(bench, held, literal):
@@ -796,8 +782,7 @@ async def head_burst_writer(dut):
     bench = EngineBench(dut)
     await bench.start()
     rng = bench.rng
-    for q in range(1, N_LINKS + 1):
-        bench.lanes[q].paced = True
+    bench.pace_links()
     hits = []
     literal = []
     stage_watch(bench, hits, literal)
@@ -820,9 +805,7 @@ async def head_burst_writer(dut):
             records.append(data_record(source, True, True, payload(rng, address_of(q, index % 3 == 0), 4)))
         bench.send(frame(seq + 1, records), pause=pause)
         seq += 2
-        await bench.settle()
-        bench.check()
-        bench.check_idle(f"round {round_index}")
+        await bench.settle_idle(f"round {round_index}")
         figures.append(f"{size}/{pause}:{len(hits) - before}")
     bench.check_masks()
     log.info(
@@ -975,9 +958,7 @@ async def paired_chunks(dut):
             records.append(data_record(source, True, True, payload(rng, address_of(link, rng.random() < 0.5), 4)))
         bench.send(frame(seq, records))
         seq += 1
-    await bench.settle()
-    bench.check()
-    bench.check_idle("paired chunks")
+    await bench.settle_idle("paired chunks")
     bench.check_masks()
     log.info(
         "paired_chunks: %d packets on lane 25 and %d on lane 26; fill sizes (bytes: fills) lane 25 %s, lane 26 %s; "

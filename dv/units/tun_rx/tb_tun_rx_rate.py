@@ -271,12 +271,16 @@ class RateBench:
         await reset(self.dut, [LIMIT] * N_Q, HOL, (1 << N_Q) - 1, lookup_ready=1)
         cocotb.start_soon(self.loop())
 
+    def mac_open(self):
+        return True
+
     def drive_mac(self):
         self.tokens = refill(self.tokens)
         if not self.beats:
             self.next_frame()
-        if self.beats and self.tokens >= 1:
+        if self.mac_open() and self.beats and self.tokens >= 1:
             self.tokens -= 1
+            self.beat_sent()
             chunk, plans = self.beats.popleft()
             drive_beat(self.dut, chunk, plans is not None, False)
             if self.window_start is not None and self.window_start <= self.cycle < self.window_end:
@@ -287,6 +291,9 @@ class RateBench:
                     plan.sent = self.cycle
         else:
             idle_beat(self.dut)
+
+    def beat_sent(self):
+        pass
 
     def sink_ready(self, lane):
         if lane.stall is not None and lane.stall[0] <= self.cycle < lane.stall[1]:
@@ -384,12 +391,7 @@ class RateBench:
     async def run(self, settle=400):
         """Fill every busy queue by the lead, start the lanes and measure."""
         await self.start()
-        while not (self.mac_idle() and min(self.planned[q] for q in self.busy) >= self.target):
-            await self.cycles(50)
-        self.target = float("inf")
-        await self.cycles(COMMIT_CYCLES)
-        for q in self.busy:
-            assert self.plans[q][0].sent is not None
+        await self.send_lead(more=True)
         self.granting = True
         started = self.cycle
         self.window_start = started + settle
@@ -398,8 +400,22 @@ class RateBench:
             self.lanes[self.stall_queue].stall = (self.window_start - settle // 2, self.window_end)
         while self.cycle < self.window_end:
             await self.cycles(100)
+        await self.drain()
 
-        # drain with every sink ready
+    async def send_lead(self, more):
+        """Wait until the lead of every busy queue is sent and committed. With
+        `more`, packets keep coming behind the lead."""
+        while not (self.mac_idle() and min(self.planned[q] for q in self.busy) >= self.target):
+            await self.cycles(50)
+        if more:
+            self.target = float("inf")
+        await self.cycles(COMMIT_CYCLES)
+        for q in self.busy:
+            assert self.plans[q][0].sent is not None
+
+    async def drain(self):
+        """Stop the stimulus and run every sink ready until each lane has
+        sent what the model delivers."""
         self.generate = False
         self.pacing = False
         waited = 0
@@ -642,28 +658,17 @@ class MinRecordBench(RateBench):
         while self.generate and len(self.records) < MIN_FRAME_RECORDS:
             self.new_minimum()
 
-    def drive_mac(self):
-        self.tokens = refill(self.tokens)
-        if not self.beats:
-            self.next_frame()
-        send = True
+    def mac_open(self):
+        """In bursts, minimum records wait for a full bucket and then go out
+        MAC_BURST beats back to back."""
         if self.bursts and self.minimum:
             if self.run_left == 0 and self.tokens >= MAC_BURST:
                 self.run_left = MAC_BURST
-            send = self.run_left > 0
-        if send and self.beats and self.tokens >= 1:
-            self.tokens -= 1
-            self.run_left = max(0, self.run_left - 1)
-            chunk, plans = self.beats.popleft()
-            drive_beat(self.dut, chunk, plans is not None, False)
-            if self.window_start is not None and self.window_start <= self.cycle < self.window_end:
-                self.window_beats += 1
-            if plans is not None:
-                self.frames_sent += 1
-                for plan in plans:
-                    plan.sent = self.cycle
-        else:
-            idle_beat(self.dut)
+            return self.run_left > 0
+        return True
+
+    def beat_sent(self):
+        self.run_left = max(0, self.run_left - 1)
 
     # the read engine in the window, from its flops: writer cycles, reads, held cycles and the visits
     # of queues 25 and 26 (pick, lane command cycle, bytes moved, and the fewest bytes of the packet
@@ -702,11 +707,7 @@ class MinRecordBench(RateBench):
         cycles before the window to its end, then drain with every sink ready."""
         await self.start()
         cocotb.start_soon(self.watch_engine())
-        while not (self.mac_idle() and min(self.planned[q] for q in self.busy) >= self.target):
-            await self.cycles(50)
-        await self.cycles(COMMIT_CYCLES)
-        for q in self.busy:
-            assert self.plans[q][0].sent is not None
+        await self.send_lead(more=False)
         self.lead_packets = {q: len(self.plans[q]) for q in self.busy}
         self.granting = True
         self.window_start = self.cycle + settle
@@ -722,16 +723,7 @@ class MinRecordBench(RateBench):
             await self.cycles(1)
         self.cells_at["window end"] = self.cells_held
         self.left_at_end = {q: self.lead_packets[q] - len(self.lanes[q].packets) for q in self.busy}
-
-        self.generate = False
-        self.pacing = False
-        waited = 0
-        while waited < 200000:
-            if self.mac_idle() and all(len(self.lanes[q].packets) >= len(self.model.delivered(q)) for q in range(1, N_Q + 1)):
-                break
-            await self.cycles(500)
-            waited += 500
-        await self.cycles(200)
+        await self.drain()
 
     # checks and figures
     def check_stimulus(self, name):

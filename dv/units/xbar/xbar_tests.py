@@ -192,6 +192,15 @@ class Bench:
             self.expect_eep[o] = self.running[o]
         self.write_running()
 
+    async def reset_quiet(self):
+        """Reset with every output running, then ten cycles with no
+        scripted traffic."""
+        await self.reset(all_running=True)
+        for src in self.inputs + self.directs:
+            src.script = []
+        for _ in range(10):
+            await self.cycle_step()
+
     def drive_idle(self):
         dut = self.dut
         for name in ["in_req_valid", "in_req_mask", "in_req_multi", "s_in_valid", "s_in_data", "dir_req_valid",
@@ -424,11 +433,7 @@ async def test_latency(dut):
     cfg = dict(RANDOM_CFG, p_stop=0, p_tunnel_stop=0, p_ready=1.0, p_lane=1.0, p_valid=1.0,
                flicker=0, sloppy=0, early=0, hol_min=10000, hol_max=10001)
     bench = Bench(dut, 5, cfg)
-    await bench.reset(all_running=True)
-    for src in bench.inputs + bench.directs:
-        src.script = []
-    for _ in range(10):
-        await bench.cycle_step()
+    await bench.reset_quiet()
 
     async def measure(src, route):
         src.script = [route]
@@ -475,11 +480,7 @@ async def test_group_starvation(dut):
                flicker=0, sloppy=0, early=0.5, hol_min=100000, hol_max=100001)
     bench = Bench(dut, 11, cfg)
     assert bench.n >= 8, "the case needs links 1 to 8"
-    await bench.reset(all_running=True)
-    for src in bench.inputs + bench.directs:
-        src.script = []
-    for _ in range(10):
-        await bench.cycle_step()
+    await bench.reset_quiet()
     rounds = 40
     for port, dest in [(1, 3), (2, 3), (7, 4), (8, 4)]:
         bench.inputs[port - 1].script = [({dest - 1}, False, length)] * (rounds * 3)
@@ -513,11 +514,7 @@ async def alternation_case(dut, waiter_kind, dist_length, other_length=None, wai
     other_length = other_length or dist_length
     waiter_length = waiter_length or other_length
     bench = Bench(dut, 13, cfg)
-    await bench.reset(all_running=True)
-    for src in bench.inputs + bench.directs:
-        src.script = []
-    for _ in range(10):
-        await bench.cycle_step()
+    await bench.reset_quiet()
 
     rounds = 60
     for port in (1, 2):
