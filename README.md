@@ -102,10 +102,9 @@ mutants has passed. Each target given alone runs as the table says.
 
 Python packages are listed in `requirements.txt`. `.ci/run` installs them in
 a virtual environment under `build/` and runs the test command. On a clean
-clone with an empty HOME it took 49 min 55 s on eight cores, with one unit
-layout (three cores) running beside it for the whole run and a synthesis for
-part of it: test 21 min, mutants and coverage after it. It has not been
-timed on an idle machine.
+clone with an empty HOME and nothing else running on the eight cores it took
+41 min 57 s (2,517 s). With a unit layout on three cores beside it for the
+whole run it took 49 min 55 s, of which the test stage took 21 min.
 
 ## Measured results
 
