@@ -1338,7 +1338,18 @@ earlier one fails, and both checks run even when one of them fails.
 Results
 ~~~~~~~
 
-The netlist of the released RTL with the table protection passes every
+The netlist of the RTL with per-protocol guarding passes every check of
+``make gate`` with seed 1: the harness (54 tests), the cocotb test (9 of 9
+packets, 6,277.49 ns simulated) and the reset bench from the unknown state
+and from seeds 1 and 2 (21 control outputs known in each of the 200 cycles,
+8,858 flop checks and 174 checks of re-encoded flops per run, none failing
+the verdict). No flop stays unknown from the unknown state alone, so bit 0
+of the local node receiver's ``pack_count_reg`` is not X-pessimistic in this
+netlist. ``make -C syn synth N_LINKS=4`` took 12 min 17 s and passed its
+margin check, and ``make gate`` took 5 min 25 s, on a machine that layouts
+shared.
+
+The netlist of the RTL with the table protection passed every
 check of ``make gate`` with seed 1: the harness (54 tests), the cocotb test
 (9 of 9 packets, 6,277.49 ns simulated) and the reset bench from the unknown
 state and from seeds 1 and 2 (21 control outputs known in each of the 200
@@ -1578,9 +1589,10 @@ weakness found by probing or reasoning, with its reason.
        A wrong choice can fail the per-input bound. A packet that the model
        discards is never a candidate, so if it leaves it matches nothing,
        unless a looped packet of the same content is missing at that output.
-   * - From the unknown state, the netlist of the released RTL keeps bit 0 of
-       the local node receiver's pack count (``u_lnode/u_rx/pack_count_reg``)
-       unknown through reset in Icarus, and the cocotb gate test fails from
+   * - From the unknown state, the netlists of the released RTL and of the
+       RTL with the table protection keep bit 0 of the local node receiver's
+       pack count (``u_lnode/u_rx/pack_count_reg``) unknown through reset in
+       Icarus (the netlist with per-protocol guarding does not), and the cocotb gate test fails from
        that start with 4 of 9 packets delivered (design review G1). ``make
        gate`` passes because its top-level test runs from a random start and
        its reset check lists the flop as X-pessimistic.

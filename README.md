@@ -159,8 +159,8 @@ limits (see `syn/README.md`).
 | layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 20,787 cells and 10 macros, WC 640.5 / 77.0 ps, BC 797.7 / 38.1 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
 | layout of `syw_csr`, `N_LINKS` = 24 | as above | not finished: with a floorplan sized for its 3,993 pins, global routing found no overflow and the first detailed routing pass held 3,794 violations at 70 % when the router ran out of memory at 16.1 GB (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
 | layout of `syw_xbar` and `syw_tun_rx` (`N_LINKS` = 4) | as above | not laid out under the present constraints (known issue); the crossbar's reference was found and its layout stopped in placement for memory | `make pnr UNIT=<unit>` | `syn/README.md`, Layout results |
-| reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with the table protection, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
-| reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with the table protection. 7,974 flop checks per run, none different from the RTL. One flop (bit 0 of the local node receiver's `pack_count_reg`) stays unknown from the unknown state alone and is listed as X-pessimistic | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
+| reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with per-protocol guarding, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
+| reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with per-protocol guarding. 8,858 flop checks and 174 checks of re-encoded flops per run, none failing, and no flop unknown from the unknown state alone | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
 The unit layouts time every port from the clock at a reference flop of the
 unit, at each corner. The rows of the guard, the input port, the classifier
