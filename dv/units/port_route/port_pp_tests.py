@@ -269,7 +269,7 @@ async def pp_random_traffic(dut):
     env = Env(dut, seed=27)
     await env.start()
     rng = random.Random(27)
-    table = await random_table(env, rng)
+    await random_table(env, rng)
     env.running = rng.randrange(1 << N_PORTS) | 0b000110
     env.ready_probability = [0.6, 0.8, 1.0]
     env.source_gap = [0.3, 0.4, 0.0]

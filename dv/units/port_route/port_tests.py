@@ -521,7 +521,7 @@ async def random_traffic(dut):
     env = Env(dut, seed=17)
     await env.start()
     rng = random.Random(99)
-    table = await random_table(env, rng)
+    await random_table(env, rng)
     env.allowed[0] = rng.randrange(1 << N_PORTS) | 0b000110
     env.allowed[1] = ALL
     env.allowed[4] = rng.randrange(1 << N_PORTS) | 0b000011
