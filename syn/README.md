@@ -371,26 +371,43 @@ virtual-clock model it had missed BC hold by 10.3 ps at the output `evt[0]`.
 The units that are not listed have no finished layout under these
 constraints.
 
-`syw_csr` was run again with the floorplan of its own (20 % utilization,
-density 0.40, pins three tracks apart) and its recorded reference on the
-same RTL. Global routing found no overflow on any layer (13.7 % of the
-routing resources used), where the run at 40 % had the pins packed two
-tracks apart around the whole die. The first detailed routing pass held
+`syw_csr` has no finished layout after three runs, none of which ended for
+a reason of the design. The run at 40 % under the reference pin left 10,860
+violations after its first detailed routing pass and 1,408 after its second
+and did not finish in the time it was given. With the floorplan of its own
+(20 % utilization, density 0.40, pins three tracks apart) global routing
+found no overflow on any layer, and the first detailed routing pass held
 3,794 violations at 70 % when the machine ran out of memory and the router
-was stopped at 16.1 GB, 33 minutes into the pass, while two other layouts
-and simulations ran beside it. The previous run under the reference pin,
-at 40 %, had left 10,860 violations after its first pass and 1,408 after
-its second and did not finish in the time it was given. A third run needs
-the machine to itself for about an hour.
+was stopped at 16.1 GB. The run on the RTL with per-protocol guarding, with
+its reference found on that RTL (`u_port.cfg_allowed[561]`, 460.2 ps after
+clock tree synthesis), placed at 22 % utilization with 72 hold buffers,
+routed globally with 15.5 % of the resources used and no overflow, and had a
+worst WC setup slack of 100.3 ps on the global route estimate. Its detailed
+routing was stopped at 10 % of the first pass (no violation so far, 7.2
+GB) to leave the memory to the crossbar and the tunnel receiver. The
+router's memory grows with the part of the die it has routed, to about 15
+GB for the CSR, so on this machine (23 GB) its detailed routing has to run
+alone, for about an hour and a half. This is the listed miss of the CSR
+layout.
 
-`syw_xbar` had its reference found (`g_keep[2].u_keep.mask_reg[18]`) with
-the floorplan of its own (30 %, pins three tracks apart), and its layout was
-stopped during placement to leave memory to the CSR. Under the
-virtual-clock model of earlier layouts the crossbar (latency 302 ps)
-reached detailed routing, with 46.2 % utilization and, on the global route
-estimate, a worst setup slack of 388.1 ps and a worst hold slack of 40.3
-ps, and was stopped in the first detailed routing pass at 60 % with 11,880
-violations open, while 6,866 of its 7,292 hold buffers fed an output.
+`syw_xbar` was laid out with its reference (`g_keep[2].u_keep.mask_reg[18]`)
+and the floorplan of its own (30 %, pins three tracks apart). It placed with
+160 hold buffers, routed globally with 25.9 % of the resources used and no
+overflow, and had a worst WC setup slack of 386.9 ps on the global route
+estimate, with no hold violation. Its first detailed routing pass took 39
+minutes on three cores, peaked at 13.9 GB and ended with 24,019
+violations, nearly all on M2 and M3 inside the cell rows: end-of-line
+keep-out (9,501 on M2), shorts (2,330 on M2), end-of-line spacing (2,001 on
+M2) and metal spacing (1,261 on M3). The pins are not the cause, because M4
+to M7, on which the pins and the long routes lie, hold few of them. The cells
+are placed at the default density of 0.60 in a core sized for 30 %, so the
+multiplexer trees of the output lanes, which have many cell pins for their
+area, are packed as densely as the cells of the other units. The second pass was stopped at 20 % to
+leave the memory to the tunnel receiver. Under the virtual-clock model of
+earlier layouts the crossbar was stopped in its first pass at 60 % with
+11,880 violations. After these two attempts the crossbar layout is a listed
+miss. The next run would lower its placement density as the CSR's was.
+
 `syw_tun_rx` was not laid out again and has had no finished layout.
 
 The following units are laid out at `N_LINKS` = 4, because their
