@@ -637,8 +637,9 @@ two chunks a visit for queues 25 and 26.
      - The new spill reason table error is raised in the input ports and the
        tunnel receiver, so more units change than the lookup alone.
      - low
-     - port_in and tun_rx are changed units, with the same coverage and the
-       mutant and layout runs repeated for them. The spill is counted by
+     - port_in and tun_rx are changed units, with the coverage and mutant
+       runs repeated for both and the layout for port_in. The tunnel
+       receiver has no finished layout (a known issue). The spill is counted by
        reason at its input (counters 35 and 36).
      - ``test_top.py::test_ecc_table_error_spills`` (spills from a link, the
        local node and the tunnel, each counted by reason and per port). The

@@ -1497,21 +1497,28 @@ weakness found by probing or reasoning, with its reason.
        ``syw_tcode``, ``syw_route``, ``syw_lnode`` and ``syw_tun_tx`` (at
        ``N_LINKS`` = 4) met every check on the RTL with the table protection,
        and ``syw_guard``, ``syw_port_in``, ``syw_classifier`` and
-       ``syw_slot`` on the RTL with per-protocol guarding. ``syw_csr``, with
-       a floorplan sized for its 3,993 pins (20 % utilization, pins three
-       tracks apart), routed globally with no overflow, and its first
-       detailed routing pass held 3,794 violations at 70 % when the router
-       ran out of memory at 16.1 GB. Its previous run, at 40 %, left 1,408
-       violations after the second pass and did not finish. ``syw_xbar``
-       had its reference found with a floorplan of its own and was stopped
-       in placement to leave memory to the CSR. ``syw_tun_rx`` was not laid
-       out again and has had no finished layout. The CSR has not been laid
-       out with per-protocol guarding, and its reference was found on the
-       RTL before it.
-     - Machine time and memory: the CSR's detailed routing needs about 16
-       GB and an hour with the machine to itself, and it ran beside the
-       tunnel transmitter's layout (8.6 GB) and simulations. The crossbar
-       needs about as much memory, and the tunnel receiver more time.
+       ``syw_slot`` on the RTL with per-protocol guarding. ``syw_csr``,
+       ``syw_xbar`` and ``syw_tun_rx`` (at ``N_LINKS`` = 4) have no
+       finished layout, and these are listed misses. Each of them places and
+       routes globally with no overflow and no negative slack on the global
+       route estimate, and none has finished detailed routing. The CSR, with
+       a floorplan sized for its 3,993 pins, held 3,794 violations at 70 %
+       of its first pass when the router ran out of memory at 16.1 GB, and
+       its run on the RTL with per-protocol guarding was stopped at 10 % of
+       the first pass. Its run at 40 % left 1,408 violations after the
+       second pass. The crossbar's first pass ended with 24,019 violations,
+       nearly all on M2 and M3 in the cell rows, and its second pass was
+       stopped at 20 %. The tunnel receiver held 4,967 violations at 50 %
+       of its first pass at 19.0 GB, and its worst WC setup slack on the
+       global route estimate is only 30.9 ps.
+     - Machine memory and time. The detailed router's memory grows with the
+       part of the die it has routed, to about 14 GB for the crossbar, 16 GB
+       for the CSR and more than 19 GB for the tunnel receiver, on a machine
+       of 23 GB, so each has to run alone for one and a half hours or more,
+       and the runs stopped here were stopped to let another layout or the
+       regression run. The crossbar's violations point at the density of its
+       cell rows (placement density 0.60), which a next run would lower, as
+       it was lowered for the CSR.
    * - On a per-protocol port the first character leaves 11 cycles after
        the identifier for a kept logical address, 9 for a deleted path
        address and 12 for a deleted logical address

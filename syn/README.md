@@ -408,7 +408,17 @@ earlier layouts the crossbar was stopped in its first pass at 60 % with
 11,880 violations. After these two attempts the crossbar layout is a listed
 miss. The next run would lower its placement density as the CSR's was.
 
-`syw_tun_rx` was not laid out again and has had no finished layout.
+`syw_tun_rx` at `N_LINKS` = 4 was laid out with its reference found on the
+present RTL (`u_engine.u_pick.next_reg[1]`, 600.0 ps after clock tree
+synthesis, with insertion delays from 539.9 to 707.0 ps around its four
+cell RAM macros) and a halo of 4 um. It placed at 41 % utilization with
+1,377 hold buffers, routed globally with 13.7 % of the resources used and no
+overflow, and had a worst WC setup slack of 30.9 ps and no hold violation on
+the global route estimate. Its detailed routing held 4,967 violations at 50
+% of the first pass, 34 minutes in on two cores, when its memory had grown
+to 19.0 GB, and it was stopped there so that the regression could run. It is
+a listed miss. The setup slack on the estimate leaves little for the
+routed parasitics.
 
 The following units are laid out at `N_LINKS` = 4, because their
 synthesized size at `N_LINKS` = 24 is above about 45,000 cells, more than a
