@@ -378,20 +378,21 @@ and did not finish in the time it was given. With the floorplan of its own
 (20 % utilization, density 0.40, pins three tracks apart) global routing
 found no overflow on any layer, and the first detailed routing pass held
 3,794 violations at 70 % when the machine ran out of memory and the router
-was stopped at 16.1 GB. The run on the RTL with per-protocol guarding, with
+was stopped at 16.1 GB. The run of `make pnr UNIT=syw_csr` on the RTL with
+per-protocol guarding, with
 its reference found on that RTL (`u_port.cfg_allowed[561]`, 460.2 ps after
 clock tree synthesis), placed at 22 % utilization with 72 hold buffers,
 routed globally with 15.5 % of the resources used and no overflow, and had a
 worst WC setup slack of 100.3 ps on the global route estimate. Its detailed
 routing was stopped at 10 % of the first pass (no violation so far, 7.2
 GB) to leave the memory to the crossbar and the tunnel receiver. The
-router's memory grows with the part of the die it has routed, to about 15
+router's memory grows with the part of the die it has routed, to about 16
 GB for the CSR, so on this machine (23 GB) its detailed routing has to run
 alone, for about an hour and a half. This is the listed miss of the CSR
 layout.
 
-`syw_xbar` was laid out with its reference (`g_keep[2].u_keep.mask_reg[18]`)
-and the floorplan of its own (30 %, pins three tracks apart). It placed with
+`syw_xbar` was run (`make pnr UNIT=syw_xbar`) with its reference
+(`g_keep[2].u_keep.mask_reg[18]`) and the floorplan of its own (30 %, pins three tracks apart). It placed with
 160 hold buffers, routed globally with 25.9 % of the resources used and no
 overflow, and had a worst WC setup slack of 386.9 ps on the global route
 estimate, with no hold violation. Its first detailed routing pass took 39
@@ -402,16 +403,16 @@ M2) and metal spacing (1,261 on M3). The pins are not the cause, because M4
 to M7, on which the pins and the long routes lie, hold few of them. The cells
 are placed at the default density of 0.60 in a core sized for 30 %, so the
 multiplexer trees of the output lanes, which have many cell pins for their
-area, are packed as densely as the cells of the other units. The second pass was stopped at 20 % to
-leave the memory to the tunnel receiver. Under the virtual-clock model of
+area, are packed as densely as the cells of the other units. The second
+pass was stopped at 20 % to leave the memory to the tunnel receiver. Under the virtual-clock model of
 earlier layouts the crossbar was stopped in its first pass at 60 % with
 11,880 violations. After these two attempts the crossbar layout is a listed
 miss. The next run would lower its placement density as the CSR's was.
 
-`syw_tun_rx` at `N_LINKS` = 4 was laid out with its reference found on the
-present RTL (`u_engine.u_pick.next_reg[1]`, 600.0 ps after clock tree
-synthesis, with insertion delays from 539.9 to 707.0 ps around its four
-cell RAM macros) and a halo of 4 um. It placed at 41 % utilization with
+`syw_tun_rx` at `N_LINKS` = 4 was run (`make pnr UNIT=syw_tun_rx
+N_LINKS=4`) with its reference found on the present RTL
+(`u_engine.u_pick.next_reg[1]`, 600.0 ps after clock tree synthesis, with
+insertion delays from 539.9 to 707.0 ps) and a halo of 4 um. It placed at 41 % utilization with
 1,377 hold buffers, routed globally with 13.7 % of the resources used and no
 overflow, and had a worst WC setup slack of 30.9 ps and no hold violation on
 the global route estimate. Its detailed routing held 4,967 violations at 50
