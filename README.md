@@ -103,8 +103,10 @@ mutants has passed. Each target given alone runs as the table says.
 Python packages are listed in `requirements.txt`. `.ci/run` installs them in
 a virtual environment under `build/` and runs the test command. On a clean
 clone with an empty HOME and nothing else running on the eight cores it took
-41 min 57 s (2,517 s). With a unit layout on three cores beside it for the
-whole run it took 49 min 55 s, of which the test stage took 21 min.
+41 min 57 s (2,517 s). A later run on the present tests took 41 min 19 s,
+with a unit layout stopped and held in swap beside it for all but its first
+two minutes: test 15 min 28 s, then mutants and coverage. With a unit layout
+on three cores running beside it for the whole run it took 49 min 55 s.
 
 ## Measured results
 
