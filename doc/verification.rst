@@ -1194,10 +1194,12 @@ logic that depends on ``N_LINKS``, so the proof holds at every size.
      - ``N_LINKS`` = 24
      - 2 s
 
-A complete ``make mutants`` run of the final table passed in 566 s, with
-four rows at a time on eight cores that a layout and other simulations
-shared. The proof times above come from the earlier runs. A later run with
-eight rows at a time passed in 562 s on a machine that layouts shared. The
+A complete ``make mutants`` run of the table before the fifth draw passed
+in 566 s, with four rows at a time on eight cores that a layout and other
+simulations shared. The proof times above come from the earlier runs. A
+later run with eight rows at a time passed in 562 s on a machine that
+layouts shared. In ``.ci/run`` on the present table it ended with 41
+killed, 7 proved and 1 survived (M016, as its waiver expects). The
 waived row M016 took 494 s of it, because a row that survives runs its whole
 test file, so the runner starts waived rows first.
 
