@@ -1510,12 +1510,12 @@ weakness found by probing or reasoning, with its reason.
        the first pass. Its run at 40 % left 1,408 violations after the
        second pass. The crossbar's first pass ended with 24,019 violations,
        nearly all on M2 and M3 in the cell rows, and its second pass was
-       stopped at 20 %. The tunnel receiver held 4,967 violations at 50 %
-       of its first pass at 19.0 GB, and its worst WC setup slack on the
-       global route estimate is only 30.9 ps.
+       stopped at 20 %. The tunnel receiver's first pass ended with 11,826
+       violations, mostly on M2, at a peak of 21.9 GB, and its worst WC
+       setup slack on the global route estimate is only 30.9 ps.
      - Machine memory and time. The detailed router's memory grows with the
        part of the die it has routed, to about 14 GB for the crossbar, 16 GB
-       for the CSR and more than 19 GB for the tunnel receiver, on a machine
+       for the CSR and 22 GB for the tunnel receiver, on a machine
        of 23 GB, so each has to run alone for one and a half hours or more,
        and the runs stopped here were stopped to let another layout or the
        regression run. The crossbar's violations point at the density of its

@@ -161,7 +161,7 @@ limits (see `syn/README.md`).
 | layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 20,787 cells and 10 macros, WC 640.5 / 77.0 ps, BC 797.7 / 38.1 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
 | layout of `syw_csr`, `N_LINKS` = 24 | as above | missed, not finished after three runs: on the per-protocol RTL, 22 % utilization, global routing with no overflow and a WC setup slack of 100.3 ps on its estimate; detailed routing held 3,794 violations at 70 % of the first pass when the router ran out of memory at 16.1 GB (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
 | layout of `syw_xbar`, `N_LINKS` = 24 | as above | missed, not finished after two runs: global routing with no overflow and a WC setup slack of 386.9 ps on its estimate; the first detailed routing pass ended with 24,019 violations, nearly all on M2 and M3 in the cell rows (known issue) | `make pnr UNIT=syw_xbar` | `syn/README.md`, Layout results |
-| layout of `syw_tun_rx`, `N_LINKS` = 4 | as above | missed, not finished: 41 % utilization, global routing with no overflow and a WC setup slack of 30.9 ps on its estimate; 4,967 violations at 50 % of the first detailed routing pass at 19.0 GB (known issue) | `make pnr UNIT=syw_tun_rx N_LINKS=4` | `syn/README.md`, Layout results |
+| layout of `syw_tun_rx`, `N_LINKS` = 4 | as above | missed, not finished: 41 % utilization, global routing with no overflow and a WC setup slack of 30.9 ps on its estimate; the first detailed routing pass ended with 11,826 violations, mostly on M2, at a peak of 21.9 GB (known issue) | `make pnr UNIT=syw_tun_rx N_LINKS=4` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with per-protocol guarding, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with per-protocol guarding. 8,858 flop checks and 174 checks of re-encoded flops per run, none failing, and no flop unknown from the unknown state alone | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
@@ -185,7 +185,7 @@ it does not yet pass every check of a release. Three units (`syw_csr`,
 the present port constraints, which time every port from the clock at a
 reference flop of the unit at each corner. Each routes globally with no
 overflow and no negative slack on the estimate, but its detailed routing
-needs 14 to more than 19 GB of the machine's 23 GB and did not finish beside
+needs 14 to 22 GB of the machine's 23 GB and did not finish beside
 the other runs. The tunnel receiver holds
 73,633 cells and the tunnel transmitter 56,190, above the 45,000 that a
 unit layout at full size can take, and the transmitter is laid out at

@@ -415,11 +415,13 @@ N_LINKS=4`) with its reference found on the present RTL
 insertion delays from 539.9 to 707.0 ps) and a halo of 4 um. It placed at 41 % utilization with
 1,377 hold buffers, routed globally with 13.7 % of the resources used and no
 overflow, and had a worst WC setup slack of 30.9 ps and no hold violation on
-the global route estimate. Its detailed routing held 4,967 violations at 50
-% of the first pass, 34 minutes in on two cores, when its memory had grown
-to 19.0 GB, and it was stopped there so that the regression could run. It is
-a listed miss. The setup slack on the estimate leaves little for the
-routed parasitics.
+the global route estimate. Its first detailed routing pass, on two cores
+and held in swap for 40 minutes while the regression ran, ended after 1 h
+50 min with 11,826 violations at a peak of 21.9 GB. Like the crossbar's
+they lie mostly on M2 inside the cell rows (end-of-line keep-out 4,707,
+end-of-line spacing 949, shorts 836). The second pass had not finished when
+these notes were written. It is a listed miss. The setup slack on the
+estimate leaves little for the routed parasitics.
 
 The following units are laid out at `N_LINKS` = 4, because their
 synthesized size at `N_LINKS` = 24 is above about 45,000 cells, more than a
