@@ -71,7 +71,6 @@ async def random_table(env, rng):
             table[address] = Entry(rng.randrange(0, 1 << N_PORTS), rng.random() < 0.5,
                                    rng.random() < 0.2, rng.random() < 0.9)
     await env.write_table(table)
-    return table
 
 
 @cocotb.test()
