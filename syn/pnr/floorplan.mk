@@ -5,6 +5,10 @@
 UTILIZATION_syw_csr = 20
 DENSITY_syw_csr = 0.40
 UTILIZATION_syw_xbar = 30
+# The crossbar's first detailed routing pass at density 0.60 left most of
+# its violations on M2 and M3 inside the cell rows of the output
+# multiplexer trees, so its cells are spread over the 30 % core.
+DENSITY_syw_xbar = 0.40
 PIN_DISTANCE_syw_csr = 3
 PIN_DISTANCE_syw_xbar = 3
 ifneq ($(PIN_DISTANCE_$(UNIT)),)
