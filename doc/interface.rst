@@ -405,7 +405,8 @@ with its transmit enable set, in the cycle in which ``epoch_start`` is
 published. Received codes pass through the same pending registers, and are
 counted one a cycle as they are handled and then ignored. A code replaced
 before its turn is not counted. A pending code is handled by the mode in force
-when its turn comes.
+when its turn comes. Backbone mode takes its codes from sync frames of the
+Ethernet backbone (see Backbone time).
 
 Slot engine
 -----------
@@ -901,7 +902,8 @@ must not deliver more than 8 + *n*/2.72 beats in any *n* consecutive cycles
 (10 Gbit/s in bursts of at most 8 beats). ``tuser`` on the last beat marks a
 frame with a bad FCS.
 
-A frame is ignored and counted when the tunnel is off, when its destination
+A sync frame (see Backbone time) is discarded before this filter, uncounted.
+Any other frame is ignored and counted when the tunnel is off, when its destination
 address is not ``TUN_MAC_LOCAL``, when its EtherType is not ``ETHERTYPE``, or
 when its tag does not match: with ``VLAN.EN`` set the frame must carry a tag
 whose VID equals ``VLAN.TCI[11:0]``, and without it the frame must carry no
@@ -969,6 +971,280 @@ The receive stream of the throughput target offers about 110% of what the
 links can carry when counted in link characters. The buffer then fills in
 about 600 us, after which packets are dropped and counted.
 
+Backbone time
+-------------
+
+In backbone mode the router takes its epoch from the Ethernet backbone. The
+backbone sends a sync frame once per integration cycle at a planned point of
+its global time (the planned dispatch). Every bridge on the way adds the time
+the frame spent in it to the frame's correction field. The router stamps the
+cycle in which the frame's first beat arrives, and turns the rest of the way
+to a common instant, PERMANENCE after the planned dispatch, into a count of
+cycles. The result is the mark's due cycle. In that cycle the mark reaches the
+time-code unit, which applies the forwarding rule to the mark's 32-bit cycle
+number, passes the mark to the slot engine as slave mode passes a time-code,
+and sends it on the SpaceWire ports as a time-code. The scheme follows the
+gateway with external synchronization (integration options C and D) of the
+Ethernet reference, section on time synchronization across the gateway.
+
+The time mode is set by ``CTRL.BACKBONE`` and ``CTRL.MASTER``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - BACKBONE
+     - MASTER
+     - Time mode
+   * - 0
+     - 0
+     - slave
+   * - 0
+     - 1
+     - master
+   * - 1
+     - any
+     - backbone
+
+With ``CTRL.BACKBONE`` clear every rule of this manual outside this section
+applies as it did before backbone mode existed, except that sync frames are
+counted (see Sync frames).
+
+Sync frames
+~~~~~~~~~~~
+
+A frame is a sync frame when its EtherType is ``SYNC_ETHERTYPE``, at byte 12,
+or at byte 16 behind an 802.1Q tag (``0x8100`` at byte 12). ``SYNC_ETHERTYPE``
+must differ from ``ETHERTYPE``; a frame of an EtherType equal to both is a
+sync frame. The payload starts at H, which is 14, or 18 with the tag, and
+multi-byte fields are big-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Bytes
+     - Field
+   * - H
+     - 1
+     - version, ``0x01``
+   * - H+1
+     - 1
+     - sync domain
+   * - H+2
+     - 1
+     - bits 1:0 time-code flags, bits 7:2 ignored
+   * - H+3
+     - 1
+     - ignored
+   * - H+4
+     - 4
+     - cycle number
+   * - H+8
+     - 4
+     - correction, unsigned, in nanoseconds with 16 fraction bits
+   * - H+12
+     - ...
+     - padding, ignored
+
+A sync frame is valid when all of these hold:
+
+- its destination address is ``MAC_LOCAL`` or ``SYNC_GROUP``;
+- it meets the tag rule of tunnel frames: with ``VLAN.EN`` set it carries a
+  tag whose VID equals ``VLAN.TCI[11:0]``, and without it no tag;
+- its last beat has ``tuser`` low;
+- it is 60 to 64 bytes long;
+- its last beat is accepted fewer than 4,096 cycles after its first;
+- its version is ``0x01`` and its domain equals ``SYNC_DOMAIN``.
+
+Every other sync frame is rejected. Both are counted in every time mode, but
+only a valid sync frame in backbone mode forms a mark. The tunnel receiver
+discards every sync frame without counting it and without any other effect,
+in every time mode and whatever ``CTRL.TUNNEL_EN``, so sync frames between
+tunnel frames neither count as ignored frames nor touch the expected
+sequence number. A frame that ends before its EtherType is complete is not a
+sync frame.
+
+Due cycle
+~~~~~~~~~
+
+Let *s* be the cycle in which a valid sync frame's first beat is accepted,
+*c* its correction and *P* the ``PERMANENCE`` register, both in units of
+2\ :sup:`-16` ns, and *R* the ``CLOCK_RATE`` register in units of 2\ :sup:`-24`
+cycles per nanosecond. With *c* < *P* the mark's due cycle is
+
+  due = *s* + floor(((*P* - *c*) x *R* + 2\ :sup:`39`) / 2\ :sup:`40`)
+
+that is, the difference converted to cycles and rounded to the nearest cycle,
+a half rounding up. A frame with *c* >= *P* is late and is not converted.
+``PERMANENCE``, ``CLOCK_RATE``, ``SYNC_DOMAIN``, ``SYNC_GROUP`` and the
+tag rule are taken in the cycle of the frame's last beat.
+
+With *f* the clock's true rate in cycles per nanosecond, the due differs from
+*s* + (*P* - *c*) x *f* by at most 0.5 cycle of rounding plus
+(*P* - *c*) x \|\ *R* x 2\ :sup:`-24` - *f*\ \| cycles of rate error. With
+``CLOCK_RATE`` set to the nearest value of the true rate the quantization part
+of that error is below 0.002 cycle over the whole range of the correction.
+
+The due of a sync frame whose last beat is accepted in cycle *L* is known in
+cycle *L* + 8. The mark is late, counted and dropped, when its due is not
+after that cycle (due <= *L* + 8). A minimum sync frame of 60 bytes delivered
+at 10 Gbit/s arrives over 20 cycles from its first beat to its last, so its
+mark is on time when (*P* - *c*) x *f* is at least 28.5 cycles. At 425 MHz
+``PERMANENCE`` must therefore exceed the largest correction the backbone can
+add by at least 68 ns.
+
+Every valid sync frame is converted, in arrival order, from its own fields
+alone. Two frames that arrive back to back, such as redundant copies in one
+burst of the MAC, are both converted, and their dues are known eight cycles
+after each one's last beat.
+
+Marks
+~~~~~
+
+One mark waits at a time. A mark is waiting from the cycle after its due is
+known up to and including its due cycle. When the due of a valid sync frame
+in backbone mode is known in cycle *K*:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - correction at or above ``PERMANENCE``, or due <= *K*
+     - late: dropped, counted, interrupt (bit 18)
+   * - a mark waits with the same cycle number
+     - duplicate: dropped, counted
+   * - a mark of another cycle number waits
+     - overlap: dropped, counted, interrupt (bit 19)
+   * - no mark waits
+     - the frame's mark waits for its due cycle
+
+The late rule is checked first, so a late frame is never counted as a
+duplicate or an overlap. In its due cycle the mark is handled by the
+time-code unit, ahead of every received time-code waiting there.
+
+``PERMANENCE`` must be shorter than an epoch (C_TS x D_TS) less the longest
+sync frame, 20 cycles. Marks of successive integration cycles then never
+overlap, because the due of mark *n* is its planned dispatch plus
+``PERMANENCE`` and frame *n* + 1 cannot complete before the planned dispatch
+of cycle *n* + 1. An overlap therefore means a configuration error, and is
+never silent.
+
+Forwarding rule for marks
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The time-code unit keeps the last cycle number, 32 bits, zero after reset
+and after entering backbone mode, and readable in ``SYNC_LAST``. A mark of
+number *n* is handled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Number
+     - Action
+   * - *n* = last + 1 (mod 2\ :sup:`32`)
+     - epoch mark: last, counter and flags updated, sent as a time-code and
+       given to the slot engine as an epoch time-code
+   * - *n* = last
+     - duplicate mark: counted, no other effect
+   * - any other value
+     - out-of-sequence mark: last, counter and flags updated, counted, not
+       sent, and given to the slot engine as an out-of-sequence code
+
+The counter takes the low six bits of *n*, and the flags those of the mark.
+An epoch mark handled in cycle *D* leaves as a time-code in cycle *D* + 1 on
+every port with its transmit enable set (link ports on ``tc_tx_tick``, the
+tunnel as a time-code record), with the low six bits of *n* as value and the
+mark's flags, whatever the slot engine's synchronized state. No code is sent
+at an epoch start made by the timer, so the router's SpaceWire slaves restart
+when the router does, early or late, and free-run with it while marks are
+missing. Received time-codes in backbone mode pass through the pending
+registers as in master mode and are counted and ignored when handled. The
+first mark after reset or after entering backbone mode is an epoch mark only
+when its number is 1. Any other number is out of sequence, and 0 is a
+duplicate.
+
+The slot engine handles epoch and out-of-sequence marks exactly as it
+handles epoch and out-of-sequence time-codes in slave mode (see Time-code
+cases and Watchdogs), with the mark's arrival in cycle *D* + 1. An epoch mark
+handled in cycle *D* therefore gives a published epoch start in cycle *D* + 4.
+This is the fixed path delay of backbone mode: the slot boundaries of an
+epoch started by a mark lie at the planned dispatch plus ``PERMANENCE`` plus
+4 cycles, to within the error terms below.
+
+Slot timing
+~~~~~~~~~~~
+
+Each mark that is relevant starts an epoch at its due and sets D_TS so that
+the epoch matches the last interval between marks. If mark *n* lies e(*n*)
+cycles from its ideal due, the timer's next epoch end lies 2e(*n*) -
+e(*n*-1) from ideal, less up to one cycle for the truncation of D_TS to 8
+fraction bits and of its boundaries to whole cycles. The error of one mark is
+the sum of these terms.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Bound (cycles)
+   * - first-beat stamp, the MAC's delivery jitter (1 cycle in the test)
+     - 0 to +1
+   * - rounding of the conversion
+     - -0.5 to +0.5
+   * - rate error, 200 ppm of a correction up to 5 us (5,000 ns x 0.425 x
+       2 x 10\ :sup:`-4`)
+     - -0.43 to +0.43
+   * - quantization of ``CLOCK_RATE``
+     - below 0.002
+
+So e(*n*) lies between -0.94 and +1.94 cycles, and an epoch end made by the
+timer lies within -4.9 and +4.9 cycles of ideal, inside the 8 cycles of the
+slot-timing target. A boundary inside an epoch started by a mark carries the
+error of that mark and the part of the D_TS correction that it has reached,
+and lies within the same bound. After a step of the backbone's integration
+cycle the first mark after the step lies outside this bound by the step, and
+the slot engine corrects D_TS with it; every boundary from the second mark
+after the step lies within the bound.
+
+Mode changes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Effect
+   * - slave or master to backbone
+     - the slot engine becomes unsynchronized until its first mark, as on
+       entering slave mode from master; last cycle number cleared
+   * - backbone to slave
+     - the slot engine goes on as it is, and the next epoch time-code is
+       judged by its window
+   * - backbone to master
+     - as entering master mode
+   * - leaving backbone mode with a mark waiting
+     - the mark is dropped and counted
+
+The change takes effect in the cycle after the APB write completes (see
+Run-time mode changes). A due known in that cycle or later is judged by the
+new mode. A mark that is handled in that cycle is handled by the new mode,
+so in master or slave mode it is dropped and counted as at the change.
+Guarded packets in flight are judged by the published schedule as always,
+so a change that makes the engine unsynchronized closes or opens the guards
+by their fail-open setting from the third cycle after it.
+
+After a reset
+~~~~~~~~~~~~~
+
+A reset clears the waiting mark, the frames in conversion and the last
+cycle number. After a reset the first beat accepted is taken as a frame's
+first beat, as the MAC's contract requires (see Reset). A frame cut by a
+reset is never completed, and its tail, if the MAC goes on delivering it,
+is judged as a frame of its own, which is a sync frame only if its bytes at
+offset 12 or 16 happen to hold ``SYNC_ETHERTYPE``. No mark is given after a
+reset before a sync frame whose first beat came after the reset has
+completed.
+
 Registers
 ---------
 
@@ -1003,7 +1279,9 @@ Global registers
      - CTRL
      - RW
      - [0] SCHED_EN (0), [1] MASTER (0), [2] SHARE_PRIO (0: whole-slot),
-       [3] TUNNEL_EN (0), [5:4] TC_FLAGS (0)
+       [3] TUNNEL_EN (0), [5:4] TC_FLAGS (0), [6] BACKBONE (0); the time
+       mode is backbone with BACKBONE set, else master with MASTER set,
+       else slave
    * - 0x00C
      - STATUS
      - RO
@@ -1152,6 +1430,49 @@ Tunnel registers
 
 Bit 47 of an address is the first bit of its first byte on the wire, so
 ``0x020000000001`` is sent as ``02:00:00:00:00:01``.
+
+Backbone time registers
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields (reset value)
+   * - 0x0C0
+     - SYNC_ETHERTYPE
+     - RW
+     - [15:0] EtherType of sync frames (``0x88B6``)
+   * - 0x0C4
+     - SYNC_GROUP_LO
+     - RW
+     - group address bits 31:0 (``0x00000000``)
+   * - 0x0C8
+     - SYNC_GROUP_HI
+     - RW
+     - [15:0] group address bits 47:32 (``0x0300``)
+   * - 0x0CC
+     - SYNC_DOMAIN
+     - RW
+     - [7:0] sync domain (0)
+   * - 0x0D0
+     - PERMANENCE
+     - RW
+     - [31:0] nanoseconds with 16 fraction bits (``0x27100000``, 10 us)
+   * - 0x0D4
+     - CLOCK_RATE
+     - RW
+     - [25:0] cycles per nanosecond with 24 fraction bits (``0x6CCCCD``,
+       425 MHz)
+   * - 0x0D8
+     - SYNC_LAST
+     - RO
+     - [31:0] last cycle number of the forwarding rule for marks (0)
+
+The registers take effect in the cycle after their APB write completes. A
+frame uses the values in force at its last beat.
 
 Port registers
 ~~~~~~~~~~~~~~
@@ -1435,7 +1756,8 @@ Global counters sit at 0xA00 + 4 *n*.
    * - 12, 13
      - outputs drained, distribution members removed
    * - 14, 15
-     - out-of-sequence time-codes, time-codes ignored in master mode
+     - out-of-sequence time-codes, time-codes ignored in master or
+       backbone mode
    * - 16 to 21
      - slot engine: irrelevant codes, synchronization lost, synchronization
        gained, early, late, computed D_TS rejected
@@ -1462,6 +1784,11 @@ Global counters sit at 0xA00 + 4 *n*.
    * - 49, 50
      - guard: per-protocol packets discarded for their class, and as
        unclassified
+   * - 51 to 56
+     - sync frames: valid, rejected, late, duplicate while a mark of the
+       same number waits, overlap, marks dropped at a mode change
+   * - 57, 58
+     - marks: duplicate, out of sequence
 
 Interrupts
 ~~~~~~~~~~
@@ -1485,7 +1812,7 @@ cycle of the clear sets it again.
    * - 4
      - output drained or distribution member removed
    * - 5
-     - out-of-sequence time-code
+     - out-of-sequence time-code or mark
    * - 6
      - synchronization lost
    * - 7
@@ -1510,6 +1837,10 @@ cycle of the clear sets it again.
      - corrected table error
    * - 17
      - uncorrectable table error
+   * - 18
+     - late mark
+   * - 19
+     - overlapping sync frame
 
 Reset
 -----
@@ -1576,6 +1907,12 @@ Requests that meet
      - handled in increasing port order, one a cycle
    * - tunnel turned off during a frame
      - the frame in progress completes, staged data is discarded
+   * - mark due in a cycle in which time-codes wait
+     - the mark is handled first, the codes one a cycle after it
+   * - due of a sync frame known in the due cycle of the waiting mark
+     - the mark still waits, the frame is a duplicate or an overlap
+   * - mark due in the cycle a mode change takes effect
+     - handled by the new mode
 
 Run-time mode changes
 ---------------------
@@ -1598,6 +1935,8 @@ mode in force in the grant cycle.
        their grant; guards judge new leading characters by the new mode
    * - master or slave
      - see Master mode; packets continue
+   * - into or out of backbone mode
+     - see Backbone time, Mode changes; packets continue
    * - guard on or off, fail open or closed
      - granted packets continue, subject to the cut rules in force;
        waiting packets are judged at their grant

@@ -39,7 +39,13 @@ ports is in the interface specification.
    * - ``syw_tcode``
      - ``N_LINKS``
      - 1
-     - time counter, forwarding rule, master generation, enables
+     - time counter, forwarding rule for codes and marks, master
+       generation, enables
+   * - ``syw_tun_sync``
+     - ``TIME_W`` (``SYW_SYNC_TIME_W``, 20)
+     - 1
+     - sync frame stamp, capture and validity, conversion to a due cycle,
+       late check, the waiting mark
    * - ``syw_slot``
      - ``N_LINKS``
      - 1
@@ -397,6 +403,16 @@ will be published two cycles later.
 Time-code paths
 ---------------
 
+``syw_tun_sync`` gives a mark to ``syw_tcode`` with a one-cycle
+``mark_valid`` pulse in the mark's due cycle, with ``mark_number`` and
+``mark_flags``, from flops. It pulses ``mark_valid`` only while
+``cfg_backbone`` is high, and ``syw_tcode`` handles the mark in the same
+cycle, ahead of the pending codes, whose pick waits a cycle. ``syw_tcode``
+shows the last cycle number on ``sync_last``. Both units and ``syw_slot``
+take ``cfg_backbone`` from ``syw_csr``, where ``cfg_master`` is low in
+backbone mode. ``syw_slot`` treats a rising ``cfg_backbone`` as it treats a
+falling ``cfg_master``.
+
 ``syw_tcode`` pulses ``slot_tc_seq`` for an epoch time-code and
 ``slot_tc_jump`` for an out-of-sequence code. It sends codes to the tunnel
 with a ``tun_tx_valid`` pulse, and ``syw_tun_tx`` holds one waiting code, a
@@ -663,6 +679,40 @@ RAM wrappers
 ``syw_ram_1rw`` and ``syw_ram_1r1w`` give read data in the cycle after the
 read only. A user that needs the data later keeps its own copy, because the
 platform macros do not hold their output.
+
+Sync frames
+-----------
+
+``syw_tun_sync`` observes the MAC receive stream at the block's ports
+(``mac_rx_*``, with ``s_mac_axis_tready`` as an input), beside the input FIFO
+of ``syw_tun_rx``, and never holds it back. A free-running cycle counter of
+``TIME_W`` bits gives the stamp of every first beat, and every cycle count of
+the unit is taken modulo 2\ :sup:`TIME_W`. The longest span that must compare
+correctly is the largest due offset (below 2\ :sup:`18` cycles, as
+``CLOCK_RATE`` is below 4) plus the longest valid frame (4,096 cycles), so 20
+bits suffice.
+
+The header and payload fields are captured beat by beat into the current
+frame's registers. At the frame's last beat the fields, the stamp and the
+verdict inputs move whole into the first stage of the conversion pipeline,
+so the next frame, which can start in the following cycle, overwrites only
+the capture registers. The pipeline accepts one frame a cycle and holds no
+other state, so frames are converted in arrival order, each from its own
+fields. The subtraction of the correction from ``PERMANENCE``, the 32 x 26
+bit multiplication in partial products, the rounding and the addition of the
+stamp are spread over the stages so that the due is known, with its verdict,
+exactly ``SYW_SYNC_DUE_DELAY`` (8) cycles after the last beat. There is no
+divider.
+
+The waiting mark is one register set (valid, due, number, flags). It is
+compared with the cycle counter every cycle, and ``mark_valid`` is set from
+a comparison made a cycle ahead so that it leaves a flop in the due cycle.
+``evt`` carries one pulse per frame and event (``SYW_EV_SYNC_*``), in the
+cycle the due is known, and the mode drop in the cycle the waiting mark is
+dropped.
+
+``syw_tun_rx`` takes ``cfg_sync_ethertype``. Its filter discards a sync
+frame as it ignores a foreign frame, but without the ignored-frame event.
 
 Tunnel receive buffer
 ---------------------

@@ -157,10 +157,37 @@
 `define SYW_EV_OUT_DRAIN 0
 `define SYW_EV_OUT_MCAST_REMOVED 1
 
-// time-code events
-`define SYW_EV_TC_W 2
+// time-code events; codes ignored in master or backbone mode, marks in
+// backbone mode
+`define SYW_EV_TC_W 4
 `define SYW_EV_TC_OUT_OF_SEQ 0
 `define SYW_EV_TC_MASTER_IGNORED 1
+`define SYW_EV_TC_MARK_DUPLICATE 2
+`define SYW_EV_TC_MARK_OUT_OF_SEQ 3
+
+// backbone time: sync frame fields, PERMANENCE and corrections in ns with
+// 16 fraction bits, CLOCK_RATE in cycles per ns with 24 fraction bits
+`define SYW_SYNC_NUMBER_W 32
+`define SYW_SYNC_CORR_W 32
+`define SYW_SYNC_CORR_FRAC_W 16
+`define SYW_SYNC_RATE_W 26
+`define SYW_SYNC_RATE_FRAC_W 24
+`define SYW_SYNC_DOMAIN_W 8
+`define SYW_SYNC_VERSION 8'h01
+`define SYW_SYNC_MIN_BYTES 60
+`define SYW_SYNC_MAX_BYTES 64
+`define SYW_SYNC_MAX_SPAN 4096
+`define SYW_SYNC_DUE_DELAY 8
+`define SYW_SYNC_TIME_W 20
+
+// sync frame events
+`define SYW_EV_SYNC_W 6
+`define SYW_EV_SYNC_VALID 0
+`define SYW_EV_SYNC_REJECTED 1
+`define SYW_EV_SYNC_LATE 2
+`define SYW_EV_SYNC_DUPLICATE 3
+`define SYW_EV_SYNC_OVERLAP 4
+`define SYW_EV_SYNC_MODE_DROP 5
 
 // slot engine events
 `define SYW_EV_SLOT_W 6
