@@ -275,7 +275,8 @@ module syw_port_in #(
 
   wire                    idle_state = state_reg == ST_IDLE;
   wire                    request_state = state_reg == ST_REQUEST;
-  wire                    window_open = start_window[window_reg];
+  wire [     (1<<WW)-1:0] window_padded = {{((1 << WW) - `SYW_WINDOWS) {1'b0}}, start_window};
+  wire                    window_open = window_padded[window_reg];
   wire                    granted = request_state && grant;
   wire                    active = granted || state_reg == ST_SEND;
   wire                    header_now = request_state || header_reg;
