@@ -10,7 +10,7 @@ test or run that covers it. Row R7 was found later by the Murphi model of the
 tunnel protocol, and row R8 by the review of its fix. Rows S1 to S3 come
 from the review of the change that registered the guard start windows and
 split the crossbar arbitration, and row M1 from the review of the plan that
-moved the counters and the schedule banks into RAMs. Rows B1 to B3 come from
+moved the counters and the schedule banks into RAMs. Rows D1 to D3 come from
 the review of the shared read path of the tunnel receive queues. Row X1 was
 found by the crossbar progress proof, and row X2 comes from the review of
 its fix. Rows T1 to T7 come from the review of the change that presents the
@@ -243,7 +243,7 @@ two chunks a visit for queues 25 and 26.
        instant a read samples and a write clears.
      - csr unit ``counters_random`` (wait states of every counter access),
        bound csr checker ``a_count_read_waits`` and ``a_count_read_done``
-   * - B1
+   * - D1
      - A cell whose last chunk holds one or two bytes fills one of two fixed
        8-byte reader slots, so the successor's first chunk is requested with
        only those bytes and the output stage left, about 42 cycles against a
@@ -255,7 +255,7 @@ two chunks a visit for queues 25 and 26.
      - tun_rx unit ``segmented_and_interleaved`` and ``cells_reused``,
        ``test_tunnel.py::test_receive_target`` and
        ``test_interleaved_long_packets``, reader checker
-   * - B2
+   * - D2
      - A reader that releases the last cell of a packet only together with
        the next packet's head read keeps that cell while no packet follows,
        so an idle receiver reports one free cell too few.
@@ -263,7 +263,7 @@ two chunks a visit for queues 25 and 26.
      - A pending release is requested on its own in every reader state.
      - tun_rx unit ``single_packet_released`` and ``cells_reused`` (free
        cells of an idle receiver), tun_rx checker ``a_free_counted``
-   * - B3
+   * - D3
      - A check that the writer never writes the cell RAM three cycles in a
        row passes patterns that break the readers' wait bound.
      - low

@@ -1075,9 +1075,9 @@ cycles per nanosecond. With *c* < *P* the mark's due cycle is
   due = *s* + floor(((*P* - *c*) x *R* + 2\ :sup:`39`) / 2\ :sup:`40`)
 
 that is, the difference converted to cycles and rounded to the nearest cycle,
-a half rounding up. A frame with *c* >= *P* is late and is not converted.
-``PERMANENCE``, ``CLOCK_RATE``, ``SYNC_DOMAIN``, ``SYNC_GROUP`` and the
-tag rule are taken in the cycle of the frame's last beat.
+a half rounding up. A frame with *c* >= *P* is late and is not converted. Every register that
+a sync frame is judged or converted by (the backbone time registers,
+``MAC_LOCAL`` and ``VLAN``) is taken in the cycle of its last beat.
 
 With *f* the clock's true rate in cycles per nanosecond, the due differs from
 *s* + (*P* - *c*) x *f* by at most 0.5 cycle of rounding plus
@@ -1086,7 +1086,10 @@ With *f* the clock's true rate in cycles per nanosecond, the due differs from
 of that error is below 0.002 cycle over the whole range of the correction.
 
 The due of a sync frame whose last beat is accepted in cycle *L* is known in
-cycle *L* + 8. The mark is late, counted and dropped, when its due is not
+cycle *L* + 8, and every count and interrupt of the frame (valid, rejected,
+late, duplicate, overlap) is taken in that cycle. A valid frame is counted as
+valid in every time mode, and also as late, duplicate or overlap where the
+Marks table applies. The mark is late, counted and dropped, when its due is not
 after that cycle (due <= *L* + 8). A minimum sync frame of 60 bytes delivered
 at 10 Gbit/s arrives over 20 cycles from its first beat to its last, so its
 mark is on time when (*P* - *c*) x *f* is at least 28.5 cycles. At 425 MHz
