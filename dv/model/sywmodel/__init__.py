@@ -1,3 +1,13 @@
+from .backbone import (
+    Mark,
+    MarkRule,
+    SyncConfig,
+    SyncModel,
+    backbone_ideal_epoch_start,
+    build_sync_frame,
+    due_offset,
+    sync_verdict,
+)
 from .ecc import TableProtection, WordKey
 from .guard import Guard, GuardConfig
 from .lnode import ProtocolMap, TransportScheduler, pack_beats

@@ -83,6 +83,7 @@ class SlotEngine:
     config: SlotConfig = field(default_factory=SlotConfig)
     master: bool = False
     scheduled: bool = True
+    backbone: bool = False
 
     def __post_init__(self):
         self.pending = SlotConfig(**vars(self.config))
@@ -148,6 +149,24 @@ class SlotEngine:
             self._enter_master(cycle)
         elif not on and self.master:
             self.master = False
+            self._set_synced(cycle, False)
+            self._stop(cycle)
+            self.fresh = True
+
+    def set_mode(self, cycle, mode):
+        """Time mode 'slave', 'master' or 'backbone' from `cycle` on. Marks
+        reach the engine through code() and jump() as slave time-codes do."""
+        if mode not in ("slave", "master", "backbone"):
+            raise ValueError(f"unknown time mode {mode!r}")
+        self.advance(cycle)
+        entering = mode == "backbone" and not self.backbone
+        self.backbone = mode == "backbone"
+        if mode == "master":
+            self.set_master(cycle, True)
+        elif self.master:
+            self.set_master(cycle, False)
+        elif entering:
+            # slave to backbone acts as leaving master
             self._set_synced(cycle, False)
             self._stop(cycle)
             self.fresh = True

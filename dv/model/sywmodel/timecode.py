@@ -1,5 +1,7 @@
 from dataclasses import dataclass, field
 
+from .backbone import mark_kind
+
 
 @dataclass
 class TimeCodeAction:
@@ -19,6 +21,8 @@ class TimeCodeUnit:
     counter: int = 0
     flags: int = 0
     master: bool = False
+    backbone: bool = False
+    last: int = 0
     tunnel_on: bool = False
     rx_enable: dict = field(default_factory=dict)
     tx_enable: dict = field(default_factory=dict)
@@ -43,7 +47,7 @@ class TimeCodeUnit:
     def receive(self, port, value, flags):
         if not self.rx_enable.get(port, True):
             return TimeCodeAction("disabled")
-        if self.master:
+        if self.master or self.backbone:
             return TimeCodeAction("master_ignored")
         if value == (self.counter + 1) % 64:
             self.counter, self.flags = value, flags
@@ -63,3 +67,21 @@ class TimeCodeUnit:
         self.counter = (self.counter + 1) % 64
         self.flags = flags
         return TimeCodeAction("send", self._tx_ports(), self.counter, flags)
+
+    def set_backbone(self, on):
+        if on and not self.backbone:
+            self.last = 0
+        self.backbone = on
+
+    def mark(self, number, flags):
+        """A mark in its due cycle. An epoch mark is sent one cycle later on
+        every port with its transmit enable set."""
+        number &= 0xFFFFFFFF
+        kind = mark_kind(self.last, number)
+        if kind == "duplicate":
+            return TimeCodeAction("duplicate_mark")
+        self.last = number
+        self.counter, self.flags = number & 0x3F, flags & 3
+        if kind == "epoch":
+            return TimeCodeAction("send", self._tx_ports(), self.counter, self.flags)
+        return TimeCodeAction("jump", (), self.counter, self.flags)
