@@ -8,6 +8,7 @@ module syw_slot #(
 
     // controls
     input wire                  cfg_master,
+    input wire                  cfg_backbone,
     input wire [`SYW_DTS_W-1:0] cfg_dts,
     input wire                  cfg_dts_write,
     input wire [`SYW_CTS_W-1:0] cfg_cts,
@@ -94,6 +95,7 @@ module syw_slot #(
       .clk(clk),
       .rst_n(rst_n),
       .cfg_master(cfg_master),
+      .cfg_backbone(cfg_backbone),
       .cfg_dts(cfg_dts),
       .cfg_dts_write(cfg_dts_write),
       .cfg_cts(cfg_cts),

@@ -9,6 +9,7 @@ module syw_slot_timer #(
 
     // controls
     input wire                  cfg_master,
+    input wire                  cfg_backbone,
     input wire [`SYW_DTS_W-1:0] cfg_dts,
     input wire                  cfg_dts_write,
     input wire [`SYW_CTS_W-1:0] cfg_cts,
@@ -69,6 +70,7 @@ module syw_slot_timer #(
   reg synced_reg;
   reg synced_next;
   reg master_reg;
+  reg backbone_reg;
   reg [1:0] irr_run_reg;
   reg [1:0] irr_run_next;
 
@@ -142,9 +144,13 @@ module syw_slot_timer #(
   assign khalf_cfg = (khalf_raw == 0) ? KHALF_MIN : {1'b0, khalf_raw};
 
   // mode changes
-  wire master_entry = cfg_master & ~master_reg;
-  wire master_exit = ~cfg_master & (state_reg == ST_MASTER);
-  wire code = tc_seq & ~cfg_master & (state_reg != ST_MASTER);
+  // Entering backbone mode leaves the engine as leaving master mode does. A
+  // code from the old mode that reaches the engine in that cycle is dropped.
+  wire master_mode = cfg_master & ~cfg_backbone;
+  wire backbone_entry = cfg_backbone & ~backbone_reg;
+  wire master_entry = master_mode & ~master_reg;
+  wire master_exit = (~master_mode & (state_reg == ST_MASTER)) | backbone_entry;
+  wire code = tc_seq & ~master_mode & (state_reg != ST_MASTER) & ~backbone_entry;
   wire in_idle = state_reg == ST_IDLE;
   wire in_run = state_reg == ST_RUN;
   wire in_wait = state_reg == ST_WAIT;
@@ -158,7 +164,7 @@ module syw_slot_timer #(
   wire code_irrelevant = code & in_run & ~code_ontime & ~code_early & ~code_late;
   wire code_third = code_irrelevant & (irr_run_reg == 2'd2);
   wire code_relevant = code_first | code_resync | code_ontime | code_early | code_late;
-  wire jump_restart = tc_jump & ~tc_seq & ~cfg_master & in_wait;
+  wire jump_restart = tc_jump & ~tc_seq & ~master_mode & in_wait & ~backbone_entry;
 
   wire code_epoch = code_first | code_resync | code_early | code_late | code_third;
   wire force_epoch = code_epoch | master_entry;
@@ -290,7 +296,7 @@ module syw_slot_timer #(
   // watchdog flags
   wire wd_over = wd_valid_reg & (wd_dt_reg > {{(TIME_W - `SYW_TOL_W) {1'b0}}, cfg_tol});
   wire window_missed = timer_start_reg & ~timer_epoch_reg & in_run & ~resync_reg & by_timer_reg &
-      ~ontime_reg & ({1'b0, slot_reg} == khalf_reg);
+      ~ontime_reg & ({1'b0, slot_reg} == khalf_reg) & ~master_exit;
 
   always @* begin
     early_next = early_reg;
@@ -324,6 +330,7 @@ module syw_slot_timer #(
       resync_reg <= 1'b0;
       synced_reg <= 1'b0;
       master_reg <= 1'b0;
+      backbone_reg <= 1'b0;
       irr_run_reg <= 2'd0;
       t_reg <= {TIME_W{1'b0}};
       slot_reg <= {SLOT_W{1'b0}};
@@ -357,7 +364,8 @@ module syw_slot_timer #(
       state_reg <= state_next;
       resync_reg <= resync_next;
       synced_reg <= synced_next;
-      master_reg <= cfg_master;
+      master_reg <= master_mode;
+      backbone_reg <= cfg_backbone;
       irr_run_reg <= irr_run_next;
       t_reg <= t_next;
       slot_reg <= slot_next;

@@ -18,6 +18,7 @@ module syw_tun_rx_parse #(
     input wire                       cfg_vlan_en,
     input wire [     `SYW_VID_W-1:0] cfg_vlan_vid,
     input wire [               15:0] cfg_ethertype,
+    input wire [               15:0] cfg_sync_ethertype,
 
     output wire                        lookup_valid,
     output wire [     `SYW_ADDR_W-1:0] lookup_addr,
@@ -68,6 +69,8 @@ module syw_tun_rx_parse #(
   localparam [3:0] P_PAD = 4'd5;
   localparam [3:0] P_SKIP = 4'd6;
   localparam [3:0] P_END = 4'd7;
+
+  localparam [15:0] VLAN_TPID = 16'h8100;
 
   // input register
   // The MAC beat is registered before the FIFO RAM, because the macro's write
@@ -354,6 +357,8 @@ module syw_tun_rx_parse #(
   reg  [ 1:0] eth_pos_next;
   reg         ignore_reg;
   reg         ignore_next;
+  reg         sync_reg;
+  reg         sync_next;
   reg         malformed_reg;
   reg         malformed_next;
   reg         bad_reg;
@@ -391,7 +396,8 @@ module syw_tun_rx_parse #(
   wire [47:0] dst = {beat_data_reg[7:0], beat_data_reg[15:8], b0, b1, b2, b3};
   wire [15:0] type_field = {b2, b3};
   wire        vlan_ok = {b0[3:0], b1} == cfg_vlan_vid && type_field == cfg_ethertype;
-  wire        type_ok = type_field == cfg_ethertype && type_field != 16'h8100;
+  wire        type_ok = type_field == cfg_ethertype && type_field != VLAN_TPID;
+  wire        type_sync = unit_present && type_field == cfg_sync_ethertype;
 
   assign lookup_addr = b0;
   assign lookup_valid = unit_valid && state_reg == P_DATA && first_unit_reg && first_segment_reg &&
@@ -403,6 +409,7 @@ module syw_tun_rx_parse #(
     state_next = state_reg;
     eth_pos_next = eth_pos_reg;
     ignore_next = ignore_reg;
+    sync_next = sync_reg;
     malformed_next = malformed_reg;
     bad_next = bad_reg;
     records_next = records_reg;
@@ -420,9 +427,9 @@ module syw_tun_rx_parse #(
     item_data = unit_data;
 
     if (state_reg == P_END) begin
-      // verdict one cycle after the frame's last unit
+      // verdict one cycle after the frame's last unit, a sync frame uncounted
       if (ignore_reg) begin
-        ignored_next = 1'b1;
+        ignored_next = !sync_reg;
         state_next   = P_ETH;
       end else if (item_room) begin
         item_push  = 1'b1;
@@ -446,16 +453,23 @@ module syw_tun_rx_parse #(
           case (eth_pos_reg)
             2'd0: begin
               ignore_next = !cfg_tunnel_en || dst != cfg_mac_local;
+              sync_next = 1'b0;
               malformed_next = 1'b0;
               bad_next = 1'b0;
               tcode_seen_next = 1'b0;
             end
             2'd2: begin
-              if (cfg_vlan_en) begin
-                if (type_field != 16'h8100) begin
-                  ignore_next = 1'b1;
-                  state_next  = P_SKIP;
-                end
+              // A tagged frame is read up to byte 17 even when tags are off,
+              // because a sync frame can sit behind any tag.
+              if (type_sync) begin
+                ignore_next = 1'b1;
+                sync_next   = 1'b1;
+                state_next  = P_SKIP;
+              end else if (type_field == VLAN_TPID) begin
+                ignore_next = ignore_reg || !cfg_vlan_en;
+              end else if (cfg_vlan_en) begin
+                ignore_next = 1'b1;
+                state_next  = P_SKIP;
               end else if (ignore_reg || !type_ok) begin
                 ignore_next = 1'b1;
                 state_next  = P_SKIP;
@@ -464,7 +478,11 @@ module syw_tun_rx_parse #(
               end
             end
             2'd3: begin
-              if (ignore_reg || !vlan_ok) begin
+              if (type_sync) begin
+                ignore_next = 1'b1;
+                sync_next   = 1'b1;
+                state_next  = P_SKIP;
+              end else if (ignore_reg || !vlan_ok) begin
                 ignore_next = 1'b1;
                 state_next  = P_SKIP;
               end else begin
@@ -572,6 +590,7 @@ module syw_tun_rx_parse #(
       state_reg <= P_ETH;
       eth_pos_reg <= 2'd0;
       ignore_reg <= 1'b0;
+      sync_reg <= 1'b0;
       malformed_reg <= 1'b0;
       bad_reg <= 1'b0;
       records_reg <= 16'd0;
@@ -588,6 +607,7 @@ module syw_tun_rx_parse #(
       state_reg <= state_next;
       eth_pos_reg <= eth_pos_next;
       ignore_reg <= ignore_next;
+      sync_reg <= sync_next;
       malformed_reg <= malformed_next;
       bad_reg <= bad_next;
       records_reg <= records_next;

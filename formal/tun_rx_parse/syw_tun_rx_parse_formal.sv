@@ -17,6 +17,7 @@ module syw_tun_rx_parse_formal #(
     input logic                       cfg_vlan_en,
     input logic [     `SYW_VID_W-1:0] cfg_vlan_vid,
     input logic [               15:0] cfg_ethertype,
+    input logic [               15:0] cfg_sync_ethertype,
 
     input logic                        lookup_ready,
     input logic [         N_LINKS+1:0] resp_mask,
@@ -64,6 +65,7 @@ module syw_tun_rx_parse_formal #(
       .cfg_vlan_en(cfg_vlan_en),
       .cfg_vlan_vid(cfg_vlan_vid),
       .cfg_ethertype(cfg_ethertype),
+      .cfg_sync_ethertype(cfg_sync_ethertype),
       .lookup_valid(lookup_valid),
       .lookup_addr(lookup_addr),
       .lookup_ready(lookup_ready),

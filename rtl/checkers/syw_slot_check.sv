@@ -135,6 +135,17 @@ module syw_slot_check #(
   cover property (@(posedge clk) disable iff (!rst_n) u_timer.code_resync);
   c_range_reject :
   cover property (@(posedge clk) disable iff (!rst_n) u_timer.reject);
+  // entering backbone mode leaves the engine unsynchronized, whatever arrives
+  a_backbone_entry_unsynced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_timer.backbone_entry |-> !int_synced && !u_timer.code_epoch);
+  c_backbone_entry_synced :
+  cover property (@(posedge clk) disable iff (!rst_n) u_timer.backbone_entry && u_timer.synced_reg);
+  c_backbone_entry_from_master :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_timer.backbone_entry && u_timer.state_reg == 2'd3);
+  c_backbone_first_code :
+  cover property (@(posedge clk) disable iff (!rst_n) u_timer.code_first && u_timer.cfg_backbone);
   c_swap_last_slot :
   cover property (@(posedge clk) disable iff (!rst_n)
     u_bank.swap_req && int_synced && int_slot == u_timer.cts_last_reg);

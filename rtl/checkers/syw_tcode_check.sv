@@ -4,23 +4,31 @@ module syw_tcode_check #(
     input wire                   clk,
     input wire                   design_rst_n,
     input wire                   cfg_master,
+    input wire                   cfg_backbone,
     input wire [N_LINKS+1:0]     cfg_tx_en,
     input wire [N_LINKS-1:0]     tc_tx_tick,
     input wire [6*N_LINKS-1:0]   tc_tx_value,
     input wire [2*N_LINKS-1:0]   tc_tx_flags,
     input wire                   tun_tx_valid,
     input wire [5:0]             tun_tx_value,
+    input wire                   mark_valid,
+    input wire [31:0]            mark_number,
+    input wire [1:0]             mark_flags,
+    input wire [N_LINKS:0]       pending,
     input wire                   slot_tc_seq,
     input wire                   slot_tc_jump,
     input wire                   epoch_start,
     input wire [5:0]             time_value,
     input wire [1:0]             time_flags,
-    input wire [1:0]             evt
+    input wire [31:0]            sync_last,
+    input wire [3:0]             evt
 );
 
   `include "syw_check_reset.svh"
 
-  wire master_send = cfg_master && epoch_start;
+  wire master_mode = cfg_master && !cfg_backbone;
+  wire master_send = master_mode && epoch_start;
+  wire mark_take = mark_valid && cfg_backbone;
   wire [5:0] time_plus_one = time_value + 6'd1;
 
   reg [N_LINKS-1:0] value_is_time;
@@ -44,17 +52,18 @@ module syw_tcode_check #(
   assert property (@(posedge clk) disable iff (!rst_n) !(slot_tc_seq && slot_tc_jump));
 
   a_jump_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) evt[0] == slot_tc_jump);
+  assert property (@(posedge clk) disable iff (!rst_n) (evt[0] || evt[3]) == slot_tc_jump && !(evt[0] && evt[3]));
 
   a_seq_plus_one :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_tc_seq |-> time_value == $past(time_value) + 6'd1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_tc_seq && !$past(mark_take) |-> time_value == $past(time_value) + 6'd1);
 
   a_jump_other :
   assert property (@(posedge clk) disable iff (!rst_n)
-      slot_tc_jump |-> time_value != $past(time_value) && time_value != $past(time_value) + 6'd1);
+      slot_tc_jump && !$past(mark_take) |-> time_value != $past(time_value) && time_value != $past(time_value) + 6'd1);
 
   a_slave_only :
-  assert property (@(posedge clk) disable iff (!rst_n) slot_tc_seq || slot_tc_jump |-> !$past(cfg_master));
+  assert property (@(posedge clk) disable iff (!rst_n) slot_tc_seq || slot_tc_jump |-> !$past(master_mode));
 
   a_ticks_enabled :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -76,6 +85,74 @@ module syw_tcode_check #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tun_tx_valid |-> tun_tx_value == (master_send ? time_plus_one : time_value));
 
+  // marks, against the checker's own copy of the last cycle number
+  logic backbone_seen;
+  logic [31:0] last_model;
+  wire [31:0] last_base = cfg_backbone && !backbone_seen ? 32'd0 : last_model;
+  wire mark_epoch = mark_take && mark_number == last_base + 32'd1;
+  wire mark_repeat = mark_take && mark_number == last_base;
+  wire mark_jump = mark_take && !mark_epoch && !mark_repeat;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backbone_seen <= 1'b0;
+      last_model <= 32'd0;
+    end else begin
+      backbone_seen <= cfg_backbone;
+      last_model <= mark_epoch || mark_jump ? mark_number : last_base;
+    end
+  end
+
+  a_mark_in_backbone :
+  assert property (@(posedge clk) disable iff (!rst_n) mark_valid |-> cfg_backbone);
+
+  a_sync_last :
+  assert property (@(posedge clk) disable iff (!rst_n) sync_last == last_model);
+
+  a_mark_holds_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_take |=> ($past(pending) & ~pending) == '0 && !evt[1]);
+
+  a_ignored_codes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt[1] == $past(|pending && !mark_take && (master_mode || cfg_backbone)));
+
+  a_mark_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_epoch || mark_jump |=> time_value == $past(mark_number[5:0]) && time_flags == $past(mark_flags));
+
+  a_mark_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt[2] == $past(mark_repeat) && evt[3] == $past(mark_jump));
+
+  a_mark_forward :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark_epoch |=> slot_tc_seq && tc_tx_tick == $past(cfg_tx_en[N_LINKS-1:0]) &&
+      tun_tx_valid == $past(cfg_tx_en[N_LINKS+1]) && tun_tx_value == $past(mark_number[5:0]));
+
+  a_backbone_forward_only_marks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|tc_tx_tick || tun_tx_valid || slot_tc_seq) && $past(cfg_backbone) |-> $past(mark_epoch));
+
+  a_backbone_no_timer_send :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cfg_backbone && epoch_start && !$past(mark_epoch) |-> tc_tx_tick == '0 && !tun_tx_valid);
+
+  c_mark_epoch :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_epoch);
+  c_mark_duplicate :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_repeat);
+  c_mark_out_of_seq :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_jump);
+  c_mark_with_pending :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_take && $countones(pending) >= 2);
+  c_mark_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) mark_epoch && last_base == 32'hffff_ffff);
+  c_backbone_ignored :
+  cover property (@(posedge clk) disable iff (!rst_n) evt[1] && $past(cfg_backbone));
+  c_backbone_entry_clears :
+  cover property (@(posedge clk) disable iff (!rst_n) cfg_backbone && !backbone_seen && last_model != 32'd0);
+
 endmodule
 
 bind syw_tcode syw_tcode_check #(
@@ -84,16 +161,22 @@ bind syw_tcode syw_tcode_check #(
     .clk(clk),
     .design_rst_n(rst_n),
     .cfg_master(cfg_master),
+    .cfg_backbone(cfg_backbone),
     .cfg_tx_en(cfg_tx_en),
     .tc_tx_tick(tc_tx_tick),
     .tc_tx_value(tc_tx_value),
     .tc_tx_flags(tc_tx_flags),
     .tun_tx_valid(tun_tx_valid),
     .tun_tx_value(tun_tx_value),
+    .mark_valid(mark_valid),
+    .mark_number(mark_number),
+    .mark_flags(mark_flags),
+    .pending(pending_reg),
     .slot_tc_seq(slot_tc_seq),
     .slot_tc_jump(slot_tc_jump),
     .epoch_start(epoch_start),
     .time_value(time_value),
     .time_flags(time_flags),
+    .sync_last(sync_last),
     .evt(evt)
 );

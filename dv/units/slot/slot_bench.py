@@ -22,7 +22,7 @@ EV_RANGE = 5
 EV_NAMES = ["irrelevant", "sync_lost", "sync_gained", "early", "late", "range"]
 
 # inputs cleared at setup
-ZEROED_INPUTS = ("cfg_dts_write", "tc_seq", "tc_jump", "sch_read", "sch_write", "swap_req", "sch_row", "sch_wdata",
+ZEROED_INPUTS = ("cfg_backbone", "cfg_dts_write", "tc_seq", "tc_jump", "sch_read", "sch_write", "swap_req", "sch_row", "sch_wdata",
                  "sch_class_sel", "sch_class_wdata", "scrub_step", "inj_arm", "inj_double", "inj_bit_a", "inj_bit_b")
 
 
@@ -68,7 +68,7 @@ class Bench:
             cocotb.start_soon(Clock(d.clk, PERIOD, unit="ns", impl="gpi").start())
         for name in ZEROED_INPUTS:
             getattr(d, name).value = 0
-        d.sch_wmask.value = (1 << 28) - 1
+        d.sch_wmask.value = (1 << len(d.sch_wmask)) - 1
         d.cfg_master.value = master
         d.cfg_dts.value = dts
         d.cfg_cts.value = cts
@@ -800,3 +800,139 @@ async def divider_results(dut):
         n = r
     await b.goto(n + (2 * want) // FRAC + 10)
     b.check_schedule(schedule(n, want, 2), "epoch after the last resync")
+
+
+async def synced_slave(b, dts, cts=4):
+    """A first code and one late code, so the running D_TS differs from the
+    configured one. Returns the published cycle of the next epoch start."""
+    x = await b.first_code()
+    e = (cts * dts) // FRAC
+    await b.code(x + e + 40)
+    corrected = dts + (40 * FRAC) // cts
+    await b.goto(x + e + 200)
+    assert b.sig("synced") == 1 and b.sig("dts_current") == corrected
+    return x + e + 40, corrected
+
+
+@cocotb.test()
+async def backbone_entry_from_slave(dut):
+    """Entering backbone mode drops synchronization, and the first code after it
+    starts an epoch with the configured D_TS."""
+    b = Bench(dut)
+    dts = fix(1100.5)
+    await b.setup(cts=4, k=2, dts=dts)
+    start, corrected = await synced_slave(b, dts)
+    assert corrected != dts
+
+    # a code in the cycle of the change belongs to the old mode and is dropped
+    q = start + 1500
+    await b.goto(q)
+    dut.cfg_backbone.value = 1
+    await b.code(q)
+    await b.goto(q + LEAD - 1)
+    assert b.sig("synced") == 1
+    await b.goto(q + LEAD)
+    assert b.sig("synced") == 0
+    await b.goto(q + 6000)
+    assert b.starts_between(q + LEAD, q + 6000) == [], "timer ran after entering backbone mode"
+    assert b.count(EV_SYNC_LOST) == 1 and b.count(EV_SYNC_GAINED) == 1
+    assert b.sig("dts_current") == dts, "configured D_TS shown while unsynchronized"
+
+    f = b.cycle() + 3
+    await b.code(f)
+    await b.goto(f + (4 * dts) // FRAC + 10)
+    b.check_schedule(schedule(f, dts, 4), "first mark after entering backbone mode")
+    assert b.sig("synced") == 1 and b.count(EV_SYNC_GAINED) == 2
+    assert b.sig("dts_current") == dts
+
+
+@cocotb.test()
+async def backbone_entry_from_master(dut):
+    """Master to backbone in one cycle is one loss of synchronization."""
+    b = Bench(dut)
+    dts = fix(1200.25)
+    await b.setup(cts=4, k=2, dts=dts)
+    m = b.cycle() + 5
+    await b.goto(m)
+    dut.cfg_master.value = 1
+    await b.goto(m + LEAD)
+    assert b.sig("synced") == 1 and b.sig("epoch_start") == 1
+
+    q = m + 2000
+    await b.goto(q)
+    dut.cfg_master.value = 0
+    dut.cfg_backbone.value = 1
+    await b.goto(q + LEAD - 1)
+    assert b.sig("synced") == 1
+    await b.goto(q + LEAD)
+    assert b.sig("synced") == 0
+    await b.goto(q + 6000)
+    assert b.starts_between(q + LEAD, q + 6000) == []
+    assert b.count(EV_SYNC_LOST) == 1 and b.count(EV_SYNC_GAINED) == 1
+
+    new = fix(1050.75)
+    await b.write_dts(b.cycle() + 2, new)
+    f = b.cycle() + 3
+    await b.code(f)
+    await b.goto(f + (4 * new) // FRAC + 10)
+    b.check_schedule(schedule(f, new, 4), "first mark after master to backbone")
+    assert b.count(EV_SYNC_GAINED) == 2 and b.count(EV_SYNC_LOST) == 1
+
+
+@cocotb.test()
+async def backbone_exit_to_slave(dut):
+    """Leaving backbone for slave mode changes nothing, and the next code is
+    judged by its window."""
+    b = Bench(dut)
+    dts = fix(1024.25)
+    await b.setup(cts=4, k=2, dts=dts)
+    dut.cfg_backbone.value = 1
+    await b.goto(b.cycle() + 10)
+    x = await b.first_code()
+    e = (4 * dts) // FRAC
+    q = x + 1500
+    await b.goto(q)
+    dut.cfg_backbone.value = 0
+    # on time in the cycle the last slot expires
+    await b.code(x + e)
+    await b.goto(x + 2 * e + 10)
+    b.check_schedule(schedule(x, dts, 4, epochs=2), "backbone to slave")
+    assert b.sig("synced") == 1
+    assert b.count(EV_SYNC_LOST) == 0 and b.count(EV_SYNC_GAINED) == 1
+    assert b.count(EV_IRRELEVANT) == 0 and b.count(EV_LATE) == 0 and b.count(EV_EARLY) == 0
+
+    # a late code in slave mode corrects D_TS as before
+    await b.code(x + 2 * e + 30)
+    await b.goto(x + 2 * e + 200)
+    assert b.sig("dts_current") == dts + (30 * FRAC) // 4
+
+
+@cocotb.test()
+async def backbone_exit_to_master(dut):
+    """Leaving backbone for master mode starts an epoch at once."""
+    b = Bench(dut)
+    dts = fix(1300.5)
+    await b.setup(cts=4, k=2, dts=dts)
+    dut.cfg_backbone.value = 1
+    await b.goto(b.cycle() + 10)
+    x = await b.first_code()
+    q = x + 2500
+    await b.goto(q)
+    dut.cfg_backbone.value = 0
+    dut.cfg_master.value = 1
+    await b.goto(q + (4 * dts) // FRAC + 10)
+    b.check_schedule(schedule(q, dts, 4), "backbone to master")
+    assert b.sig("synced") == 1
+    assert b.count(EV_SYNC_LOST) == 0 and b.count(EV_SYNC_GAINED) == 1
+
+    # from an unsynchronized backbone engine the entry counts a gain
+    r = b.cycle() + 5
+    await b.goto(r)
+    dut.cfg_master.value = 0
+    dut.cfg_backbone.value = 1
+    await b.goto(r + 100)
+    assert b.sig("synced") == 0 and b.count(EV_SYNC_LOST) == 1
+    dut.cfg_backbone.value = 0
+    dut.cfg_master.value = 1
+    await b.goto(r + 100 + LEAD + 1)
+    assert b.sig("synced") == 1 and b.count(EV_SYNC_GAINED) == 2

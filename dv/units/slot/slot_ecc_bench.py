@@ -131,6 +131,7 @@ class Bench:
             getattr(d, name).value = 0
         d.sch_wmask.value = 0
         d.cfg_master.value = 0
+        d.cfg_backbone.value = 0
         d.cfg_dts.value = DTS * FRAC
         d.cfg_cts.value = CTS
         d.cfg_k.value = 2

@@ -97,6 +97,7 @@ class SlotUnit:
         d = self.dut
         d.rst_n.value = 0
         d.cfg_master.value = 0
+        d.cfg_backbone.value = 0
         d.cfg_dts.value = config.dts
         d.cfg_cts.value = config.cts
         d.cfg_k.value = config.k

@@ -20,3 +20,15 @@ SOURCES = [
 
 def test_slot():
     run("slot", "syw_slot", SOURCES, "slot_bench", HERE, parameters={"N_LINKS": 24})
+
+
+BACKBONE_CASES = [
+    "backbone_entry_from_slave",
+    "backbone_entry_from_master",
+    "backbone_exit_to_slave",
+    "backbone_exit_to_master",
+]
+
+
+def test_slot_backbone_four_links():
+    run("slot_n4", "syw_slot", SOURCES, "slot_bench", HERE, parameters={"N_LINKS": 4}, testcase=BACKBONE_CASES)

@@ -8,6 +8,9 @@ VALUE_W = 6
 FLAGS_W = 2
 EV_OUT_OF_SEQ = 1 << 0
 EV_MASTER_IGNORED = 1 << 1
+EV_MARK_DUPLICATE = 1 << 2
+EV_MARK_OUT_OF_SEQ = 1 << 3
+NUMBER_MASK = (1 << 32) - 1
 
 
 class Bench:
@@ -18,6 +21,7 @@ class Bench:
         self.n = int(dut.N_LINKS.value)
         self.tunnel = self.n + 2
         self.master = 0
+        self.backbone = 0
         self.flags = 0
         self.rx_en = (1 << (self.n + 2)) - 1
         self.tx_en = (1 << (self.n + 2)) - 1
@@ -26,12 +30,12 @@ class Bench:
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 10, unit="ns").start())
         self.dut.rst_n.value = 0
-        self._drive({}, False)
+        self._drive({}, False, None)
         for _ in range(3):
             await RisingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
 
-    def _drive(self, codes, epoch):
+    def _drive(self, codes, epoch, mark):
         tick = value = flags = 0
         tun = None
         for port, (v, f) in codes.items():
@@ -43,6 +47,10 @@ class Bench:
             flags |= f << (FLAGS_W * (port - 1))
         d = self.dut
         d.cfg_master.value = self.master
+        d.cfg_backbone.value = self.backbone
+        d.mark_valid.value = 1 if mark else 0
+        d.mark_number.value = mark[0] if mark else 0
+        d.mark_flags.value = mark[1] if mark else 0
         d.cfg_flags.value = self.flags
         d.cfg_rx_en.value = self.rx_en
         d.cfg_tx_en.value = self.tx_en
@@ -54,10 +62,11 @@ class Bench:
         d.tun_rx_flags.value = tun[1] if tun else 0
         d.epoch_start.value = 1 if epoch else 0
 
-    async def cycle(self, codes=None, epoch=False):
-        """One clock cycle with `codes` ({port: (value, flags)}) arriving in it."""
+    async def cycle(self, codes=None, epoch=False, mark=None):
+        """One clock cycle with `codes` ({port: (value, flags)}) arriving in it,
+        and `mark` ((number, flags)) due in it."""
         await RisingEdge(self.dut.clk)
-        self._drive(codes or {}, epoch)
+        self._drive(codes or {}, epoch, mark)
         await ReadOnly()
         self.cycle_count += 1
         return self.sample()
@@ -82,6 +91,7 @@ class Bench:
             "evt": int(d.evt.value),
             "time": int(d.time_value.value),
             "tflags": int(d.time_flags.value),
+            "last": int(d.sync_last.value),
         }
 
     async def idle(self, cycles):
@@ -98,13 +108,19 @@ class Bench:
         ports = [p for p in self.link_ports() + [self.tunnel] if p != source]
         return [p for p in ports if self.tx_en >> (p - 1) & 1]
 
+    def mark_ports(self):
+        """Ports an epoch mark is sent on, from the enables, none excluded."""
+        return [p for p in self.link_ports() + [self.tunnel] if self.tx_en >> (p - 1) & 1]
+
 
 class Model:
     """Cycle model of the time-code unit written from the specification.
 
     A code accepted in cycle t is pending from t + 1. Each cycle the lowest
     pending port (tunnel last) is handled, and its results show one cycle
-    later, so a lone code is forwarded and reaches the slot engine at t + 2."""
+    later, so a lone code is forwarded and reaches the slot engine at t + 2.
+    A mark is handled in the cycle it is due, in place of that cycle's pick,
+    with the rule on the 32-bit last cycle number."""
 
     def __init__(self, n):
         self.n = n
@@ -116,8 +132,11 @@ class Model:
         self.seq = 0
         self.jump = 0
         self.evt = 0
+        self.last = 0
+        self.backbone = False
 
-    def step(self, codes, epoch, master, cfg_flags, rx_en, tx_en):
+    def step(self, codes, epoch, master, cfg_flags, rx_en, tx_en, backbone=False, mark=None):
+        master = master and not backbone
         master_send = master and epoch
         if master_send:
             nxt = (self.time + 1) % 64
@@ -132,13 +151,31 @@ class Model:
             "evt": self.evt,
             "time": self.time,
             "tflags": self.tflags,
+            "last": self.last,
         }
 
         self.sent, self.seq, self.jump, self.evt = {}, 0, 0, 0
-        pick = min(self.pending) if self.pending else None
+        if backbone and not self.backbone:
+            self.last = 0
+        self.backbone = backbone
+        mark = mark if backbone else None
+        pick = min(self.pending) if self.pending and mark is None else None
+        if mark is not None:
+            number, flags = mark
+            if number == (self.last + 1) & NUMBER_MASK:
+                self.time, self.tflags, self.last = number % 64, flags, number
+                ports = list(range(1, self.n + 1)) + [self.tunnel]
+                self.sent = {p: (number % 64, flags) for p in ports if tx_en >> (p - 1) & 1}
+                self.seq = 1
+            elif number == self.last:
+                self.evt = EV_MARK_DUPLICATE
+            else:
+                self.time, self.tflags, self.last = number % 64, flags, number
+                self.jump = 1
+                self.evt = EV_MARK_OUT_OF_SEQ
         if pick is not None:
             value, flags = self.pending.pop(pick)
-            if master:
+            if master or backbone:
                 self.evt = EV_MASTER_IGNORED
             elif value == (self.time + 1) % 64:
                 self.time, self.tflags = value, flags
@@ -345,3 +382,242 @@ async def random_against_model(dut):
         seen["master"] += bool(tb.master and epoch and expected["sent"])
     dut._log.info("random cases: %s", seen)
     assert min(seen.values()) >= 20, seen
+
+
+def quiet(o):
+    return o["sent"] == {} and o["seq"] == 0 and o["jump"] == 0 and o["evt"] == 0
+
+
+@cocotb.test()
+async def backbone_marks(dut):
+    """Epoch, duplicate and out-of-sequence marks, each handled in its due cycle."""
+    tb = Bench(dut)
+    await tb.start()
+    tb.backbone = 1
+    await tb.idle(2)
+
+    # epoch mark: sent on every enabled port a cycle later, the tunnel included
+    out = [await tb.cycle(mark=(1, 2))] + await tb.idle(2)
+    assert quiet(out[0]) and out[0]["last"] == 0
+    assert out[1]["sent"] == {p: (1, 2) for p in tb.mark_ports()}
+    assert tb.tunnel in out[1]["sent"]
+    assert (out[1]["seq"], out[1]["jump"], out[1]["evt"]) == (1, 0, 0)
+    assert (out[1]["time"], out[1]["tflags"], out[1]["last"]) == (1, 2, 1)
+    assert quiet(out[2])
+
+    # duplicate: counted, nothing else
+    out = [await tb.cycle(mark=(1, 3))] + await tb.idle(2)
+    assert [o["evt"] for o in out] == [0, EV_MARK_DUPLICATE, 0]
+    assert all(o["sent"] == {} and o["seq"] == 0 and o["jump"] == 0 for o in out)
+    assert all((o["time"], o["tflags"], o["last"]) == (1, 2, 1) for o in out)
+
+    # out of sequence: taken, not sent, counted as a mark
+    out = [await tb.cycle(mark=(0x1234_5678, 1))] + await tb.idle(2)
+    assert [o["evt"] for o in out] == [0, EV_MARK_OUT_OF_SEQ, 0]
+    assert [o["jump"] for o in out] == [0, 1, 0]
+    assert all(o["sent"] == {} and o["seq"] == 0 for o in out)
+    assert (out[1]["time"], out[1]["tflags"], out[1]["last"]) == (0x78 % 64, 1, 0x1234_5678)
+
+    # a number one below the last is out of sequence too
+    out = [await tb.cycle(mark=(0x1234_5677, 0))] + await tb.idle(1)
+    assert out[1]["evt"] == EV_MARK_OUT_OF_SEQ and out[1]["last"] == 0x1234_5677
+
+    out = [await tb.cycle(mark=(0x1234_5678, 0))] + await tb.idle(1)
+    assert out[1]["seq"] == 1 and out[1]["sent"] == {p: (0x38, 0) for p in tb.mark_ports()}
+
+    # marks on consecutive cycles
+    out = [await tb.cycle(mark=(0x1234_5679, 0)), await tb.cycle(mark=(0x1234_567A, 1))]
+    out += await tb.idle(2)
+    assert [o["seq"] for o in out] == [0, 1, 1, 0]
+    assert out[2]["sent"] == {p: (0x3A, 1) for p in tb.mark_ports()}
+    assert out[3]["last"] == 0x1234_567A
+
+
+@cocotb.test()
+async def backbone_first_mark(dut):
+    """After entering backbone mode the last number is zero: 1 is an epoch mark,
+    0 a duplicate and anything else out of sequence."""
+    tb = Bench(dut)
+    await tb.start()
+    tb.backbone = 1
+    out = [await tb.cycle(mark=(0, 1))] + await tb.idle(1)
+    assert out[1]["evt"] == EV_MARK_DUPLICATE and out[1]["time"] == 0 and out[1]["tflags"] == 0
+
+    out = [await tb.cycle(mark=(9, 1))] + await tb.idle(1)
+    assert out[1]["evt"] == EV_MARK_OUT_OF_SEQ and out[1]["last"] == 9
+
+    # leave and enter again: last reads its old value until entry, zero after
+    tb.backbone = 0
+    out = await tb.idle(3)
+    assert all(o["last"] == 9 for o in out)
+    tb.backbone = 1
+    o = await tb.cycle()
+    assert o["last"] == 9
+    o = await tb.cycle()
+    assert o["last"] == 0
+
+    # a mark due in the cycle of entry is judged against zero
+    tb.backbone = 0
+    await tb.idle(2)
+    tb.backbone = 1
+    out = [await tb.cycle(mark=(1, 0))] + await tb.idle(1)
+    assert out[1]["seq"] == 1 and out[1]["last"] == 1
+    assert out[1]["sent"] == {p: (1, 0) for p in tb.mark_ports()}
+
+
+@cocotb.test()
+async def backbone_mark_ahead_of_codes(dut):
+    """A mark is handled ahead of waiting codes, which are counted one a cycle after it."""
+    tb = Bench(dut)
+    await tb.start()
+    tb.backbone = 1
+    ports = [2, 3, tb.tunnel]
+    # codes pending on three ports when the mark is due
+    out = [await tb.cycle({p: (1, 0) for p in ports})]
+    out.append(await tb.cycle(mark=(1, 1)))
+    out += await tb.idle(6)
+    assert [o["evt"] for o in out] == [0, 0, 0, EV_MASTER_IGNORED, EV_MASTER_IGNORED, EV_MASTER_IGNORED, 0, 0]
+    assert [o["seq"] for o in out] == [0, 0, 1, 0, 0, 0, 0, 0]
+    assert out[2]["sent"] == {p: (1, 1) for p in tb.mark_ports()}
+    assert all(o["sent"] == {} for o in out[3:])
+    assert out[-1]["time"] == 1 and out[-1]["last"] == 1
+
+    # codes arriving in the mark's own cycle, and a mark again in their first pending cycle
+    out = [await tb.cycle({1: (5, 0), 4: (6, 0)}, mark=(2, 0))]
+    out.append(await tb.cycle(mark=(3, 0)))
+    out += await tb.idle(5)
+    assert [o["seq"] for o in out] == [0, 1, 1, 0, 0, 0, 0]
+    assert [o["evt"] for o in out] == [0, 0, 0, EV_MASTER_IGNORED, EV_MASTER_IGNORED, 0, 0]
+    assert out[-1]["time"] == 3 and out[-1]["last"] == 3
+
+    # a pending code replaced while the mark holds the pick is counted once
+    out = [await tb.cycle({4: (9, 0)})]
+    out.append(await tb.cycle({4: (10, 0)}, mark=(4, 0)))
+    out += await tb.idle(4)
+    assert [o["evt"] for o in out] == [0, 0, 0, EV_MASTER_IGNORED, 0, 0]
+
+
+@cocotb.test()
+async def backbone_enables_and_timer(dut):
+    """Marks follow the transmit enables, and a timer epoch start sends nothing."""
+    tb = Bench(dut)
+    await tb.start()
+    tb.backbone = 1
+    tb.tx_en &= ~(1 << 1)
+    out = [await tb.cycle(mark=(1, 0))] + await tb.idle(1)
+    assert out[1]["sent"] == {p: (1, 0) for p in tb.link_ports() if p != 2} | {tb.tunnel: (1, 0)}
+
+    tb.tx_en &= ~(1 << (tb.tunnel - 1))
+    out = [await tb.cycle(mark=(2, 0))] + await tb.idle(1)
+    assert out[1]["sent"] == {p: (2, 0) for p in tb.link_ports() if p != 2}
+
+    tb.tx_en = 1 << (tb.tunnel - 1)
+    out = [await tb.cycle(mark=(3, 0))] + await tb.idle(1)
+    assert out[1]["sent"] == {tb.tunnel: (3, 0)} and out[1]["seq"] == 1
+
+    tb.tx_en = (1 << (tb.n + 2)) - 1
+    out = [await tb.cycle(epoch=True)] + await tb.idle(2)
+    assert all(quiet(o) and o["time"] == 3 for o in out)
+    # CTRL.MASTER set beside BACKBONE is still backbone mode
+    tb.master = 1
+    tb.flags = 2
+    out = [await tb.cycle(epoch=True)] + await tb.idle(2)
+    assert all(quiet(o) and o["time"] == 3 for o in out)
+    out = [await tb.cycle({1: (4, 0)})] + await tb.idle(3)
+    assert [o["evt"] for o in out] == [0, 0, EV_MASTER_IGNORED, 0]
+    assert all(o["seq"] == 0 and o["sent"] == {} for o in out)
+
+
+@cocotb.test()
+async def backbone_number_wrap(dut):
+    """The cycle number wraps modulo 2^32."""
+    tb = Bench(dut)
+    await tb.start()
+    tb.backbone = 1
+    await tb.cycle(mark=(0xFFFF_FFFE, 0))
+    out = [await tb.cycle(mark=(0xFFFF_FFFF, 1))] + await tb.idle(1)
+    assert out[1]["seq"] == 1 and out[1]["time"] == 63 and out[1]["last"] == 0xFFFF_FFFF
+    out = [await tb.cycle(mark=(0, 2))] + await tb.idle(1)
+    assert out[1]["seq"] == 1 and out[1]["sent"] == {p: (0, 2) for p in tb.mark_ports()}
+    assert out[1]["last"] == 0
+    out = [await tb.cycle(mark=(0, 2))] + await tb.idle(1)
+    assert out[1]["evt"] == EV_MARK_DUPLICATE
+
+
+@cocotb.test()
+async def backbone_mode_changes(dut):
+    """Leaving backbone mode hands the counter to slave or master mode."""
+    tb = Bench(dut)
+    await tb.start()
+    tb.backbone = 1
+    await tb.cycle(mark=(0x41, 1))
+    await tb.idle(1)
+
+    # to slave: codes are forwarded from the mark's counter on
+    tb.backbone = 0
+    out = [await tb.cycle({3: (2, 0)})] + await tb.idle(3)
+    assert out[2]["seq"] == 1 and out[2]["sent"] == {p: (2, 0) for p in tb.forward_ports(3)}
+    assert out[-1]["last"] == 0x41
+
+    # a code pending at entry is handled by backbone mode
+    out = [await tb.cycle({3: (3, 0)})]
+    tb.backbone = 1
+    out += await tb.idle(3)
+    assert [o["evt"] for o in out] == [0, 0, EV_MASTER_IGNORED, 0]
+    assert all(o["seq"] == 0 for o in out)
+
+    # to master: the next epoch start sends counter + 1
+    tb.backbone = 0
+    tb.master = 1
+    tb.flags = 3
+    o = await tb.cycle(epoch=True)
+    assert o["sent"] == {p: (3, 3) for p in tb.link_ports() + [tb.tunnel]}
+
+
+@cocotb.test()
+async def random_backbone_against_model(dut):
+    """Random marks, codes, enables and all three time modes against the cycle model."""
+    tb = Bench(dut)
+    await tb.start()
+    model = Model(tb.n)
+    rng = random.Random(11)
+    all_ports = tb.link_ports() + [tb.tunnel]
+    seen = {"epoch": 0, "dup": 0, "oos": 0, "ignored": 0, "with_pending": 0, "entry": 0}
+    for cycle in range(8000):
+        if rng.random() < 0.01:
+            mode = rng.random()
+            tb.backbone = mode < 0.6
+            tb.master = rng.random() < 0.5 if tb.backbone else mode > 0.85
+            seen["entry"] += tb.backbone and not model.backbone
+        if rng.random() < 0.02:
+            tb.rx_en = rng.getrandbits(tb.n + 2) | rng.getrandbits(tb.n + 2)
+        if rng.random() < 0.02:
+            tb.tx_en = rng.getrandbits(tb.n + 2)
+        tb.flags = rng.randrange(4)
+        codes = {}
+        if rng.random() < 0.3:
+            for port in rng.sample(all_ports, rng.randrange(1, min(4, len(all_ports)) + 1)):
+                codes[port] = (rng.randrange(64), rng.randrange(4))
+        mark = None
+        if tb.backbone and rng.random() < 0.15:
+            choice = rng.random()
+            base = model.last if model.backbone else 0
+            if choice < 0.6:
+                number = (base + 1) & NUMBER_MASK
+            elif choice < 0.75:
+                number = base
+            elif choice < 0.8:
+                number = NUMBER_MASK - rng.randrange(2)
+            else:
+                number = rng.getrandbits(32)
+            mark = (number, rng.randrange(4))
+            seen["epoch"] += number == (base + 1) & NUMBER_MASK
+            seen["with_pending"] += len(model.pending) >= 2
+        epoch = rng.random() < 0.05
+        expected = model.step(codes, epoch, tb.master, tb.flags, tb.rx_en, tb.tx_en, bool(tb.backbone), mark)
+        check(await tb.cycle(codes, epoch, mark), expected, cycle)
+        seen["dup"] += expected["evt"] == EV_MARK_DUPLICATE
+        seen["oos"] += expected["evt"] == EV_MARK_OUT_OF_SEQ
+        seen["ignored"] += expected["evt"] == EV_MASTER_IGNORED
+    dut._log.info("random backbone cases: %s", seen)
+    assert min(seen.values()) >= 10, seen

@@ -25,3 +25,18 @@ def test_tcode():
 
 def test_tcode_two_links():
     run_tcode("tcode_n2", 2, testcase="random_against_model")
+
+
+BACKBONE_CASES = [
+    "backbone_marks",
+    "backbone_first_mark",
+    "backbone_mark_ahead_of_codes",
+    "backbone_enables_and_timer",
+    "backbone_number_wrap",
+    "backbone_mode_changes",
+    "random_backbone_against_model",
+]
+
+
+def test_tcode_backbone_four_links():
+    run_tcode("tcode_n4", 4, testcase=BACKBONE_CASES)

@@ -52,6 +52,7 @@ async def reset(dut, limits, hol, allowed, lookup_ready, clock=True):
     dut.cfg_vlan_en.value = 0
     dut.cfg_vlan_vid.value = 0
     dut.cfg_ethertype.value = 0x88B5
+    dut.cfg_sync_ethertype.value = 0x88B6
     packed = 0
     for q, value in enumerate(limits):
         packed |= value << (11 * q)

@@ -2,6 +2,8 @@ import random
 
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from scapy.layers.l2 import Dot1Q, Ether
+from scapy.packet import Raw
 
 from rx_drive import (
     MAC_BURST,
@@ -31,11 +33,14 @@ from tunrx_model import (
     EV_SPILL_TABLE,
     EV_TIMEOUT,
     MAC_LOCAL,
+    MAC_REMOTE,
+    SYNC_ETHERTYPE,
     N_EVENTS,
     Route,
     RxModel,
     data_record,
     frame,
+    mac_text,
     tc_record,
 )
 
@@ -771,4 +776,139 @@ async def mac_overrun(dut):
     bench.check()
     assert bench.model.events[EV_BAD] == 1
     assert len(bench.out[2]) == 1 and len(bench.out[3]) == 1 and bench.out[1] == []
+    assert int(dut.rx_sequence.value) == 2
+
+
+SYNC_GROUP = 0x030000000000
+
+
+def sync_frame(number, dst=SYNC_GROUP, vid=None, ethertype=SYNC_ETHERTYPE, length=60):
+    """Sync frame bytes without FCS: version 1, domain 0, flags 0, the cycle
+    number and a zero correction, padded or cut to `length`."""
+    body = bytes([1, 0, 0, 0]) + number.to_bytes(4, "big") + bytes(4)
+    if vid is None:
+        pkt = Ether(dst=mac_text(dst), src=mac_text(MAC_REMOTE), type=ethertype) / Raw(body)
+    else:
+        pkt = Ether(dst=mac_text(dst), src=mac_text(MAC_REMOTE), type=0x8100) / Dot1Q(vlan=vid, type=ethertype) / Raw(body)
+    raw = bytes(pkt)
+    return (raw + bytes(max(0, length - len(raw))))[:length]
+
+
+async def wait_quiet(bench):
+    """Until every frame has left the MAC stream and the parser is done with it."""
+    await bench.drain(500)
+
+
+@cocotb.test()
+async def sync_frames_between_tunnel_frames(dut):
+    """Sync frames between tunnel frames are discarded uncounted and leave the
+    sequence alone, tagged or not, for any address, even when marked bad."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    records = lambda src: [data_record(src, True, True, payload(rng, src, 30))]
+    sent = [
+        bench.send(frame(0, records(1))),
+        bench.send(sync_frame(7)),
+        bench.send(frame(1, records(2))),
+        bench.send(sync_frame(8, vid=5)),
+        bench.send(sync_frame(8, dst=MAC_LOCAL)),
+        bench.send(sync_frame(9, dst=MAC_LOCAL + 7), bad=True),
+        bench.send(sync_frame(9, length=14)),
+        bench.send(sync_frame(9, vid=0, length=18)),
+        bench.send(frame(2, records(3))),
+        # a frame of the tunnel EtherType with a sync payload is still a tunnel frame
+        bench.send(sync_frame(10, dst=MAC_LOCAL, ethertype=0x88B5)),
+        bench.send(frame(3, records(1))),
+    ]
+    assert sent.count("sync") == 6 and sent.count("bad") == 1
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_IGNORED] == 0 and bench.events[EV_GAP] == 0
+    assert bench.events[EV_BAD] == 1
+    assert int(dut.rx_sequence.value) == 4
+
+
+@cocotb.test()
+async def sync_frames_tunnel_off(dut):
+    """With the tunnel off a sync frame is still uncounted, while any other frame is ignored."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    bench.send(frame(20, [data_record(1, True, True, payload(rng, 1, 30))]))
+    await wait_quiet(bench)
+    dut.cfg_tunnel_en.value = 0
+    bench.model.tunnel_off()
+    await ClockCycles(dut.clk, 100)
+    bench.model.tunnel_on = False
+    bench.send(sync_frame(1))
+    bench.send(sync_frame(2, vid=9))
+    bench.send(frame(21, [data_record(1, True, True, payload(rng, 1, 30))]))
+    bench.send(sync_frame(3, dst=MAC_LOCAL))
+    await wait_quiet(bench)
+    assert bench.events[EV_IGNORED] == 1
+    dut.cfg_tunnel_en.value = 1
+    bench.model.tunnel_on = True
+    bench.send(sync_frame(4))
+    bench.send(frame(30, [data_record(2, True, True, payload(rng, 2, 30))]))
+    bench.send(sync_frame(5, vid=1))
+    bench.send(frame(31, [data_record(3, True, True, payload(rng, 3, 30))]))
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_IGNORED] == 1 and bench.events[EV_GAP] == 0
+    assert int(dut.rx_sequence.value) == 32
+
+
+@cocotb.test()
+async def sync_frames_tag_rule(dut):
+    """With the tag rule on, sync frames of any tag or none are discarded
+    uncounted, and tunnel frames keep their rule."""
+    bench = Bench(dut)
+    await bench.start()
+    dut.cfg_vlan_en.value = 1
+    dut.cfg_vlan_vid.value = 0x123
+    rng = bench.rng
+    records = lambda src: [data_record(src, True, True, payload(rng, src, 40))]
+    bench.send(frame(0, records(2), vid=0x123), vlan=0x123)
+    bench.send(sync_frame(1, vid=0x123), vlan=0x123)
+    bench.send(sync_frame(1, vid=0x124), vlan=0x123)
+    bench.send(sync_frame(1), vlan=0x123)
+    bench.send(frame(1, records(2)), vlan=0x123)
+    bench.send(frame(1, records(3), vid=0x123), vlan=0x123)
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_IGNORED] == 1 and bench.events[EV_GAP] == 0
+    assert int(dut.rx_sequence.value) == 2
+
+
+@cocotb.test()
+async def sync_ethertype_edges(dut):
+    """A frame that ends inside its EtherType is no sync frame, and an EtherType
+    equal to both registers makes a sync frame."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    # the byte after the frame reads zero on the stream, so 0x8800 would match it
+    dut.cfg_sync_ethertype.value = 0x8800
+    bench.model.sync_ethertype = 0x8800
+    header = bytes.fromhex("020000000001") + bytes.fromhex("020000000002")
+    assert bench.send(header + b"\x88") == "ignored"
+    assert bench.send(header + b"\x81\x00\x00\x05\x88") == "ignored"
+    assert bench.send(header + b"\x88\x00") == "sync"
+    bench.send(frame(0, [data_record(1, True, True, payload(rng, 1, 30))]))
+    await wait_quiet(bench)
+    assert bench.events[EV_IGNORED] == 2
+
+    dut.cfg_sync_ethertype.value = 0x88B5
+    bench.model.sync_ethertype = 0x88B5
+    await ClockCycles(dut.clk, 10)
+    assert bench.send(frame(1, [data_record(2, True, True, payload(rng, 2, 30))])) == "sync"
+    await wait_quiet(bench)
+    dut.cfg_sync_ethertype.value = SYNC_ETHERTYPE
+    bench.model.sync_ethertype = SYNC_ETHERTYPE
+    await ClockCycles(dut.clk, 10)
+    bench.send(frame(1, [data_record(3, True, True, payload(rng, 3, 30))]))
+    await bench.settle()
+    bench.check()
+    assert bench.events[EV_IGNORED] == 2 and bench.events[EV_GAP] == 0
     assert int(dut.rx_sequence.value) == 2

@@ -46,6 +46,18 @@ def test_tun_rx(n_links):
     run_unit("tb_tun_rx", n_links)
 
 
+SYNC_CASES = [
+    "sync_frames_between_tunnel_frames",
+    "sync_frames_tunnel_off",
+    "sync_frames_tag_rule",
+    "sync_ethertype_edges",
+]
+
+
+def test_tun_rx_sync_frames():
+    run_unit("tb_tun_rx", 4, testcase=SYNC_CASES)
+
+
 @pytest.mark.parametrize("n_links", [4])
 def test_tun_rx_parse(n_links):
     run_unit("tb_tun_rx_parse", n_links, extra_args=[str(HERE / "tb_tun_rx_parse.vlt")])

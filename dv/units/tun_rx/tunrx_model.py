@@ -6,6 +6,8 @@ from scapy.layers.l2 import Dot1Q, Ether
 from scapy.packet import Raw
 
 ETHERTYPE = 0x88B5
+SYNC_ETHERTYPE = 0x88B6
+VLAN_TPID = 0x8100
 MAC_LOCAL = 0x020000000001
 MAC_REMOTE = 0x020000000002
 CELLS = 1024
@@ -81,6 +83,7 @@ class RxModel:
         self.expected = None
         self.session = 0
         self.tunnel_on = True
+        self.sync_ethertype = SYNC_ETHERTYPE
         self.queues = {q: [] for q in range(1, self.n_q + 1)}
         self.count = {q: 1 for q in range(1, self.n_q + 1)}
         self.free = CELLS - self.n_q
@@ -130,8 +133,21 @@ class RxModel:
             return self.n_q, skip, entry.mask, entry.multi
         return ports[0], skip, entry.mask, False
 
+    def is_sync(self, raw):
+        """A sync frame by its EtherType at byte 12, or at byte 16 behind a tag."""
+        if len(raw) >= 14 and int.from_bytes(raw[12:14], "big") == self.sync_ethertype:
+            return True
+        return (
+            len(raw) >= 18
+            and int.from_bytes(raw[12:14], "big") == VLAN_TPID
+            and int.from_bytes(raw[16:18], "big") == self.sync_ethertype
+        )
+
     def receive(self, raw, bad=False, vlan=None, mac_local=MAC_LOCAL, ethertype=ETHERTYPE):
-        """Apply one frame; returns 'ignored', 'bad' or 'good'."""
+        """Apply one frame; returns 'sync', 'ignored', 'bad' or 'good'. A sync
+        frame is discarded before the filter, uncounted and without effect."""
+        if self.is_sync(raw):
+            return "sync"
         if not self.tunnel_on or len(raw) < 14:
             self.events[EV_IGNORED] += 1
             return "ignored"
