@@ -1057,7 +1057,12 @@ A sync frame is valid when all of these hold:
 - its version is ``0x01`` and its domain equals ``SYNC_DOMAIN``.
 
 Every other sync frame is rejected. Both are counted in every time mode, but
-only a valid sync frame in backbone mode forms a mark. The tunnel receiver
+only a valid sync frame in backbone mode forms a mark. The length is eight
+bytes for every beat before the last plus the bytes of the last beat up to
+its highest ``tkeep`` bit. The tunnel receiver applies ``SYNC_ETHERTYPE``
+when it parses a frame, up to 64 beats after its arrival, so
+``SYNC_ETHERTYPE`` should be written before backbone mode is entered and
+while no sync frames arrive. The tunnel receiver
 discards every sync frame without counting it and without any other effect,
 in every time mode and whatever ``CTRL.TUNNEL_EN``, so sync frames between
 tunnel frames neither count as ignored frames nor touch the expected
@@ -1242,8 +1247,8 @@ After a reset
 A reset clears the waiting mark, the frames in conversion and the last
 cycle number. After a reset the first beat accepted is taken as a frame's
 first beat, as the MAC's contract requires (see Reset). A frame cut by a
-reset is never completed, and its tail, if the MAC goes on delivering it,
-is judged as a frame of its own, which is a sync frame only if its bytes at
+reset is never completed. If the MAC goes on delivering its tail against
+that contract, the tail is judged as a frame of its own, which is a sync frame only if its bytes at
 offset 12 or 16 happen to hold ``SYNC_ETHERTYPE``. No mark is given after a
 reset before a sync frame whose first beat came after the reset has
 completed.

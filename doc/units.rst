@@ -688,7 +688,7 @@ Sync frames
 of ``syw_tun_rx``, and never holds it back. A free-running cycle counter of
 ``TIME_W`` bits gives the stamp of every first beat, and every cycle count of
 the unit is taken modulo 2\ :sup:`TIME_W`. The longest span that must compare
-correctly is the largest due offset (below 2\ :sup:`18` cycles, as
+correctly is the largest due offset (at most 2\ :sup:`18` cycles, as
 ``CLOCK_RATE`` is below 4) plus the longest valid frame (4,096 cycles), so 20
 bits suffice.
 

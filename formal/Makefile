@@ -4,7 +4,7 @@ SBY := sby -f
 PROOFS := xbar guard port-in cells cells-lanes \
 	progress-posted progress-distribution progress-all \
 	tun-rx-parse-n4 tun-rx-parse-n24 \
-	ecc-w3 ecc-w5 ecc-w9 ecc-w25 ecc-w29
+	ecc-w3 ecc-w5 ecc-w9 ecc-w25 ecc-w29 tun-sync
 
 # proofs that fail on the current RTL, each a known issue in the
 # verification plan; they stay out of CI until the RTL is fixed
@@ -41,6 +41,9 @@ tun-rx-parse-n4 tun-rx-parse-n24:
 
 ecc-w3 ecc-w5 ecc-w9 ecc-w25 ecc-w29:
 	cd ecc && $(SBY) ecc.sby $(subst ecc-,,$@) -d $(BUILD)/formal_$(subst -,_,$@)
+
+tun-sync:
+	cd tun_sync && $(SBY) tun_sync.sby -d $(BUILD)/formal_tun_sync
 
 # The tunnel receiver's parser against the RTL before its queue head registers.
 # The target needs the repository history, so it is not part of all.

@@ -25,6 +25,7 @@ rtl/syw_tun_tx_plan.v
 rtl/syw_tun_tx_pack.v
 rtl/syw_tun_tx_mac.v
 rtl/syw_tun_tx.v
+rtl/syw_tun_sync.v
 rtl/syw_tun_rx_pick.v
 rtl/syw_tun_rx_cells.v
 rtl/syw_tun_rx_parse.v

@@ -14,3 +14,4 @@ rtl/checkers/syw_tun_rx_check.sv
 rtl/checkers/syw_top_check.sv
 rtl/checkers/syw_tun_rx_lane_check.sv
 rtl/checkers/syw_tun_rx_engine_check.sv
+rtl/checkers/syw_tun_sync_check.sv

@@ -7,12 +7,13 @@ UNIT ?= syw_route
 N_LINKS ?= 24
 NUM_CORES ?= 4
 WORK_HOME := $(ROOT)/build/pnr
-NICKNAME := $(UNIT)_n$(N_LINKS)
+VARIANT ?=
+NICKNAME := $(UNIT)$(if $(VARIANT),_$(VARIANT))_n$(N_LINKS)
 RESULTS := $(WORK_HOME)/results/asap7/$(NICKNAME)/base
 REPORTS := $(WORK_HOME)/reports/asap7/$(NICKNAME)/base
 ORFS = $(MAKE) --no-print-directory -C $(WORK_HOME) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(PNR_DIR)/config.mk WORK_HOME=$(WORK_HOME) UNIT=$(UNIT) \
-  N_LINKS=$(N_LINKS) NUM_CORES=$(NUM_CORES)
+  N_LINKS=$(N_LINKS) VARIANT=$(VARIANT) NUM_CORES=$(NUM_CORES)
 
 export TMPDIR := /tmp
 

@@ -4,7 +4,9 @@ N_LINKS ?= 24
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
-export DESIGN_NICKNAME = $(UNIT)_n$(N_LINKS)
+# a variant names one parameter set of a unit with several instances
+VARIANT ?=
+export DESIGN_NICKNAME = $(UNIT)$(if $(VARIANT),_$(VARIANT))_n$(N_LINKS)
 
 # sources
 export VERILOG_FILES = $(addprefix $(SYW_ROOT)/,$(shell grep -v '^[+#]' $(SYW_ROOT)/rtl/syw.f))
@@ -15,7 +17,13 @@ export SDC_FILE = $(SYW_ROOT)/syn/pnr/constraint.sdc
 # unit parameters as syw_top passes them, first link for the per-link units
 PARAMS_syw_port_in = PORT 1 HAS_FIFO 1
 PARAMS_syw_guard = PORT 1
-export VERILOG_TOP_PARAMS = N_LINKS $(N_LINKS) $(PARAMS_$(UNIT))
+# tunnel receive lanes as the receiver sets them: a link's queue, queue 25
+# and the routed queue 26 (the other sub-units' defaults are those of
+# N_LINKS = 24)
+PARAMS_syw_tun_rx_lane_link = DEPTH 16 ROUTED 0
+PARAMS_syw_tun_rx_lane_local = DEPTH 32 ROUTED 0
+PARAMS_syw_tun_rx_lane_routed = DEPTH 32 ROUTED 1
+export VERILOG_TOP_PARAMS = N_LINKS $(N_LINKS) $(PARAMS_$(UNIT)) $(PARAMS_$(UNIT)_$(VARIANT))
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
