@@ -22,6 +22,7 @@ module syw_csr #(
     // global modes and slot parameters
     output wire                         cfg_sched_en,
     output wire                         cfg_master,
+    output wire                         cfg_backbone,
     output wire                         cfg_share_prio,
     output wire                         cfg_tunnel_en,
     output wire [  `SYW_TC_FLAGS_W-1:0] cfg_tc_flags,
@@ -57,6 +58,13 @@ module syw_csr #(
     output wire [`SYW_QLIMIT_W*(N_LINKS+2)-1:0] cfg_queue_limit,
     output wire                                 tun_session_write,
     output wire [                         15:0] tun_session_value,
+
+    // backbone time
+    output wire [                  15:0] cfg_sync_ethertype,
+    output wire [   `SYW_MAC_ADDR_W-1:0] cfg_sync_group,
+    output wire [`SYW_SYNC_DOMAIN_W-1:0] cfg_sync_domain,
+    output wire [  `SYW_SYNC_CORR_W-1:0] cfg_permanence,
+    output wire [  `SYW_SYNC_RATE_W-1:0] cfg_clock_rate,
 
     // routing table window
     output wire                   rt_req,
@@ -124,21 +132,22 @@ module syw_csr #(
     input  wire [`SYW_GMAP_W-1:0] gmap_rdata,
 
     // status
-    input wire [        N_LINKS-1:0] link_running,
-    input wire                       synced,
-    input wire [    `SYW_SLOT_W-1:0] slot_index,
-    input wire [     `SYW_DTS_W-1:0] dts_current,
-    input wire                       early_flag,
-    input wire                       late_flag,
-    input wire                       epoch_start,
-    input wire [`SYW_TC_VALUE_W-1:0] time_value,
-    input wire [`SYW_TC_FLAGS_W-1:0] time_flags,
-    input wire                       tunnel_running,
-    input wire [  `SYW_TUN_CELL_W:0] tun_free_cells,
-    input wire [               15:0] tun_tx_sequence,
-    input wire [               15:0] tun_rx_sequence,
-    input wire [               15:0] tun_tx_session,
-    input wire [               15:0] tun_rx_session,
+    input wire [           N_LINKS-1:0] link_running,
+    input wire                          synced,
+    input wire [       `SYW_SLOT_W-1:0] slot_index,
+    input wire [        `SYW_DTS_W-1:0] dts_current,
+    input wire                          early_flag,
+    input wire                          late_flag,
+    input wire                          epoch_start,
+    input wire [   `SYW_TC_VALUE_W-1:0] time_value,
+    input wire [   `SYW_TC_FLAGS_W-1:0] time_flags,
+    input wire                          tunnel_running,
+    input wire [     `SYW_TUN_CELL_W:0] tun_free_cells,
+    input wire [                  15:0] tun_tx_sequence,
+    input wire [                  15:0] tun_rx_sequence,
+    input wire [                  15:0] tun_tx_session,
+    input wire [                  15:0] tun_rx_session,
+    input wire [`SYW_SYNC_NUMBER_W-1:0] sync_last,
 
     // events
     input wire [ `SYW_EV_IN_W*(N_LINKS+1)-1:0] evt_in,
@@ -148,7 +157,8 @@ module syw_csr #(
     input wire [           `SYW_EV_SLOT_W-1:0] evt_slot,
     input wire [             `SYW_EV_LN_W-1:0] evt_ln,
     input wire [             `SYW_EV_TX_W-1:0] evt_tx,
-    input wire [             `SYW_EV_RX_W-1:0] evt_rx
+    input wire [             `SYW_EV_RX_W-1:0] evt_rx,
+    input wire [           `SYW_EV_SYNC_W-1:0] evt_sync
 );
 
   localparam NP = N_LINKS + 2;
@@ -160,12 +170,14 @@ module syw_csr #(
   localparam CLASS_WORD_W = `SYW_CLASS_WORD_W;
   localparam CLASS_DATA_W = CLASS_W < CLASS_WORD_W ? CLASS_W : CLASS_WORD_W;
 
-  // last words of the global register groups, index paddr[7:2]
+  // first and last words of the global register groups, index paddr[7:2]
   localparam [5:0] W_SWAP = 6'd7;
   localparam [5:0] W_DTS_INT = 6'd16;
   localparam [5:0] W_ECC_INJECT = 6'd27;
   localparam [5:0] W_MAC_LOCAL_LO = 6'd32;
   localparam [5:0] W_TUN_SESSION = 6'd42;
+  localparam [5:0] W_SYNC_ETHERTYPE = 6'd48;
+  localparam [5:0] W_SYNC_LAST = 6'd54;
 
   // last port block offset, index paddr[4:2]
   localparam [2:0] OFF_QUEUE_LIMIT = 3'd6;
@@ -181,7 +193,7 @@ module syw_csr #(
   localparam [15:0] MAP_BASE = 16'h3000;
   localparam [15:0] GUARD_MAP_BASE = 16'h3400;
   localparam N_PORT_COUNTS = 4 * NP;
-  localparam N_GLOBAL_COUNTS = 51;
+  localparam N_GLOBAL_COUNTS = 59;
   localparam N_PROTOCOL_COUNTS = 2 * N_LINKS;
 
   integer i;
@@ -219,7 +231,8 @@ module syw_csr #(
     if (aligned) begin
       if (paddr[15:8] == 8'h00) begin
         decode_misc = paddr[7:2] <= W_SWAP || (paddr[7:2] >= W_DTS_INT && paddr[7:2] <= W_ECC_INJECT)
-            || (paddr[7:2] >= W_MAC_LOCAL_LO && paddr[7:2] <= W_TUN_SESSION);
+            || (paddr[7:2] >= W_MAC_LOCAL_LO && paddr[7:2] <= W_TUN_SESSION)
+            || (paddr[7:2] >= W_SYNC_ETHERTYPE && paddr[7:2] <= W_SYNC_LAST);
       end
       if (paddr[15:10] == PORT_BASE[15:10]) begin
         decode_port = paddr[9:5] < NP && paddr[4:2] <= OFF_QUEUE_LIMIT;
@@ -487,6 +500,7 @@ module syw_csr #(
       .read_data(misc_read),
       .cfg_sched_en(cfg_sched_en),
       .cfg_master(cfg_master),
+      .cfg_backbone(cfg_backbone),
       .cfg_share_prio(cfg_share_prio),
       .cfg_tunnel_en(cfg_tunnel_en),
       .cfg_tc_flags(cfg_tc_flags),
@@ -505,6 +519,11 @@ module syw_csr #(
       .cfg_ethertype(cfg_ethertype),
       .cfg_max_frame(cfg_max_frame),
       .cfg_flush_timeout(cfg_flush_timeout),
+      .cfg_sync_ethertype(cfg_sync_ethertype),
+      .cfg_sync_group(cfg_sync_group),
+      .cfg_sync_domain(cfg_sync_domain),
+      .cfg_permanence(cfg_permanence),
+      .cfg_clock_rate(cfg_clock_rate),
       .link_running(link_running),
       .synced(synced),
       .slot_index(slot_index),
@@ -524,6 +543,7 @@ module syw_csr #(
       .tun_rx_session(tun_rx_session),
       .tun_session_write(tun_session_write),
       .tun_session_value(tun_session_value),
+      .sync_last(sync_last),
       .evt_in(evt_in),
       .evt_guard(evt_guard),
       .evt_out(evt_out),
@@ -532,6 +552,7 @@ module syw_csr #(
       .evt_ln(evt_ln),
       .evt_tx(evt_tx),
       .evt_rx(evt_rx),
+      .evt_sync(evt_sync),
       .ecc_corrected(|{rt_ecc_corrected, sch_ecc_corrected}),
       .ecc_uncorrectable(|{rt_ecc_uncorrectable, sch_ecc_uncorrectable}),
       .irq(irq)
@@ -622,6 +643,7 @@ module syw_csr #(
       .evt_ln(evt_ln),
       .evt_tx(evt_tx),
       .evt_rx(evt_rx),
+      .evt_sync(evt_sync),
       .rt_ecc_corrected(rt_ecc_corrected),
       .rt_ecc_uncorrectable(rt_ecc_uncorrectable),
       .sch_ecc_corrected(sch_ecc_corrected),

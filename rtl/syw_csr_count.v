@@ -22,6 +22,7 @@ module syw_csr_count #(
     input wire [             `SYW_EV_LN_W-1:0] evt_ln,
     input wire [             `SYW_EV_TX_W-1:0] evt_tx,
     input wire [             `SYW_EV_RX_W-1:0] evt_rx,
+    input wire [           `SYW_EV_SYNC_W-1:0] evt_sync,
     input wire [                          3:0] rt_ecc_corrected,
     input wire [                          3:0] rt_ecc_uncorrectable,
     input wire [                          1:0] sch_ecc_corrected,
@@ -37,7 +38,7 @@ module syw_csr_count #(
   localparam CNT_W = 32;
   localparam INC_W = 6;
   localparam N_PORT_COUNTS = 4 * NP;
-  localparam N_GLOBAL_COUNTS = 51;
+  localparam N_GLOBAL_COUNTS = 59;
   localparam SPILL_REASONS = `SYW_EV_IN_SPILL_WINDOW + 1;
   localparam INPUT_SPILLS = SPILL_REASONS + 1;
   localparam TUNNEL_SPILLS = 4;
@@ -45,6 +46,7 @@ module syw_csr_count #(
   // global counters summed over the ports besides 0 to 13
   localparam G_SPILL_TABLE = 35;
   localparam G_GUARD_CLASS = 49;
+  localparam G_SYNC_VALID = 51;
 
   // two counters a word: port counters, global counters, then the CLASS and
   // UNCLASSIFIED counters of each link in a word of their own
@@ -100,8 +102,10 @@ module syw_csr_count #(
         rate = N_LOUT;
       end else if (global_index < G_GUARD_CLASS) begin
         rate = 1;
-      end else if (global_index < N_GLOBAL_COUNTS) begin
+      end else if (global_index < G_SYNC_VALID) begin
         rate = N_LINKS;
+      end else if (global_index < N_GLOBAL_COUNTS) begin
+        rate = 1;
       end else begin
         rate = 0;
       end
@@ -192,7 +196,11 @@ module syw_csr_count #(
   end
 
   // one event a cycle each, at their counter numbers
-  wire [G_GUARD_CLASS-1:0] single_events = {
+  wire [N_GLOBAL_COUNTS-1:0] single_events = {
+    evt_tc[`SYW_EV_TC_MARK_OUT_OF_SEQ],
+    evt_tc[`SYW_EV_TC_MARK_DUPLICATE],
+    evt_sync,
+    2'b00,
     sch_ecc_uncorrectable,
     sch_ecc_corrected,
     rt_ecc_uncorrectable,
@@ -203,7 +211,8 @@ module syw_csr_count #(
     evt_tx,
     evt_ln,
     evt_slot,
-    evt_tc,
+    evt_tc[`SYW_EV_TC_MASTER_IGNORED],
+    evt_tc[`SYW_EV_TC_OUT_OF_SEQ],
     {14{1'b0}}
   };
 
@@ -219,12 +228,12 @@ module syw_csr_count #(
         assign increment[INC_W*(GLOBAL_BASE+g)+:INC_W] = ones(
             in_columns[32*`SYW_EV_IN_SPILL_TABLE+:32]
         );
-      end else if (g < G_GUARD_CLASS) begin : g_single
-        assign increment[INC_W*(GLOBAL_BASE+g)+:INC_W] = {{(INC_W - 1) {1'b0}}, single_events[g]};
-      end else if (g < N_GLOBAL_COUNTS) begin : g_guard_protocol
+      end else if (g >= G_GUARD_CLASS && g < G_SYNC_VALID) begin : g_guard_protocol
         assign increment[INC_W*(GLOBAL_BASE+g)+:INC_W] = ones(
             guard_columns[32*(g-G_GUARD_CLASS+`SYW_EV_GUARD_CLASS)+:32]
         );
+      end else if (g < N_GLOBAL_COUNTS) begin : g_single
+        assign increment[INC_W*(GLOBAL_BASE+g)+:INC_W] = {{(INC_W - 1) {1'b0}}, single_events[g]};
       end else begin : g_none
         assign increment[INC_W*(GLOBAL_BASE+g)+:INC_W] = {INC_W{1'b0}};
       end

@@ -15,6 +15,7 @@ module syw_csr_global #(
     // global modes and slot parameters
     output wire                         cfg_sched_en,
     output wire                         cfg_master,
+    output wire                         cfg_backbone,
     output wire                         cfg_share_prio,
     output wire                         cfg_tunnel_en,
     output wire [  `SYW_TC_FLAGS_W-1:0] cfg_tc_flags,
@@ -36,26 +37,34 @@ module syw_csr_global #(
     output wire [`SYW_FRAME_LEN_W-1:0] cfg_max_frame,
     output wire [    `SYW_FLUSH_W-1:0] cfg_flush_timeout,
 
+    // backbone time
+    output wire [                  15:0] cfg_sync_ethertype,
+    output wire [   `SYW_MAC_ADDR_W-1:0] cfg_sync_group,
+    output wire [`SYW_SYNC_DOMAIN_W-1:0] cfg_sync_domain,
+    output wire [  `SYW_SYNC_CORR_W-1:0] cfg_permanence,
+    output wire [  `SYW_SYNC_RATE_W-1:0] cfg_clock_rate,
+
     // status
-    input  wire [        N_LINKS-1:0] link_running,
-    input  wire                       synced,
-    input  wire [    `SYW_SLOT_W-1:0] slot_index,
-    input  wire [     `SYW_DTS_W-1:0] dts_current,
-    input  wire                       early_flag,
-    input  wire                       late_flag,
-    input  wire                       epoch_start,
-    input  wire [`SYW_TC_VALUE_W-1:0] time_value,
-    input  wire [`SYW_TC_FLAGS_W-1:0] time_flags,
-    input  wire                       tunnel_running,
-    input  wire                       active_bank,
-    input  wire                       tables_ready,
-    input  wire [  `SYW_TUN_CELL_W:0] tun_free_cells,
-    input  wire [               15:0] tun_tx_sequence,
-    input  wire [               15:0] tun_rx_sequence,
-    input  wire [               15:0] tun_tx_session,
-    input  wire [               15:0] tun_rx_session,
-    output wire                       tun_session_write,
-    output wire [               15:0] tun_session_value,
+    input  wire [           N_LINKS-1:0] link_running,
+    input  wire                          synced,
+    input  wire [       `SYW_SLOT_W-1:0] slot_index,
+    input  wire [        `SYW_DTS_W-1:0] dts_current,
+    input  wire                          early_flag,
+    input  wire                          late_flag,
+    input  wire                          epoch_start,
+    input  wire [   `SYW_TC_VALUE_W-1:0] time_value,
+    input  wire [   `SYW_TC_FLAGS_W-1:0] time_flags,
+    input  wire                          tunnel_running,
+    input  wire                          active_bank,
+    input  wire                          tables_ready,
+    input  wire [     `SYW_TUN_CELL_W:0] tun_free_cells,
+    input  wire [                  15:0] tun_tx_sequence,
+    input  wire [                  15:0] tun_rx_sequence,
+    input  wire [                  15:0] tun_tx_session,
+    input  wire [                  15:0] tun_rx_session,
+    output wire                          tun_session_write,
+    output wire [                  15:0] tun_session_value,
+    input  wire [`SYW_SYNC_NUMBER_W-1:0] sync_last,
 
     // interrupts
     input  wire [ `SYW_EV_IN_W*(N_LINKS+1)-1:0] evt_in,
@@ -66,6 +75,7 @@ module syw_csr_global #(
     input  wire [             `SYW_EV_LN_W-1:0] evt_ln,
     input  wire [             `SYW_EV_TX_W-1:0] evt_tx,
     input  wire [             `SYW_EV_RX_W-1:0] evt_rx,
+    input  wire [           `SYW_EV_SYNC_W-1:0] evt_sync,
     input  wire                                 ecc_corrected,
     input  wire                                 ecc_uncorrectable,
     output wire                                 irq
@@ -104,7 +114,23 @@ module syw_csr_global #(
   localparam [5:0] W_TUN_FREE = 6'd40;
   localparam [5:0] W_TUN_SEQ = 6'd41;
   localparam [5:0] W_TUN_SESSION = 6'd42;
-  localparam IRQ_W = 18;
+  localparam [5:0] W_SYNC_ETHERTYPE = 6'd48;
+  localparam [5:0] W_SYNC_GROUP_LO = 6'd49;
+  localparam [5:0] W_SYNC_GROUP_HI = 6'd50;
+  localparam [5:0] W_SYNC_DOMAIN = 6'd51;
+  localparam [5:0] W_PERMANENCE = 6'd52;
+  localparam [5:0] W_CLOCK_RATE = 6'd53;
+  localparam [5:0] W_SYNC_LAST = 6'd54;
+  localparam IRQ_W = 20;
+
+  // CTRL fields
+  localparam CTRL_W = 7;
+  localparam CTRL_SCHED_EN = 0;
+  localparam CTRL_MASTER = 1;
+  localparam CTRL_SHARE_PRIO = 2;
+  localparam CTRL_TUNNEL_EN = 3;
+  localparam CTRL_TC_FLAGS = 4;
+  localparam CTRL_BACKBONE = 6;
 
   // reset values and limits
   localparam [23:0] ID_CODE = 24'h53_5957;
@@ -126,11 +152,22 @@ module syw_csr_global #(
   localparam [`SYW_FLUSH_W-1:0] FLUSH_RESET = 16'd1024;
   localparam [`SYW_FLUSH_W-1:0] FLUSH_MIN = 16'd256;
   localparam [`SYW_FLUSH_W-1:0] FLUSH_MAX = 16'd2600;
+  localparam [15:0] SYNC_ETHERTYPE_RESET = 16'h88B6;
+  localparam [`SYW_MAC_ADDR_W-1:0] SYNC_GROUP_RESET = 48'h0300_0000_0000;
+  localparam [`SYW_SYNC_DOMAIN_W-1:0] SYNC_DOMAIN_RESET = 8'd0;
+  localparam [`SYW_SYNC_CORR_W-1:0] PERMANENCE_RESET = 32'h2710_0000;
+  localparam [`SYW_SYNC_RATE_W-1:0] CLOCK_RATE_RESET = 26'h06C_CCCD;
 
   integer i;
 
-  reg [5:0] ctrl_reg;
-  reg [5:0] ctrl_next;
+  reg [CTRL_W-1:0] ctrl_reg;
+  reg [CTRL_W-1:0] ctrl_next;
+
+  // BACKBONE overrides MASTER. The mode is decoded ahead of its own flop so
+  // that cfg_master, which fans out to the time-code unit and the slot
+  // engine, leaves straight from a register.
+  reg master_mode_reg;
+
   reg [IRQ_W-1:0] irq_status_reg;
   reg [IRQ_W-1:0] irq_status_next;
   reg [IRQ_W-1:0] irq_enable_reg;
@@ -169,6 +206,16 @@ module syw_csr_global #(
   reg [`SYW_FRAME_LEN_W-1:0] max_frame_next;
   reg [`SYW_FLUSH_W-1:0] flush_reg;
   reg [`SYW_FLUSH_W-1:0] flush_next;
+  reg [15:0] sync_ethertype_reg;
+  reg [15:0] sync_ethertype_next;
+  reg [`SYW_MAC_ADDR_W-1:0] sync_group_reg;
+  reg [`SYW_MAC_ADDR_W-1:0] sync_group_next;
+  reg [`SYW_SYNC_DOMAIN_W-1:0] sync_domain_reg;
+  reg [`SYW_SYNC_DOMAIN_W-1:0] sync_domain_next;
+  reg [`SYW_SYNC_CORR_W-1:0] permanence_reg;
+  reg [`SYW_SYNC_CORR_W-1:0] permanence_next;
+  reg [`SYW_SYNC_RATE_W-1:0] clock_rate_reg;
+  reg [`SYW_SYNC_RATE_W-1:0] clock_rate_next;
   reg irq_reg;
   reg irq_next;
 
@@ -199,7 +246,7 @@ module syw_csr_global #(
     for (i = 0; i < N_LOUT; i = i + 1) begin
       in_spill[i] = |evt_in[`SYW_EV_IN_W*i+:`SYW_EV_IN_SPILL_WINDOW+1]
                   || evt_in[`SYW_EV_IN_W*i+`SYW_EV_IN_SPILL_TABLE];
-      in_eep[i]   = evt_in[`SYW_EV_IN_W*i+`SYW_EV_IN_EEP_LINK];
+      in_eep[i] = evt_in[`SYW_EV_IN_W*i+`SYW_EV_IN_EEP_LINK];
     end
     for (i = 0; i < N_LINKS; i = i + 1) begin
       guard_drop[i] = evt_guard[`SYW_EV_GUARD_W*i+`SYW_EV_GUARD_SLOT]
@@ -221,7 +268,7 @@ module syw_csr_global #(
     irq_event[2] = |guard_drop;
     irq_event[3] = |guard_cut;
     irq_event[4] = |out_drain;
-    irq_event[5] = evt_tc[`SYW_EV_TC_OUT_OF_SEQ];
+    irq_event[5] = evt_tc[`SYW_EV_TC_OUT_OF_SEQ] || evt_tc[`SYW_EV_TC_MARK_OUT_OF_SEQ];
     irq_event[6] = evt_slot[`SYW_EV_SLOT_SYNC_LOST];
     irq_event[7] = evt_slot[`SYW_EV_SLOT_SYNC_GAINED];
     irq_event[8] = evt_slot[`SYW_EV_SLOT_EARLY] || evt_slot[`SYW_EV_SLOT_LATE];
@@ -235,6 +282,8 @@ module syw_csr_global #(
     irq_event[15] = epoch_start;
     irq_event[16] = ecc_corrected;
     irq_event[17] = ecc_uncorrectable;
+    irq_event[18] = evt_sync[`SYW_EV_SYNC_LATE];
+    irq_event[19] = evt_sync[`SYW_EV_SYNC_OVERLAP];
   end
 
   always @* begin
@@ -256,11 +305,16 @@ module syw_csr_global #(
     ethertype_next = ethertype_reg;
     max_frame_next = max_frame_reg;
     flush_next = flush_reg;
+    sync_ethertype_next = sync_ethertype_reg;
+    sync_group_next = sync_group_reg;
+    sync_domain_next = sync_domain_reg;
+    permanence_next = permanence_reg;
+    clock_rate_next = clock_rate_reg;
     session_write_next = 1'b0;
 
     if (write) begin
       case (word)
-        W_CTRL: ctrl_next = pwdata[5:0];
+        W_CTRL: ctrl_next = pwdata[CTRL_W-1:0];
         W_IRQ_STATUS: irq_status_next = irq_status_reg & ~pwdata[IRQ_W-1:0];
         W_IRQ_ENABLE: irq_enable_next = pwdata[IRQ_W-1:0];
         W_SWAP: swap_req_next = pwdata[0];
@@ -297,6 +351,12 @@ module syw_csr_global #(
           flush_next = flush_raw < FLUSH_MIN ? FLUSH_MIN
                      : flush_raw > FLUSH_MAX ? FLUSH_MAX : flush_raw;
         end
+        W_SYNC_ETHERTYPE: sync_ethertype_next = pwdata[15:0];
+        W_SYNC_GROUP_LO: sync_group_next[31:0] = pwdata;
+        W_SYNC_GROUP_HI: sync_group_next[47:32] = pwdata[15:0];
+        W_SYNC_DOMAIN: sync_domain_next = pwdata[`SYW_SYNC_DOMAIN_W-1:0];
+        W_PERMANENCE: permanence_next = pwdata[`SYW_SYNC_CORR_W-1:0];
+        W_CLOCK_RATE: clock_rate_next = pwdata[`SYW_SYNC_RATE_W-1:0];
         default: ;
       endcase
     end
@@ -315,7 +375,7 @@ module syw_csr_global #(
         read_data[4:0]  = PARAM_LINKS;
         read_data[12:8] = PARAM_PORTS;
       end
-      W_CTRL: read_data[5:0] = ctrl_reg;
+      W_CTRL: read_data[CTRL_W-1:0] = ctrl_reg;
       W_STATUS: begin
         read_data[0] = synced;
         read_data[1] = tunnel_running;
@@ -354,13 +414,21 @@ module syw_csr_global #(
       W_TUN_FREE: read_data[`SYW_TUN_CELL_W:0] = tun_free_cells;
       W_TUN_SEQ: read_data = {tun_rx_sequence, tun_tx_sequence};
       W_TUN_SESSION: read_data = {tun_rx_session, tun_tx_session};
+      W_SYNC_ETHERTYPE: read_data[15:0] = sync_ethertype_reg;
+      W_SYNC_GROUP_LO: read_data = sync_group_reg[31:0];
+      W_SYNC_GROUP_HI: read_data[15:0] = sync_group_reg[47:32];
+      W_SYNC_DOMAIN: read_data[`SYW_SYNC_DOMAIN_W-1:0] = sync_domain_reg;
+      W_PERMANENCE: read_data[`SYW_SYNC_CORR_W-1:0] = permanence_reg;
+      W_CLOCK_RATE: read_data[`SYW_SYNC_RATE_W-1:0] = clock_rate_reg;
+      W_SYNC_LAST: read_data[`SYW_SYNC_NUMBER_W-1:0] = sync_last;
       default: ;
     endcase
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      ctrl_reg <= 6'd0;
+      ctrl_reg <= {CTRL_W{1'b0}};
+      master_mode_reg <= 1'b0;
       irq_status_reg <= {IRQ_W{1'b0}};
       irq_enable_reg <= {IRQ_W{1'b0}};
       swap_req_reg <= 1'b0;
@@ -380,9 +448,15 @@ module syw_csr_global #(
       ethertype_reg <= ETHERTYPE_RESET;
       max_frame_reg <= MAX_FRAME_RESET;
       flush_reg <= FLUSH_RESET;
+      sync_ethertype_reg <= SYNC_ETHERTYPE_RESET;
+      sync_group_reg <= SYNC_GROUP_RESET;
+      sync_domain_reg <= SYNC_DOMAIN_RESET;
+      permanence_reg <= PERMANENCE_RESET;
+      clock_rate_reg <= CLOCK_RATE_RESET;
       irq_reg <= 1'b0;
     end else begin
       ctrl_reg <= ctrl_next;
+      master_mode_reg <= ctrl_next[CTRL_MASTER] && !ctrl_next[CTRL_BACKBONE];
       irq_status_reg <= irq_status_next;
       irq_enable_reg <= irq_enable_next;
       swap_req_reg <= swap_req_next;
@@ -402,6 +476,11 @@ module syw_csr_global #(
       ethertype_reg <= ethertype_next;
       max_frame_reg <= max_frame_next;
       flush_reg <= flush_next;
+      sync_ethertype_reg <= sync_ethertype_next;
+      sync_group_reg <= sync_group_next;
+      sync_domain_reg <= sync_domain_next;
+      permanence_reg <= permanence_next;
+      clock_rate_reg <= clock_rate_next;
       irq_reg <= irq_next;
     end
   end
@@ -414,11 +493,12 @@ module syw_csr_global #(
 
   // outputs
   assign irq = irq_reg;
-  assign cfg_sched_en = ctrl_reg[0];
-  assign cfg_master = ctrl_reg[1];
-  assign cfg_share_prio = ctrl_reg[2];
-  assign cfg_tunnel_en = ctrl_reg[3];
-  assign cfg_tc_flags = ctrl_reg[5:4];
+  assign cfg_sched_en = ctrl_reg[CTRL_SCHED_EN];
+  assign cfg_master = master_mode_reg;
+  assign cfg_backbone = ctrl_reg[CTRL_BACKBONE];
+  assign cfg_share_prio = ctrl_reg[CTRL_SHARE_PRIO];
+  assign cfg_tunnel_en = ctrl_reg[CTRL_TUNNEL_EN];
+  assign cfg_tc_flags = ctrl_reg[CTRL_TC_FLAGS+:`SYW_TC_FLAGS_W];
   assign cfg_dts = dts_reg;
   assign cfg_dts_write = dts_write_reg;
   assign cfg_cts = cts_reg;
@@ -433,6 +513,11 @@ module syw_csr_global #(
   assign cfg_ethertype = ethertype_reg;
   assign cfg_max_frame = max_frame_reg;
   assign cfg_flush_timeout = flush_reg;
+  assign cfg_sync_ethertype = sync_ethertype_reg;
+  assign cfg_sync_group = sync_group_reg;
+  assign cfg_sync_domain = sync_domain_reg;
+  assign cfg_permanence = permanence_reg;
+  assign cfg_clock_rate = clock_rate_reg;
   assign tun_session_write = session_write_reg;
   assign tun_session_value = session_value_reg;
 

@@ -44,6 +44,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_global.v" -match "*'evt_tc'*"
 lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_global.v" -match "*'evt_slot'*"
 lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_global.v" -match "*'evt_tx'*"
 lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_global.v" -match "*'evt_rx'*"
+lint_off -rule UNUSEDSIGNAL -file "*/syw_csr_global.v" -match "*'evt_sync'*"
 
 // K is even, so its lowest bit is not used after rounding
 lint_off -rule UNUSEDSIGNAL -file "*/syw_slot_timer.v" -match "*'k_limited'*"

@@ -132,6 +132,7 @@ module syw_top #(
   // controls
   wire                                      cfg_sched_en;
   wire                                      cfg_master;
+  wire                                      cfg_backbone;
   wire                                      cfg_share_prio;
   wire                                      cfg_tunnel_en;
   wire [               `SYW_TC_FLAGS_W-1:0] cfg_tc_flags;
@@ -161,6 +162,11 @@ module syw_top #(
   wire [         `SYW_QLIMIT_W*N_PORTS-1:0] cfg_queue_limit;
   wire [                       N_LINKS-1:0] cfg_per_protocol;
   wire [                       N_LINKS-1:0] cfg_la_two;
+  wire [                              15:0] cfg_sync_ethertype;
+  wire [               `SYW_MAC_ADDR_W-1:0] cfg_sync_group;
+  wire [            `SYW_SYNC_DOMAIN_W-1:0] cfg_sync_domain;
+  wire [              `SYW_SYNC_CORR_W-1:0] cfg_permanence;
+  wire [              `SYW_SYNC_RATE_W-1:0] cfg_clock_rate;
 
   // table windows
   wire                                      rt_req;
@@ -252,6 +258,12 @@ module syw_top #(
   wire [               `SYW_TC_VALUE_W-1:0] time_value;
   wire [               `SYW_TC_FLAGS_W-1:0] time_flags;
 
+  // backbone marks
+  wire                                      mark_valid;
+  wire [            `SYW_SYNC_NUMBER_W-1:0] mark_number;
+  wire [               `SYW_TC_FLAGS_W-1:0] mark_flags;
+  wire [            `SYW_SYNC_NUMBER_W-1:0] sync_last;
+
   // route lookups, source p in slice p-1
   wire [                       N_PORTS-1:0] lk_valid;
   wire [           `SYW_ADDR_W*N_PORTS-1:0] lk_addr;
@@ -310,6 +322,7 @@ module syw_top #(
   wire [                  `SYW_EV_LN_W-1:0] evt_ln;
   wire [                  `SYW_EV_TX_W-1:0] evt_tx;
   wire [                  `SYW_EV_RX_W-1:0] evt_rx;
+  wire [                `SYW_EV_SYNC_W-1:0] evt_sync;
 
   assign out_running = {1'b1, link_running};
 
@@ -613,6 +626,7 @@ module syw_top #(
       .clk(clk),
       .rst_n(rst_n),
       .cfg_master(cfg_master),
+      .cfg_backbone(cfg_backbone),
       .cfg_flags(cfg_tc_flags),
       .cfg_rx_en(cfg_tc_rx_en),
       .cfg_tx_en(cfg_tc_tx_en),
@@ -628,11 +642,15 @@ module syw_top #(
       .tun_tx_valid(tun_tc_tx_valid),
       .tun_tx_value(tun_tc_tx_value),
       .tun_tx_flags(tun_tc_tx_flags),
+      .mark_valid(mark_valid),
+      .mark_number(mark_number),
+      .mark_flags(mark_flags),
       .slot_tc_seq(slot_tc_seq),
       .slot_tc_jump(slot_tc_jump),
       .epoch_start(epoch_start),
       .time_value(time_value),
       .time_flags(time_flags),
+      .sync_last(sync_last),
       .evt(evt_tc)
   );
 
@@ -642,6 +660,7 @@ module syw_top #(
       .clk(clk),
       .rst_n(rst_n),
       .cfg_master(cfg_master),
+      .cfg_backbone(cfg_backbone),
       .cfg_dts(cfg_dts),
       .cfg_dts_write(cfg_dts_write),
       .cfg_cts(cfg_cts),
@@ -756,6 +775,7 @@ module syw_top #(
       .cfg_vlan_en(cfg_vlan_en),
       .cfg_vlan_vid(cfg_vlan_tci[`SYW_VID_W-1:0]),
       .cfg_ethertype(cfg_ethertype),
+      .cfg_sync_ethertype(cfg_sync_ethertype),
       .cfg_queue_limit(cfg_queue_limit),
       .cfg_hol_timeout(cfg_hol_timeout[`SYW_HOL_W*(N_PORTS-1)+:`SYW_HOL_W]),
       .cfg_allowed(cfg_allowed[N_PORTS*(N_PORTS-1)+:N_PORTS]),
@@ -789,6 +809,30 @@ module syw_top #(
       .evt(evt_rx)
   );
 
+  syw_tun_sync u_tun_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mac_rx_tdata(s_mac_axis_tdata),
+      .mac_rx_tkeep(s_mac_axis_tkeep),
+      .mac_rx_tvalid(s_mac_axis_tvalid),
+      .mac_rx_tready(s_mac_axis_tready),
+      .mac_rx_tlast(s_mac_axis_tlast),
+      .mac_rx_tuser(s_mac_axis_tuser),
+      .cfg_backbone(cfg_backbone),
+      .cfg_mac_local(cfg_mac_local),
+      .cfg_vlan_en(cfg_vlan_en),
+      .cfg_vlan_vid(cfg_vlan_tci[`SYW_VID_W-1:0]),
+      .cfg_sync_ethertype(cfg_sync_ethertype),
+      .cfg_sync_group(cfg_sync_group),
+      .cfg_sync_domain(cfg_sync_domain),
+      .cfg_permanence(cfg_permanence),
+      .cfg_clock_rate(cfg_clock_rate),
+      .mark_valid(mark_valid),
+      .mark_number(mark_number),
+      .mark_flags(mark_flags),
+      .evt(evt_sync)
+  );
+
   syw_csr #(
       .N_LINKS(N_LINKS)
   ) u_csr (
@@ -807,6 +851,7 @@ module syw_top #(
       .irq(irq),
       .cfg_sched_en(cfg_sched_en),
       .cfg_master(cfg_master),
+      .cfg_backbone(cfg_backbone),
       .cfg_share_prio(cfg_share_prio),
       .cfg_tunnel_en(cfg_tunnel_en),
       .cfg_tc_flags(cfg_tc_flags),
@@ -838,6 +883,11 @@ module syw_top #(
       .cfg_la_two(cfg_la_two),
       .tun_session_write(tun_session_write),
       .tun_session_value(tun_session_value),
+      .cfg_sync_ethertype(cfg_sync_ethertype),
+      .cfg_sync_group(cfg_sync_group),
+      .cfg_sync_domain(cfg_sync_domain),
+      .cfg_permanence(cfg_permanence),
+      .cfg_clock_rate(cfg_clock_rate),
       .rt_req(rt_req),
       .rt_write(rt_write),
       .rt_addr(rt_addr),
@@ -906,6 +956,7 @@ module syw_top #(
       .tun_rx_sequence(tun_rx_sequence),
       .tun_tx_session(tun_tx_session),
       .tun_rx_session(tun_rx_session),
+      .sync_last(sync_last),
       .evt_in(evt_in),
       .evt_guard(evt_guard),
       .evt_out(evt_out),
@@ -913,7 +964,8 @@ module syw_top #(
       .evt_slot(evt_slot),
       .evt_ln(evt_ln),
       .evt_tx(evt_tx),
-      .evt_rx(evt_rx)
+      .evt_rx(evt_rx),
+      .evt_sync(evt_sync)
   );
 
 endmodule

@@ -14,6 +14,7 @@
 #define SYW_CTRL_SHARE_PRIO   (1u << 2)
 #define SYW_CTRL_TUNNEL_EN    (1u << 3)
 #define SYW_CTRL_TC_FLAGS_SHIFT 4
+#define SYW_CTRL_BACKBONE     (1u << 6)
 #define SYW_STATUS            0x00Cu
 #define SYW_STATUS_SYNCED     (1u << 0)
 #define SYW_STATUS_TUNNEL_RUNNING (1u << 1)
@@ -79,6 +80,22 @@
 #define SYW_TUN_FREE          0x0A0u
 #define SYW_TUN_SEQ           0x0A4u
 #define SYW_TUN_SESSION       0x0A8u
+
+/* backbone time */
+#define SYW_SYNC_ETHERTYPE    0x0C0u
+#define SYW_SYNC_ETHERTYPE_MASK 0xFFFFu
+#define SYW_SYNC_GROUP_LO     0x0C4u
+#define SYW_SYNC_GROUP_HI     0x0C8u
+#define SYW_SYNC_GROUP_HI_MASK 0xFFFFu
+#define SYW_SYNC_DOMAIN       0x0CCu
+#define SYW_SYNC_DOMAIN_MASK  0xFFu
+#define SYW_PERMANENCE        0x0D0u
+#define SYW_PERMANENCE_FRAC_BITS 16
+#define SYW_PERMANENCE_NS(ns) ((ns) * 0x10000u)
+#define SYW_CLOCK_RATE        0x0D4u
+#define SYW_CLOCK_RATE_MASK   0x3FFFFFFu
+#define SYW_CLOCK_RATE_FRAC_BITS 24
+#define SYW_SYNC_LAST         0x0D8u
 
 /* per-port blocks, port p from 1 */
 #define SYW_PORT_BASE(p)      (0x400u + 0x20u * ((p) - 1u))
@@ -152,7 +169,15 @@
 #define SYW_GCNT_ECC_SCHED_UNCORRECTABLE(b) (47 + (b))
 #define SYW_GCNT_GUARD_CLASS      49
 #define SYW_GCNT_GUARD_UNCLASSIFIED 50
-#define SYW_GCNT_COUNT            51
+#define SYW_GCNT_SYNC_VALID       51
+#define SYW_GCNT_SYNC_REJECTED    52
+#define SYW_GCNT_SYNC_LATE        53
+#define SYW_GCNT_SYNC_DUPLICATE   54
+#define SYW_GCNT_SYNC_OVERLAP     55
+#define SYW_GCNT_SYNC_MODE_DROP   56
+#define SYW_GCNT_MARK_DUPLICATE   57
+#define SYW_GCNT_MARK_OUT_OF_SEQ  58
+#define SYW_GCNT_COUNT            59
 
 /* interrupt status bits */
 #define SYW_IRQ_SPILL         (1u << 0)
@@ -173,6 +198,8 @@
 #define SYW_IRQ_EPOCH         (1u << 15)
 #define SYW_IRQ_ECC_CORRECTED (1u << 16)
 #define SYW_IRQ_ECC_UNCORRECTABLE (1u << 17)
+#define SYW_IRQ_MARK_LATE     (1u << 18)
+#define SYW_IRQ_SYNC_OVERLAP  (1u << 19)
 
 /* table windows */
 #define SYW_ROUTE(a)          (0x1000u + 4u * (a))

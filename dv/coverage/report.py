@@ -13,7 +13,7 @@ LIMIT = 90.0
 
 # units whose name has two words; every other file belongs to the unit named
 # by the first word after syw_
-TWO_WORD_UNITS = ("tun_rx", "tun_tx", "port_in", "rr_arb")
+TWO_WORD_UNITS = ("tun_rx", "tun_tx", "tun_sync", "port_in", "rr_arb")
 
 # Verilator 5.052 names each arm of an if, case or conditional operator
 # either as a branch point or as a line point with the arm's kind

@@ -2,7 +2,7 @@
 
 module syw_csr_check #(
     parameter N_LINKS = 24,
-    parameter COUNTS  = 2 * (2 * (N_LINKS + 2) + 26 + N_LINKS)
+    parameter COUNTS  = 2 * (2 * (N_LINKS + 2) + 30 + N_LINKS)
 ) (
     input wire        clk,
     input wire        design_rst_n,
@@ -21,9 +21,11 @@ module syw_csr_check #(
     input wire        gmap_write,
     input wire        swap_req,
     input wire        cfg_dts_write,
+    input wire        cfg_master,
+    input wire        cfg_backbone,
     input wire        irq,
-    input wire [17:0] irq_status,
-    input wire [17:0] irq_enable,
+    input wire [19:0] irq_status,
+    input wire [19:0] irq_enable,
 
     // table protection
     input wire        rt_ready,
@@ -65,7 +67,8 @@ module syw_csr_check #(
   localparam NP = N_LINKS + 2;
   localparam GROUPS = `SYW_CLASS_GROUPS(N_LINKS);
   localparam WORD_W = `SYW_CLASS_WORD_W;
-  localparam COUNT_WORDS = 2 * NP + 26 + N_LINKS;
+  localparam GLOBAL_COUNTS = 59;
+  localparam COUNT_WORDS = 2 * NP + (GLOBAL_COUNTS + 1) / 2 + N_LINKS;
   localparam DRAIN_GAP = 2 * COUNT_WORDS;
 
   wire setup = psel && !penable;
@@ -78,7 +81,7 @@ module syw_csr_check #(
   wire map_window = paddr[15:10] == 6'b001100;
   wire guard_map_window = paddr[15:10] == 6'b001101;
   wire port_count = paddr[15:9] == 7'b0000100 && {25'd0, paddr[8:2]} < 4 * NP;
-  wire global_count = paddr[15:8] == 8'h0A && paddr[7:2] < 6'd51;
+  wire global_count = paddr[15:8] == 8'h0A && 32'(paddr[7:2]) < GLOBAL_COUNTS;
   wire protocol_count = paddr[15:8] == 8'h0C && 32'(paddr[7:2]) < 2 * N_LINKS;
   wire count_read = aligned && !pwrite && (port_count || global_count || protocol_count);
   wire window = aligned && (route_window || schedule_window || class_mapped || map_window
@@ -337,6 +340,10 @@ module syw_csr_check #(
   a_irq_level :
   assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status & irq_enable));
 
+  // backbone mode overrides MASTER, so at most one time mode output is high
+  a_time_mode_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cfg_master && cfg_backbone));
+
 
   // cover points
   // A setup phase sampled at the reset release edge or at the edge after it
@@ -422,6 +429,8 @@ bind syw_csr syw_csr_check #(
     .gmap_write(gmap_write),
     .swap_req(swap_req),
     .cfg_dts_write(cfg_dts_write),
+    .cfg_master(cfg_master),
+    .cfg_backbone(cfg_backbone),
     .irq(irq),
     .irq_status(u_global.irq_status_reg),
     .irq_enable(u_global.irq_enable_reg),

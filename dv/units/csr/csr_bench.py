@@ -59,6 +59,7 @@ EVENT_WIDTHS = {
     "evt_ln": D["SYW_EV_LN_W"],
     "evt_tx": D["SYW_EV_TX_W"],
     "evt_rx": D["SYW_EV_RX_W"],
+    "evt_sync": D["SYW_EV_SYNC_W"],
 }
 
 # error reports of the routing copies and schedule banks, one kind a cycle each
@@ -86,6 +87,8 @@ GUARD_DROPS = ["SLOT", "UNSYNC", "TOKEN", "CLASS", "UNCLASSIFIED"]
 SLOT_EVENTS = ["IRRELEVANT", "SYNC_LOST", "SYNC_GAINED", "EARLY", "LATE", "RANGE"]
 RX_EVENTS = ["FRAME", "BAD", "IGNORED", "GAP", "ORPHAN", "QUEUE_DROP", "NO_CELL",
              "EEP_END", "SPILL", "TIMEOUT", "SPILL_TABLE"]
+SYNC_EVENTS = ["VALID", "REJECTED", "LATE", "DUPLICATE", "OVERLAP", "MODE_DROP"]
+MARK_EVENTS = ["MARK_DUPLICATE", "MARK_OUT_OF_SEQ"]
 
 
 def counter_increments(ev):
@@ -122,6 +125,10 @@ def counter_increments(ev):
     add(R["SYW_GCNT"](R["SYW_GCNT_TC_OUT_OF_SEQ"]), ev_bit(ev, "evt_tc", "TC", 0, "OUT_OF_SEQ"))
     add(R["SYW_GCNT"](R["SYW_GCNT_TC_MASTER_IGNORED"]),
         ev_bit(ev, "evt_tc", "TC", 0, "MASTER_IGNORED"))
+    for name in MARK_EVENTS:
+        add(R["SYW_GCNT"](R["SYW_GCNT_" + name]), ev_bit(ev, "evt_tc", "TC", 0, name))
+    for name in SYNC_EVENTS:
+        add(R["SYW_GCNT"](R["SYW_GCNT_SYNC_" + name]), ev_bit(ev, "evt_sync", "SYNC", 0, name))
     for name in SLOT_EVENTS:
         add(R["SYW_GCNT"](R["SYW_GCNT_SLOT_" + name]), ev_bit(ev, "evt_slot", "SLOT", 0, name))
     add(R["SYW_GCNT"](R["SYW_GCNT_LN_PID_DROP"]), ev_bit(ev, "evt_ln", "LN", 0, "PID_DROP"))
@@ -140,12 +147,17 @@ def counter_increments(ev):
     return inc
 
 
+# global counters rounded up to whole RAM words of two
+GLOBAL_SLOTS = 2 * ((R["SYW_GCNT_COUNT"] + 1) // 2)
+COUNT_WORDS = 2 * NP + GLOBAL_SLOTS // 2 + N_LINKS
+
+
 def counter_word(addr):
     """RAM word of a counter address: port counters, then the global counters
     rounded up to a whole word, then the two per-protocol counters of each
     link."""
     if addr >= R["SYW_PCNT_CLASS"](1):
-        number = 4 * NP + 52 + (addr - R["SYW_PCNT_CLASS"](1)) // 4
+        number = 4 * NP + GLOBAL_SLOTS + (addr - R["SYW_PCNT_CLASS"](1)) // 4
     elif addr >= R["SYW_GCNT"](0):
         number = 4 * NP + (addr - R["SYW_GCNT"](0)) // 4
     else:
@@ -180,7 +192,8 @@ def irq_events(ev, swap_fell, epoch):
                                   for n in ("LENGTH", "OVERRUN"))),
         ("SYW_IRQ_DRAIN", any(ev_bit(ev, "evt_out", "OUT", p, n) for p in range(NP)
                               for n in ("DRAIN", "MCAST_REMOVED"))),
-        ("SYW_IRQ_TC_OUT_OF_SEQ", ev_bit(ev, "evt_tc", "TC", 0, "OUT_OF_SEQ")),
+        ("SYW_IRQ_TC_OUT_OF_SEQ", ev_bit(ev, "evt_tc", "TC", 0, "OUT_OF_SEQ")
+         or ev_bit(ev, "evt_tc", "TC", 0, "MARK_OUT_OF_SEQ")),
         ("SYW_IRQ_SYNC_LOST", ev_bit(ev, "evt_slot", "SLOT", 0, "SYNC_LOST")),
         ("SYW_IRQ_SYNC_GAINED", ev_bit(ev, "evt_slot", "SLOT", 0, "SYNC_GAINED")),
         ("SYW_IRQ_WATCHDOG", ev_bit(ev, "evt_slot", "SLOT", 0, "EARLY")
@@ -196,6 +209,8 @@ def irq_events(ev, swap_fell, epoch):
         ("SYW_IRQ_EPOCH", epoch),
         ("SYW_IRQ_ECC_CORRECTED", ev.get("rt_corrected", 0) or ev.get("sch_corrected", 0)),
         ("SYW_IRQ_ECC_UNCORRECTABLE", ev.get("rt_uncorrectable", 0) or ev.get("sch_uncorrectable", 0)),
+        ("SYW_IRQ_MARK_LATE", ev_bit(ev, "evt_sync", "SYNC", 0, "LATE")),
+        ("SYW_IRQ_SYNC_OVERLAP", ev_bit(ev, "evt_sync", "SYNC", 0, "OVERLAP")),
     ]
     for name, hit in cases:
         if hit:
@@ -285,6 +300,7 @@ class Bench:
             "early_flag": 0, "late_flag": 0, "time_value": 0, "time_flags": 0,
             "tunnel_running": 0, "tun_free_cells": 0, "tun_tx_sequence": 0,
             "tun_rx_sequence": 0, "tun_tx_session": 0, "tun_rx_session": 0, "swap_pending": 0,
+            "sync_last": 0,
         }
         self.rt_table = {}
         self.rt_delay = lambda: 0
@@ -438,10 +454,12 @@ class Bench:
 # --------------------------------------------------------------------------
 # register descriptions from the specification
 
+IRQ_BITS = 0xFFFFF
+
 GLOBAL_RW = {
     # name: (reset, writable bits)
-    "SYW_CTRL": (0, 0x3F),
-    "SYW_IRQ_ENABLE": (0, 0x3FFFF),
+    "SYW_CTRL": (0, 0x7F),
+    "SYW_IRQ_ENABLE": (0, IRQ_BITS),
     "SYW_SCRUB": (0, 0xFFFF),
     "SYW_ECC_INJECT": (0, 0x3F3F37),
     "SYW_DTS_FRAC": (0, 0xFF),
@@ -453,6 +471,12 @@ GLOBAL_RW = {
     "SYW_MAC_REMOTE_HI": (0x0200, 0xFFFF),
     "SYW_VLAN": (0, 0x1FFFF),
     "SYW_ETHERTYPE": (0x88B5, 0xFFFF),
+    "SYW_SYNC_ETHERTYPE": (0x88B6, 0xFFFF),
+    "SYW_SYNC_GROUP_LO": (0x00000000, MASK32),
+    "SYW_SYNC_GROUP_HI": (0x0300, 0xFFFF),
+    "SYW_SYNC_DOMAIN": (0, 0xFF),
+    "SYW_PERMANENCE": (0x27100000, MASK32),
+    "SYW_CLOCK_RATE": (0x6CCCCD, 0x3FFFFFF),
 }
 GLOBAL_CLAMPED = {"SYW_DTS_INT": 4250, "SYW_CTS": 16, "SYW_K": 2, "SYW_MAX_FRAME": 1514,
                   "SYW_FLUSH": 1024}
@@ -510,10 +534,18 @@ def check_port_outputs(tb, p, values):
         assert field(tb.cfg("cfg_overrun"), i, 16) == values["SYW_PORT_OVERRUN"]
 
 
+def time_mode_outputs(ctrl):
+    """(cfg_master, cfg_backbone) of a CTRL value: backbone with BACKBONE set,
+    else master with MASTER set, else slave."""
+    backbone = bool(ctrl & R["SYW_CTRL_BACKBONE"])
+    master = bool(ctrl & R["SYW_CTRL_MASTER"]) and not backbone
+    return int(master), int(backbone)
+
+
 def check_global_outputs(tb, regs):
     ctrl = regs["SYW_CTRL"]
     assert tb.cfg("cfg_sched_en") == bool(ctrl & R["SYW_CTRL_SCHED_EN"])
-    assert tb.cfg("cfg_master") == bool(ctrl & R["SYW_CTRL_MASTER"])
+    assert (tb.cfg("cfg_master"), tb.cfg("cfg_backbone")) == time_mode_outputs(ctrl)
     assert tb.cfg("cfg_share_prio") == bool(ctrl & R["SYW_CTRL_SHARE_PRIO"])
     assert tb.cfg("cfg_tunnel_en") == bool(ctrl & R["SYW_CTRL_TUNNEL_EN"])
     assert tb.cfg("cfg_tc_flags") == (ctrl >> R["SYW_CTRL_TC_FLAGS_SHIFT"]) & 3
@@ -524,10 +556,16 @@ def check_global_outputs(tb, regs):
     assert tb.cfg("cfg_vlan_tci") == regs["SYW_VLAN"] & 0xFFFF
     assert tb.cfg("cfg_vlan_en") == bool(regs["SYW_VLAN"] & R["SYW_VLAN_EN"])
     assert tb.cfg("cfg_ethertype") == regs["SYW_ETHERTYPE"]
+    assert tb.cfg("cfg_sync_ethertype") == regs["SYW_SYNC_ETHERTYPE"]
+    assert tb.cfg("cfg_sync_group") == regs["SYW_SYNC_GROUP_HI"] << 32 | regs["SYW_SYNC_GROUP_LO"]
+    assert tb.cfg("cfg_sync_domain") == regs["SYW_SYNC_DOMAIN"]
+    assert tb.cfg("cfg_permanence") == regs["SYW_PERMANENCE"]
+    assert tb.cfg("cfg_clock_rate") == regs["SYW_CLOCK_RATE"]
 
 
 def unmapped_addresses():
-    addrs = [0x020, 0x024, 0x03C, 0x070, 0x07C, 0x0AC, 0x0FC, 0x100, 0x3FC,
+    addrs = [0x020, 0x024, 0x03C, 0x070, 0x07C, 0x0AC, 0x0B0, 0x0BC, 0x0DC, 0x0E0, 0x0FC,
+             0x100, 0x3FC, R["SYW_SYNC_LAST"] + 1,
              R["SYW_PORT_BASE"](NP + 1), 0x7FC, R["SYW_PCNT_BASE"](NP + 1), 0x9FC,
              R["SYW_GCNT"](R["SYW_GCNT_COUNT"]), 0xAFC, 0xB00, 0xBFC,
              R["SYW_PCNT_CLASS"](N_LINKS + 1), R["SYW_PCNT_UNCLASSIFIED"](N_LINKS + 1), 0xCFC,
@@ -612,7 +650,7 @@ async def status_inputs(dut):
             "tunnel_running": rng.randrange(2), "tun_free_cells": rng.randrange(2048),
             "tun_tx_sequence": rng.getrandbits(16), "tun_rx_sequence": rng.getrandbits(16),
             "tun_tx_session": rng.getrandbits(16), "tun_rx_session": rng.getrandbits(16),
-            "swap_pending": rng.randrange(2),
+            "swap_pending": rng.randrange(2), "sync_last": rng.getrandbits(32),
         }
         tb.status.update(st)
         tb.active_bank = rng.randrange(2)
@@ -638,6 +676,7 @@ async def status_inputs(dut):
             "SYW_TUN_SESSION": st["tun_rx_session"] << 16 | st["tun_tx_session"],
             "SYW_ID": R["SYW_ID_VALUE"],
             "SYW_PARAMS": N_LINKS | NP << 8,
+            "SYW_SYNC_LAST": st["sync_last"],
         }
         for name, value in expected.items():
             if name not in ("SYW_SWAP", "SYW_TUN_SESSION"):
@@ -890,10 +929,10 @@ async def preload_counter(tb, number, value):
     """Write a counter's RAM half while the drain pointer is far from its word.
 
     Counter number n is port counter n below 4 x NP, global counter n - 4 x NP
-    below 4 x NP + 52, and after that the CLASS and UNCLASSIFIED counters of
-    each link in turn, in half n % 2 of word n // 2."""
+    below 4 x NP + GLOBAL_SLOTS, and after that the CLASS and UNCLASSIFIED
+    counters of each link in turn, in half n % 2 of word n // 2."""
     count = tb.dut.u_csr.u_count
-    words = 2 * NP + 26 + N_LINKS
+    words = COUNT_WORDS
     word, half = divmod(number, 2)
     for _ in range(4 * words):
         far = (int(count.drain_word_reg.value) - word) % words in range(4, words - 4)
@@ -1033,13 +1072,13 @@ async def interrupts(dut):
             elif s["prdata"] != model["status"]:
                 model["errors"].append((s["cycle"], "status", s["prdata"], model["status"]))
         if s["complete"] and s["pwrite"] and s["paddr"] == R["SYW_IRQ_ENABLE"]:
-            model["enable"] = s["pwdata"] & 0x3FFFF
+            model["enable"] = s["pwdata"] & IRQ_BITS
         model["status"] |= events
 
     tb.hooks.append(hook)
 
     # each bit alone
-    await tb.write(R["SYW_IRQ_ENABLE"], 0x3FFFF)
+    await tb.write(R["SYW_IRQ_ENABLE"], IRQ_BITS)
     singles = [
         ({"evt_in": 1 << (D["SYW_EV_IN_W"] * (LN_PORT - 1) + D["SYW_EV_IN_SPILL_WINDOW"])}, "SYW_IRQ_SPILL"),
         ({"evt_rx": 1 << D["SYW_EV_RX_TIMEOUT"]}, "SYW_IRQ_SPILL"),
@@ -1065,6 +1104,9 @@ async def interrupts(dut):
         ({"sch_corrected": 0b01}, "SYW_IRQ_ECC_CORRECTED"),
         ({"rt_uncorrectable": 0b0001}, "SYW_IRQ_ECC_UNCORRECTABLE"),
         ({"sch_uncorrectable": 0b10}, "SYW_IRQ_ECC_UNCORRECTABLE"),
+        ({"evt_tc": 1 << D["SYW_EV_TC_MARK_OUT_OF_SEQ"]}, "SYW_IRQ_TC_OUT_OF_SEQ"),
+        ({"evt_sync": 1 << D["SYW_EV_SYNC_LATE"]}, "SYW_IRQ_MARK_LATE"),
+        ({"evt_sync": 1 << D["SYW_EV_SYNC_OVERLAP"]}, "SYW_IRQ_SYNC_OVERLAP"),
     ]
     for events, name in singles:
         tb.event_queue = [events]
@@ -1093,7 +1135,7 @@ async def interrupts(dut):
     assert await tb.read(R["SYW_IRQ_STATUS"]) == R["SYW_IRQ_TC_OUT_OF_SEQ"]
 
     # disabled bits hold irq low
-    await tb.write(R["SYW_IRQ_ENABLE"], ~R["SYW_IRQ_TC_OUT_OF_SEQ"] & 0x3FFFF)
+    await tb.write(R["SYW_IRQ_ENABLE"], ~R["SYW_IRQ_TC_OUT_OF_SEQ"] & IRQ_BITS)
     await tb.idle(1)
     assert int(dut.irq.value) == 0
     await tb.write(R["SYW_IRQ_ENABLE"], R["SYW_IRQ_TC_OUT_OF_SEQ"])
@@ -1109,14 +1151,179 @@ async def interrupts(dut):
             tb.epoch_queue = [1]
         choice = rng.random()
         if choice < 0.4:
-            await tb.write(R["SYW_IRQ_STATUS"], rng.getrandbits(18))
+            await tb.write(R["SYW_IRQ_STATUS"], rng.getrandbits(20))
         elif choice < 0.5:
-            await tb.write(R["SYW_IRQ_ENABLE"], rng.getrandbits(18))
+            await tb.write(R["SYW_IRQ_ENABLE"], rng.getrandbits(20))
         else:
             await tb.read(R["SYW_IRQ_STATUS"])
     dut._log.info("interrupt collisions %d, irq cycles %d", model["collisions"], model["irq"])
     assert not model["errors"], model["errors"][:10]
     assert model["collisions"] > 10
+
+
+# --------------------------------------------------------------------------
+# backbone time
+
+# global counter numbers of the interface specification, Counters
+BACKBONE_COUNTERS = [
+    ("evt_sync", "SYNC", "VALID", 51),
+    ("evt_sync", "SYNC", "REJECTED", 52),
+    ("evt_sync", "SYNC", "LATE", 53),
+    ("evt_sync", "SYNC", "DUPLICATE", 54),
+    ("evt_sync", "SYNC", "OVERLAP", 55),
+    ("evt_sync", "SYNC", "MODE_DROP", 56),
+    ("evt_tc", "TC", "MARK_DUPLICATE", 57),
+    ("evt_tc", "TC", "MARK_OUT_OF_SEQ", 58),
+    ("evt_tc", "TC", "OUT_OF_SEQ", 14),
+    ("evt_tc", "TC", "MASTER_IGNORED", 15),
+]
+
+# interrupt bits of the interface specification, Interrupts
+BACKBONE_IRQ = {"LATE": 1 << 18, "OVERLAP": 1 << 19, "MARK_OUT_OF_SEQ": 1 << 5, "OUT_OF_SEQ": 1 << 5}
+
+BACKBONE_RW = ["SYW_SYNC_ETHERTYPE", "SYW_SYNC_GROUP_LO", "SYW_SYNC_GROUP_HI", "SYW_SYNC_DOMAIN",
+               "SYW_PERMANENCE", "SYW_CLOCK_RATE"]
+
+
+def backbone_event(vector, unit, name):
+    return {vector: 1 << D[f"SYW_EV_{unit}_{name}"]}
+
+
+@cocotb.test()
+async def time_mode(dut):
+    """CTRL.MASTER and CTRL.BACKBONE in every order of the four combinations:
+    cfg_master is MASTER without BACKBONE, cfg_backbone is BACKBONE, both
+    change in the cycle after the write completes, and CTRL reads back."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(21)
+    seen = []
+    tb.hooks.append(lambda s, ev: seen.append(
+        (s["complete"] and s["pwrite"] and s["paddr"] == R["SYW_CTRL"],
+         tb.cfg("cfg_master"), tb.cfg("cfg_backbone"))))
+    modes = {
+        (0, 0): (0, 0),
+        (1, 0): (1, 0),
+        (0, 1): (0, 1),
+        (1, 1): (0, 1),
+    }
+    assert (tb.cfg("cfg_master"), tb.cfg("cfg_backbone")) == (0, 0)
+    ctrl = 0
+    transitions = 0
+    for first in modes:
+        for second in modes:
+            for master, backbone in (first, second):
+                value = rng.getrandbits(32) & ~(R["SYW_CTRL_MASTER"] | R["SYW_CTRL_BACKBONE"])
+                value |= master * R["SYW_CTRL_MASTER"] | backbone * R["SYW_CTRL_BACKBONE"]
+                before = time_mode_outputs(ctrl)
+                seen.clear()
+                await tb.write(R["SYW_CTRL"], value)
+                await tb.idle(1)
+                done = [i for i, (w, _, _) in enumerate(seen) if w]
+                assert len(done) == 1
+                at, after = seen[done[0]][1:], seen[done[0] + 1][1:]
+                assert at == before, f"CTRL {value:#x}: outputs {at} in the write cycle, expected {before}"
+                assert after == modes[(master, backbone)], \
+                    f"CTRL {value:#x}: outputs {after}, expected {modes[(master, backbone)]}"
+                ctrl = value & 0x7F
+                assert await tb.read(R["SYW_CTRL"]) == ctrl
+                assert tb.cfg("cfg_tc_flags") == (value >> R["SYW_CTRL_TC_FLAGS_SHIFT"]) & 3
+                transitions += 1
+    assert transitions == 32
+
+
+@cocotb.test()
+async def backbone_registers(dut):
+    """The backbone time registers drive their outputs from the cycle after
+    the write completes, and SYNC_LAST shows sync_last at every read."""
+    tb = Bench(dut)
+    await tb.start()
+    rng = random.Random(22)
+    outputs = {
+        "SYW_SYNC_ETHERTYPE": ("cfg_sync_ethertype", 0, 0xFFFF),
+        "SYW_SYNC_GROUP_LO": ("cfg_sync_group", 0, MASK32),
+        "SYW_SYNC_GROUP_HI": ("cfg_sync_group", 32, 0xFFFF),
+        "SYW_SYNC_DOMAIN": ("cfg_sync_domain", 0, 0xFF),
+        "SYW_PERMANENCE": ("cfg_permanence", 0, MASK32),
+        "SYW_CLOCK_RATE": ("cfg_clock_rate", 0, 0x3FFFFFF),
+    }
+    seen = []
+    for _ in range(3):
+        for name in BACKBONE_RW:
+            signal, shift, mask = outputs[name]
+            value = rng.getrandbits(32)
+            before = tb.cfg(signal)
+            seen.clear()
+            tb.hooks[:] = [lambda s, ev, sig=signal: seen.append(
+                (s["complete"] and s["pwrite"], tb.cfg(sig)))]
+            await tb.write(R[name], value)
+            await tb.idle(1)
+            done = [i for i, (w, _) in enumerate(seen) if w]
+            assert len(done) == 1
+            want = before & ~(mask << shift) | (value & mask) << shift
+            assert seen[done[0]][1] == before, name
+            assert seen[done[0] + 1][1] == want, f"{name}: {seen[done[0] + 1][1]:#x} != {want:#x}"
+            assert await tb.read(R[name]) == value & mask, name
+
+    # SYNC_LAST follows its input in the access cycle and ignores writes
+    tb.hooks.clear()
+    for _ in range(8):
+        number = rng.getrandbits(32)
+        tb.status["sync_last"] = number
+        _, err, waits, _ = await tb.access(R["SYW_SYNC_LAST"], True, ~number)
+        assert not err and waits == 0
+        data, err, waits, _ = await tb.access(R["SYW_SYNC_LAST"])
+        assert not err and waits == 0 and data == number, f"SYNC_LAST {data:#x} != {number:#x}"
+
+
+@cocotb.test()
+async def backbone_counters(dut):
+    """Sync frame and mark events each count in their own global counter and
+    in no other, a read in the cycle of an increment returns the count before
+    it after two wait states, a clear in that cycle counts it after, and only
+    the late, overlap and out-of-sequence events set interrupt bits."""
+    tb = Bench(dut)
+    await tb.start()
+    for vector, unit, name, number in BACKBONE_COUNTERS:
+        if number >= 51:
+            assert R["SYW_GCNT_" + (name if unit == "TC" else "SYNC_" + name)] == number, name
+    assert R["SYW_GCNT_COUNT"] == 59
+
+    # every event alone, counter n seeing n % 7 + 1 events on separate cycles
+    want = {number: number % 7 + 1 for _, _, _, number in BACKBONE_COUNTERS}
+    queue = []
+    for vector, unit, name, number in BACKBONE_COUNTERS:
+        for _ in range(want[number]):
+            queue += [backbone_event(vector, unit, name), {}]
+    tb.event_queue = queue
+    await tb.idle(len(queue))
+    for addr in counter_addresses():
+        number = (addr - R["SYW_GCNT"](0)) // 4 if R["SYW_GCNT"](0) <= addr < R["SYW_PCNT_CLASS"](1) else None
+        data = await tb.read(addr)
+        assert data == want.get(number, 0), f"counter at {addr:#x}: {data}, expected {want.get(number, 0)}"
+    irq = 0
+    for _, _, name, _ in BACKBONE_COUNTERS:
+        irq |= BACKBONE_IRQ.get(name, 0)
+    assert await tb.read(R["SYW_IRQ_STATUS"]) == irq
+
+    # all eight in one cycle
+    tb.event_queue = [{"evt_sync": (1 << D["SYW_EV_SYNC_W"]) - 1, "evt_tc": (1 << D["SYW_EV_TC_W"]) - 1}]
+    await tb.idle(1)
+    for number in want:
+        want[number] += 1
+        assert await tb.read(R["SYW_GCNT"](number)) == want[number], number
+
+    # read and clear in the cycle of an increment
+    for vector, unit, name, number in BACKBONE_COUNTERS:
+        addr = R["SYW_GCNT"](number)
+        tb.event_queue = [{}, backbone_event(vector, unit, name)]
+        data, err, waits, _ = await tb.access(addr)
+        assert not err and waits == 2 and data == want[number], (number, data, waits)
+        assert await tb.read(addr) == want[number] + 1, number
+        tb.event_queue = [{}, backbone_event(vector, unit, name)]
+        _, err, waits, _ = await tb.access(addr, True, MASK32)
+        assert not err and waits == 0
+        assert await tb.read(addr) == 1, number
 
 
 @cocotb.test()

@@ -61,23 +61,24 @@ module syw_csr_bench #(
     output wire swap_req,
     output wire tun_session_write,
     output wire [15:0] tun_session_value,
-    input  wire swap_pending,
+    input wire swap_pending,
 
-    input wire [        N_LINKS-1:0] link_running,
-    input wire                       synced,
-    input wire [    `SYW_SLOT_W-1:0] slot_index,
-    input wire [     `SYW_DTS_W-1:0] dts_current,
-    input wire                       early_flag,
-    input wire                       late_flag,
-    input wire                       epoch_start,
-    input wire [`SYW_TC_VALUE_W-1:0] time_value,
-    input wire [`SYW_TC_FLAGS_W-1:0] time_flags,
-    input wire                       tunnel_running,
-    input wire [  `SYW_TUN_CELL_W:0] tun_free_cells,
-    input wire [               15:0] tun_tx_sequence,
-    input wire [               15:0] tun_rx_sequence,
-    input wire [               15:0] tun_tx_session,
-    input wire [               15:0] tun_rx_session,
+    input wire [           N_LINKS-1:0] link_running,
+    input wire                          synced,
+    input wire [       `SYW_SLOT_W-1:0] slot_index,
+    input wire [        `SYW_DTS_W-1:0] dts_current,
+    input wire                          early_flag,
+    input wire                          late_flag,
+    input wire                          epoch_start,
+    input wire [   `SYW_TC_VALUE_W-1:0] time_value,
+    input wire [   `SYW_TC_FLAGS_W-1:0] time_flags,
+    input wire                          tunnel_running,
+    input wire [     `SYW_TUN_CELL_W:0] tun_free_cells,
+    input wire [                  15:0] tun_tx_sequence,
+    input wire [                  15:0] tun_rx_sequence,
+    input wire [                  15:0] tun_tx_session,
+    input wire [                  15:0] tun_rx_session,
+    input wire [`SYW_SYNC_NUMBER_W-1:0] sync_last,
 
     input wire [ `SYW_EV_IN_W*(N_LINKS+1)-1:0] evt_in,
     input wire [  `SYW_EV_GUARD_W*N_LINKS-1:0] evt_guard,
@@ -86,7 +87,8 @@ module syw_csr_bench #(
     input wire [           `SYW_EV_SLOT_W-1:0] evt_slot,
     input wire [             `SYW_EV_LN_W-1:0] evt_ln,
     input wire [             `SYW_EV_TX_W-1:0] evt_tx,
-    input wire [             `SYW_EV_RX_W-1:0] evt_rx
+    input wire [             `SYW_EV_RX_W-1:0] evt_rx,
+    input wire [           `SYW_EV_SYNC_W-1:0] evt_sync
 );
 
   localparam NP = N_LINKS + 2;
@@ -96,6 +98,7 @@ module syw_csr_bench #(
 
   wire                                         cfg_sched_en;
   wire                                         cfg_master;
+  wire                                         cfg_backbone;
   wire                                         cfg_share_prio;
   wire                                         cfg_tunnel_en;
   wire    [               `SYW_TC_FLAGS_W-1:0] cfg_tc_flags;
@@ -125,6 +128,11 @@ module syw_csr_bench #(
   wire    [              `SYW_FRAME_LEN_W-1:0] cfg_max_frame;
   wire    [                  `SYW_FLUSH_W-1:0] cfg_flush_timeout;
   wire    [              `SYW_QLIMIT_W*NP-1:0] cfg_queue_limit;
+  wire    [                              15:0] cfg_sync_ethertype;
+  wire    [               `SYW_MAC_ADDR_W-1:0] cfg_sync_group;
+  wire    [            `SYW_SYNC_DOMAIN_W-1:0] cfg_sync_domain;
+  wire    [              `SYW_SYNC_CORR_W-1:0] cfg_permanence;
+  wire    [              `SYW_SYNC_RATE_W-1:0] cfg_clock_rate;
 
   wire    [                   `SYW_SLOT_W-1:0] sch_row;
   wire    [                         ROW_W-1:0] sch_wdata;
@@ -201,6 +209,7 @@ module syw_csr_bench #(
       .irq(irq),
       .cfg_sched_en(cfg_sched_en),
       .cfg_master(cfg_master),
+      .cfg_backbone(cfg_backbone),
       .cfg_share_prio(cfg_share_prio),
       .cfg_tunnel_en(cfg_tunnel_en),
       .cfg_tc_flags(cfg_tc_flags),
@@ -232,6 +241,11 @@ module syw_csr_bench #(
       .cfg_queue_limit(cfg_queue_limit),
       .tun_session_write(tun_session_write),
       .tun_session_value(tun_session_value),
+      .cfg_sync_ethertype(cfg_sync_ethertype),
+      .cfg_sync_group(cfg_sync_group),
+      .cfg_sync_domain(cfg_sync_domain),
+      .cfg_permanence(cfg_permanence),
+      .cfg_clock_rate(cfg_clock_rate),
       .rt_req(rt_req),
       .rt_write(rt_write),
       .rt_addr(rt_addr),
@@ -300,6 +314,7 @@ module syw_csr_bench #(
       .tun_rx_sequence(tun_rx_sequence),
       .tun_tx_session(tun_tx_session),
       .tun_rx_session(tun_rx_session),
+      .sync_last(sync_last),
       .evt_in(evt_in),
       .evt_guard(evt_guard),
       .evt_out(evt_out),
@@ -307,7 +322,8 @@ module syw_csr_bench #(
       .evt_slot(evt_slot),
       .evt_ln(evt_ln),
       .evt_tx(evt_tx),
-      .evt_rx(evt_rx)
+      .evt_rx(evt_rx),
+      .evt_sync(evt_sync)
   );
 
 endmodule
