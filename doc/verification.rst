@@ -737,6 +737,33 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
        ``c_code_third_irrelevant``, ``c_code_resync``, ``c_range_reject``:
        the slot timer's time-code cases and a rejected correction
      - slot unit and ``test_slot_model.py``
+   * - sync frame verdicts
+     - ``c_mark``: a mark waiting; ``c_rejected``: a sync frame rejected;
+       ``c_late``, ``c_late_corr``: a late frame, also with its correction
+       at or above PERMANENCE; ``c_late_due_known``: a due equal to the
+       cycle in which it is known; ``c_due_after_known``: a due one cycle
+       after it is known; ``c_duplicate``, ``c_duplicate_in_due_cycle``: a
+       duplicate, also in the waiting mark's due cycle; ``c_overlap``: a
+       frame of another number while a mark waits; ``c_back_to_back``: two
+       frames converted one burst apart
+     - tun_sync unit
+   * - waiting mark dropped by a mode change
+     - ``c_mode_drop``: a mark dropped on leaving backbone mode;
+       ``c_mode_drop_due``: dropped in its due cycle
+     - tun_sync unit
+   * - marks in the time-code unit
+     - ``c_mark_epoch``, ``c_mark_duplicate``, ``c_mark_out_of_seq``: the
+       three outcomes of the sequence rule; ``c_mark_wrap``: an epoch mark
+       after number 0xFFFF_FFFF; ``c_mark_with_pending``: a mark taken with
+       two or more received codes waiting; ``c_backbone_ignored``: a received
+       code counted and ignored; ``c_backbone_entry_clears``: entry clears the
+       last number
+     - tcode unit
+   * - backbone entry in the slot engine
+     - ``c_backbone_entry_synced``, ``c_backbone_entry_from_master``: entry
+       while synchronized and from master mode; ``c_backbone_first_code``:
+       the first mark after entry
+     - slot unit
    * - lost frame in the middle of a segmented packet
      - ``c_lost_frame_mid_packet``: a frame with a sequence gap while a
        source context holds a committed open packet
