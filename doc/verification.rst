@@ -1523,31 +1523,23 @@ weakness found by probing or reasoning, with its reason.
        readers), so the miss is listed with its figure.
    * - ``make pnr`` times every port of a unit from the clock at a
        reference flop of the unit, at each corner. Under these constraints
-       ``syw_tcode``, ``syw_route``, ``syw_lnode`` and ``syw_tun_tx`` (at
-       ``N_LINKS`` = 4) met every check on the RTL with the table protection,
-       and ``syw_guard``, ``syw_port_in``, ``syw_classifier`` and
-       ``syw_slot`` on the RTL with per-protocol guarding. ``syw_csr``,
-       ``syw_xbar`` and ``syw_tun_rx`` (at ``N_LINKS`` = 4) have no
-       finished layout, and these are listed misses. Each of them places and
-       routes globally with no overflow and no negative slack on the global
-       route estimate, and none has finished detailed routing. The CSR, with
-       a floorplan sized for its 3,993 pins, held 3,794 violations at 70 %
-       of its first pass when the router ran out of memory at 16.1 GB, and
-       its run on the RTL with per-protocol guarding was stopped at 10 % of
-       the first pass. Its run at 40 % left 1,408 violations after the
-       second pass. The crossbar's first pass ended with 24,019 violations,
-       nearly all on M2 and M3 in the cell rows, and its second pass was
-       stopped at 20 %. The tunnel receiver's first pass ended with 11,826
-       violations, mostly on M2, at a peak of 21.9 GB, and its worst WC
-       setup slack on the global route estimate is only 30.9 ps.
-     - Machine memory and time. The detailed router's memory grows with the
-       part of the die it has routed, to about 14 GB for the crossbar, 16 GB
-       for the CSR and 22 GB for the tunnel receiver, on a machine
-       of 23 GB, so each has to run alone for one and a half hours or more,
-       and the runs stopped here were stopped to let another layout or the
-       regression run. The crossbar's violations point at the density of its
-       cell rows (placement density 0.60), which a next run would lower, as
-       it was lowered for the CSR.
+       ``syw_route``, ``syw_lnode`` and ``syw_tun_tx`` (at ``N_LINKS`` = 4)
+       met every check on the RTL with the table protection, ``syw_guard``,
+       ``syw_port_in``, ``syw_classifier`` and ``syw_slot`` on the RTL with
+       per-protocol guarding, and ``syw_csr`` and ``syw_xbar`` on the RTL
+       with backbone time. ``syw_tcode`` met every check on the RTL before
+       backbone time and has not been laid out since it changed, and the new
+       ``syw_tun_sync`` has not been laid out. ``syw_tun_rx`` (at
+       ``N_LINKS`` = 4) has no finished layout, and this is a listed miss.
+       It places and routes globally with no overflow and no negative slack
+       on the global route estimate, but its first detailed routing pass
+       ended with 11,826 violations, mostly on M2, at a peak of 21.9 GB, and
+       its worst WC setup slack on the global route estimate is only 30.9
+       ps. Its sub-units at full size have not been laid out yet.
+     - Machine memory and time. The detailed router of the whole tunnel
+       receiver needs about 22 GB on a machine of 23 GB, and its run was
+       held in swap beside the regression. Its violations lie in the cell
+       rows, like those of the crossbar before its density was lowered.
    * - On a per-protocol port the first character leaves 11 cycles after
        the identifier for a kept logical address, 9 for a deleted path
        address and 12 for a deleted logical address
@@ -1836,3 +1828,14 @@ weakness found by probing or reasoning, with its reason.
        stuck at zero reads as an empty entry or a closed row without an error
        report.
      - A property of the code; the sweep writes that word on purpose.
+   * - The backbone time mode is checked by its unit benches (``tun_sync``,
+       ``tcode``, ``slot``, ``csr``), the model tests of
+       ``test_backbone_model.py``, the bound checkers and the proof of
+       ``syw_tun_sync`` only. No top-level test of the mode exists yet, so
+       the slot-timing figure of backbone mode, the codes seen by a slave
+       against the published epoch starts, and sync frames interleaved with
+       the tunnel receive target are not measured. No mutant has been drawn
+       over its lines, and its coverage figures are not yet in the table
+       above.
+     - The mode is in progress. Its cover points are hit by the unit
+       benches, and ``make coverage`` checks them.

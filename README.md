@@ -159,8 +159,8 @@ limits (see `syn/README.md`).
 | layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 1,264 cells, WC 356.2 / 27.6 ps, BC 672.3 / 25.4 ps, no violation or unrouted net (per-protocol RTL) | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
 | layout of `syw_classifier`, `N_LINKS` = 24 | as above | 10,496 cells, WC 119.2 / 70.3 ps, BC 510.6 / 41.4 ps, no violation or unrouted net | `make pnr UNIT=syw_classifier` | `syn/README.md`, Layout results |
 | layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 20,787 cells and 10 macros, WC 640.5 / 77.0 ps, BC 797.7 / 38.1 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
-| layout of `syw_csr`, `N_LINKS` = 24 | as above | missed, not finished after three runs: on the per-protocol RTL, 22 % utilization, global routing with no overflow and a WC setup slack of 100.3 ps on its estimate; detailed routing held 3,794 violations at 70 % of the first pass when the router ran out of memory at 16.1 GB (known issue) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
-| layout of `syw_xbar`, `N_LINKS` = 24 | as above | missed, not finished after two runs: global routing with no overflow and a WC setup slack of 386.9 ps on its estimate; the first detailed routing pass ended with 24,019 violations, nearly all on M2 and M3 in the cell rows (known issue) | `make pnr UNIT=syw_xbar` | `syn/README.md`, Layout results |
+| layout of `syw_csr`, `N_LINKS` = 24 | as above | 46,538 cells and 1 macro, WC setup / hold 179.7 / 56.5 ps, BC 670.3 / 15.8 ps, no violation or unrouted net (RTL of the backbone time mode) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
+| layout of `syw_xbar`, `N_LINKS` = 24 | as above | 38,732 cells, WC 294.6 / 63.6 ps, BC 972.9 / 38.8 ps, no violation or unrouted net | `make pnr UNIT=syw_xbar` | `syn/README.md`, Layout results |
 | layout of `syw_tun_rx`, `N_LINKS` = 4 | as above | missed, not finished: 41 % utilization, global routing with no overflow and a WC setup slack of 30.9 ps on its estimate; the first detailed routing pass ended with 11,826 violations, mostly on M2, at a peak of 21.9 GB (known issue) | `make pnr UNIT=syw_tun_rx N_LINKS=4` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with per-protocol guarding, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with per-protocol guarding. 8,858 flop checks and 174 checks of re-encoded flops per run, none failing, and no flop unknown from the unknown state alone | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
@@ -169,9 +169,9 @@ The unit layouts time every port from the clock at a reference flop of the
 unit, at each corner. The rows of the guard, the input port, the classifier
 and the slot engine are of the RTL with per-protocol guarding, and the other
 rows of the RTL with the table protection, which the later changes leave as
-it was in those units. `syw_csr` reached detailed routing without finishing,
-and `syw_xbar` and `syw_tun_rx` have not been laid out under these
-constraints.
+it was in those units. The CSR row is of the RTL with backbone time. The
+crossbar is unchanged by the later features. `syw_tun_rx` has no finished
+layout under these constraints.
 The whole block is too large for one layout on this flow, so `make pnr` lays
 out each unit of `syw_top` on its own, at full size where the unit holds
 under about 45,000 cells and at `N_LINKS` = 4 otherwise. `syn/README.md`
@@ -180,16 +180,15 @@ gives the constraints, the floorplan and the full layout table.
 ## Known issues
 
 The release is marked 1.0 with every feature of the requirements built, but
-it does not yet pass every check of a release. Three units (`syw_csr`,
-`syw_xbar` and `syw_tun_rx` at `N_LINKS` = 4) have no finished layout under
-the present port constraints, which time every port from the clock at a
-reference flop of the unit at each corner. Each routes globally with no
-overflow and no negative slack on the estimate, but its detailed routing
-needs 14 to 22 GB of the machine's 23 GB and did not finish beside
-the other runs. The tunnel receiver holds
-73,633 cells and the tunnel transmitter 56,190, above the 45,000 that a
-unit layout at full size can take, and the transmitter is laid out at
-`N_LINKS` = 4.
+it does not yet pass every check of a release. The tunnel receiver
+(`syw_tun_rx` at `N_LINKS` = 4) has no finished layout under the present
+port constraints, which time every port from the clock at a reference flop
+of the unit at each corner. It routes globally with no overflow and no
+negative slack on the estimate, but its first detailed routing pass ended
+with 11,826 violations at a peak of 21.9 GB, and it is to be laid out as its
+sub-units at full size. The tunnel receiver holds 73,633 cells and the
+tunnel transmitter 56,190, above the 45,000 that a unit layout at full size
+can take, and the transmitter is laid out at `N_LINKS` = 4.
 
 Two features beyond release 1.0 are built: the table protection and the
 per-protocol guard rows. On a per-protocol port the first character leaves
@@ -200,6 +199,13 @@ only the writer half of its equivalence proved, and the latency with a
 deleted logical address is exactly at its limit in both modes. These and every
 other known issue, each with its reason, are listed in the verification
 plan (`doc/verification.rst`), section Known issues.
+
+The backbone time mode (`doc/interface.rst`, section Backbone time) is in
+progress and is not yet a finished feature. Its RTL, bound checkers, unit
+benches, reference model and the proof of the sync frame unit are in place
+and pass. Its top-level tests, the slot-timing figure in backbone mode,
+its mutants, its full-size synthesis and the layouts of `syw_tun_sync` and
+of the changed `syw_tcode` have not been run.
 
 ## Documents
 

@@ -273,7 +273,7 @@ The two units therefore get their own values:
 | Unit | Utilization | Density | Pin distance | Reason |
 | --- | --- | --- | --- | --- |
 | `syw_csr` | 20 % | 0.40 | 3 tracks | die of about 164 um, room for pins three tracks apart on M4 and M5, cells spread towards the pins |
-| `syw_xbar` | 30 % | 0.60 | 3 tracks | die of about 127 um for its 1,995 pins |
+| `syw_xbar` | 30 % | 0.40 | 3 tracks | die of about 127 um for its 1,995 pins, multiplexer trees of the output lanes spread in the cell rows |
 
 The pin distance is passed to the pin placer as `PLACE_PINS_ARGS` and is
 part of the floorplan settings that start a unit over when they change.
@@ -313,9 +313,11 @@ Each row was produced by `make pnr UNIT=<unit>` with the reference pin of
 `syn/pnr/clock_reference.txt` (found by `make -C syn/pnr latency
 UNIT=<unit>` on the same RTL) and printed by `syn/pnr/table.py`. The rows of
 `syw_guard`, `syw_port_in`, `syw_classifier` and `syw_slot` are of the RTL
-with per-protocol guarding. The other rows are of the RTL with the table
-protection, which per-protocol guarding and the read engine's two chunks a
-visit leave unchanged in those units. Slack and TNS are in ps. Area includes the RAM
+with per-protocol guarding, and the row of `syw_csr` is of the RTL with
+backbone time. The other rows are of the RTL with the table protection,
+which per-protocol guarding and the read engine's two chunks a visit leave
+unchanged in those units. Backbone time changed `syw_tcode`, whose row is
+of the RTL before that change and has not been run again. Slack and TNS are in ps. Area includes the RAM
 macros, and utilization is that area over the core area. The port clock is
 the late arrival at the reference pin in the routed unit at each corner,
 and the insertion delays are those of the routed unit at WC.
@@ -330,6 +332,8 @@ and the insertion delays are those of the routed unit at WC.
 | `syw_slot` | 24 | 17,432 | 5 | 3,500 | 41.5 % | 55.2 / 0 | 71.7 / 0 | 543.7 / 0 | 39.1 / 0 | 225.7 / 133.5 | 163.2 / 228.6 / 243.1 | 0 | 0 |
 | `syw_lnode` | 24 | 7,737 | 0 | 958 | 41.3 % | 190.8 / 0 | 72.6 / 0 | 575.3 / 0 | 42.6 / 0 | 134.5 / 74.2 | 129.3 / 133.6 / 137.8 | 0 | 0 |
 | `syw_tun_tx` | 4 | 20,787 | 10 | 5,767 | 41.0 % | 640.5 / 0 | 77.0 / 0 | 797.7 / 0 | 38.1 / 0 | 238.4 / 140.1 | 177.2 / 235.6 / 250.1 | 0 | 0 |
+| `syw_xbar` | 24 | 38,732 | 0 | 5,047 | 31.4 % | 294.6 / 0 | 63.6 / 0 | 972.9 / 0 | 38.8 / 0 | 247.7 / 151.0 | 240.3 / 248.9 / 263.8 | 0 | 0 |
+| `syw_csr` | 24 | 46,538 | 1 | 6,332 | 21.7 % | 179.7 / 0 | 56.5 / 0 | 670.3 / 0 | 15.8 / 0 | 334.6 / 200.7 | 304.8 / 332.8 / 352.5 | 0 | 0 |
 
 The reference pins lie at the routed median within 3 ps at WC in every
 unit, although they were chosen after clock tree synthesis, because the
@@ -371,43 +375,25 @@ virtual-clock model it had missed BC hold by 10.3 ps at the output `evt[0]`.
 The units that are not listed have no finished layout under these
 constraints.
 
-`syw_csr` has no finished layout after three runs, none of which ended for
-a reason of the design. The run at 40 % under the reference pin left 10,860
-violations after its first detailed routing pass and 1,408 after its second
-and did not finish in the time it was given. With the floorplan of its own
-(20 % utilization, density 0.40, pins three tracks apart) global routing
-found no overflow on any layer, and the first detailed routing pass held
-3,794 violations at 70 % when the machine ran out of memory and the router
-was stopped at 16.1 GB. The run of `make pnr UNIT=syw_csr` on the RTL with
-per-protocol guarding, with
-its reference found on that RTL (`u_port.cfg_allowed[561]`, 460.2 ps after
-clock tree synthesis), placed at 22 % utilization with 72 hold buffers,
-routed globally with 15.5 % of the resources used and no overflow, and had a
-worst WC setup slack of 100.3 ps on the global route estimate. Its detailed
-routing was stopped at 10 % of the first pass (no violation so far, 7.2
-GB) to leave the memory to the crossbar and the tunnel receiver. The
-router's memory grows with the part of the die it has routed, to about 16
-GB for the CSR, so on this machine (23 GB) its detailed routing has to run
-alone, for about an hour and a half. This is the listed miss of the CSR
-layout.
-
-`syw_xbar` was run (`make pnr UNIT=syw_xbar`) with its reference
-(`g_keep[2].u_keep.mask_reg[18]`) and the floorplan of its own (30 %, pins three tracks apart). It placed with
-160 hold buffers, routed globally with 25.9 % of the resources used and no
-overflow, and had a worst WC setup slack of 386.9 ps on the global route
-estimate, with no hold violation. Its first detailed routing pass took 39
-minutes on three cores, peaked at 13.9 GB and ended with 24,019
-violations, nearly all on M2 and M3 inside the cell rows: end-of-line
-keep-out (9,501 on M2), shorts (2,330 on M2), end-of-line spacing (2,001 on
-M2) and metal spacing (1,261 on M3). The pins are not the cause, because M4
-to M7, on which the pins and the long routes lie, hold few of them. The cells
-are placed at the default density of 0.60 in a core sized for 30 %, so the
-multiplexer trees of the output lanes, which have many cell pins for their
-area, are packed as densely as the cells of the other units. The second
-pass was stopped at 20 % to leave the memory to the tunnel receiver. Under the virtual-clock model of
-earlier layouts the crossbar was stopped in its first pass at 60 % with
-11,880 violations. After these two attempts the crossbar layout is a listed
-miss. The next run would lower its placement density as the CSR's was.
+`syw_csr` and `syw_xbar` were each laid out with the machine to
+themselves, on eight threads. The CSR's reference was found again on the
+RTL with backbone time (`u_count.g_pending[39].g_count.pending_reg[5]`,
+473.0 ps after clock tree synthesis). Its detailed routing needed five
+passes (11,184, 1,351, 692, 2 and 0 violations) and its run of `make pnr
+UNIT=syw_csr` took 34 min 49 s with a peak of 22.1 GB, after 7 min 55 s
+and 1.1 GB for `make -C syn/pnr latency UNIT=syw_csr`. The crossbar was
+run at placement density 0.40 with its reference found on that floorplan
+(`g_out[11].u_out.mux_data_reg[2]`, 336.6 ps after clock tree synthesis,
+10 min 21 s and 1.0 GB for the latency run). Its first pass left 19,319
+violations, the next ones 4,738, 3,914, 144 and 0, and its run took 43 min
+15 s with a peak of 17.6 GB. At density 0.60 and three threads its first
+pass had ended with 24,019 violations at a peak of 13.9 GB, nearly all on M2
+and M3 inside the cell rows. These two crossbar runs differ in density as
+well as in threads, so the effect of the thread count on the router's peak
+has not been measured on one floorplan. The CSR's peak of 22.1 GB is close
+to this machine's 23 GB, so it must not run beside anything larger than a
+unit bench. Earlier runs of
+both units were stopped for memory beside other layouts.
 
 `syw_tun_rx` at `N_LINKS` = 4 was run (`make pnr UNIT=syw_tun_rx
 N_LINKS=4`) with its reference found on the present RTL
