@@ -28,7 +28,12 @@ specification and unit ports written from that plan. Rows C1 to C5 come from
 the review of the plan for per-protocol guard rows, and rows U1 to U6 from
 the review of the specification and unit hooks written from that plan. Rows
 Q1 to Q3 come from the review of the change that lets the read engine move
-two chunks a visit for queues 25 and 26.
+two chunks a visit for queues 25 and 26. Rows B1 to B5 come from the review of the
+plan for backbone time, and rows A1 to A6 from the review of that mode as
+built, which worked its cases through the specification, the RTL of the
+sync frame unit, the time-code unit and the slot timer, and the model.
+Rows A1 to A6 are open: the specification has not yet been changed for
+them.
 
 .. list-table::
    :header-rows: 1
@@ -849,3 +854,104 @@ two chunks a visit for queues 25 and 26.
        fewer reads. The rate bench logs the reads, the held fraction and the
        fewest bytes left in the rings of lanes 25 and 26.
      - ``test_tun_rx.py::test_tun_rx_rate[minimum_records]``
+   * - B1
+     - A late mark restarted the epoch after the router's slaves had taken
+       the code the timer's epoch start sent, so the router's slots ran
+       about 145 cycles behind those of its slaves for the rest of the
+       epoch.
+     - high
+     - An epoch mark is forwarded as a time-code in the cycle it is handled,
+       and no code is sent at an epoch start made by the timer.
+     - tcode unit ``backbone_marks`` and the checker's
+       ``a_backbone_no_timer_send``;
+       ``test_backbone_timing.py::test_backbone_slot_timing`` compares the
+       codes on every link with the published epoch starts. The top-level
+       cases of early and late marks are not written yet.
+   * - B2
+     - With PERMANENCE above an epoch, one waiting mark dropped every
+       second frame and the engine never saw another epoch mark.
+     - high
+     - PERMANENCE must be shorter than an epoch less the longest sync
+       frame. A frame of the waiting mark's number is a counted duplicate
+       and one of another number a counted overlap with an interrupt.
+     - tun_sync unit ``duplicate_and_overlap``
+   * - B3
+     - A serial conversion could not finish before the last beat, and
+       copies one burst apart shared the multiplier.
+     - medium
+     - A 32-bit correction against PERMANENCE, late without conversion at
+       or above it, the difference converted in a pipeline that takes a
+       frame every cycle, and the cycle at which a due is known stated.
+     - tun_sync unit ``back_to_back``, ``late_boundary`` and
+       ``conversion_sweep``; the proof ``make -C formal tun-sync``
+   * - B4
+     - A conversion that erred by a cycle, or by 200 ppm of a long
+       correction after a step of the backbone's rate, broke the 8-cycle
+       slot-timing budget.
+     - medium
+     - The conversion rounds to the nearest cycle, and the budget is stated
+       term by term. See A1 for the rate term.
+     - ``test_backbone_timing.py::test_backbone_slot_timing``, worst 2.41
+       cycles with 1 cycle of stamp jitter, corrections of 0 to 5 us and
+       steps of +200 and -200 ppm
+   * - B5
+     - A correction above PERMANENCE could give a far due on a wrapping
+       counter, and a mark could wait behind received codes.
+     - low
+     - B3's late rule, and the mark handled ahead of received codes, which
+       are ignored in backbone mode.
+     - tun_sync unit ``late_boundary``; tcode unit ``backbone_marks`` and
+       the cover point ``c_mark_with_pending``
+   * - A1
+     - The slot-timing table takes the rate error on the correction (0.43
+       cycle at 5 us), but the router converts PERMANENCE less the
+       correction, 5 to 10 us at the reset value (0.43 to 0.85 cycle). The
+       stated mark error of -0.94 to +1.94 cycles is then too narrow, and
+       the epoch end can reach about -4.8 to +3.5 cycles for one sign of a
+       200 ppm step, still inside 8.
+     - medium
+     - Open. The rate term is to be stated on PERMANENCE less the
+       correction, and the test's ideal boundary taken with PERMANENCE in
+       the backbone's nanoseconds.
+     - ``test_backbone_timing.py::test_backbone_slot_timing`` takes the
+       ideal with PERMANENCE at the configured rate, so it does not yet
+       measure this term.
+   * - A2
+     - The published epoch start is stated as planned dispatch plus
+       PERMANENCE plus the fixed path delay, which leaves out the MAC
+       receive latency and the last link's delay between the correction's
+       reference point and the first-beat stamp.
+     - medium
+     - Open. The correction's reference point and the MAC receive latency
+       are to be stated.
+     - none yet
+   * - A3
+     - No bound on PERMANENCE is given for the slot-timing target, which
+       fails above about 48 us for a steady 200 ppm offset, while the
+       register allows 65.5 us.
+     - low
+     - Open. The largest PERMANENCE for the target is to be stated.
+     - none yet
+   * - A4
+     - The text says the engine is unsynchronized until its first mark,
+       but after a reset or a backbone entry the first mark of a running
+       count is out of sequence, so synchronization comes a cycle of the
+       backbone later. RTL, model and forwarding rule agree.
+     - low
+     - Open, wording only.
+     - tcode unit ``backbone_first_mark``
+   * - A5
+     - The stamp jitter of 0 to 1 cycle is the test's assumption. The MAC
+       contract bounds only the delivery rate and allows about 19 cycles
+       of first-beat variation.
+     - low
+     - Open. The jitter the target assumes is to be stated as a
+       requirement on the MAC.
+     - none yet
+   * - A6
+     - The unit description says a rising ``cfg_backbone`` acts as a
+       falling ``cfg_master``, but entry from slave mode also goes to idle,
+       as the interface specification says.
+     - low
+     - Open, wording only.
+     - slot unit, cover point ``c_backbone_entry_synced``

@@ -290,6 +290,13 @@ others find up to date.
        errors planted in the tables, and a fourth with six links in
        per-protocol mode and random class masks), see Full-size random
        traffic
+   * - ``dv/top/test_backbone_timing.py``
+     - slot timing in backbone mode with 1 cycle of first-beat jitter,
+       corrections of 0 to 5 us and steps of +200 and -200 ppm, against the
+       model and against the ideal boundary within 8 cycles; sync frames
+       ahead of, behind and between the tunnel receive target's frames, with
+       the target met, no sequence gap or ignored frame and every mark due
+       as computed from its planned stamp
    * - ``dv/top/test_sched.py``
      - slot timing target; time-code at the last slot's expiry, loops, swap
        timing, range rule; guard invariant under random guarded traffic,
@@ -1830,12 +1837,15 @@ weakness found by probing or reasoning, with its reason.
      - A property of the code; the sweep writes that word on purpose.
    * - The backbone time mode is checked by its unit benches (``tun_sync``,
        ``tcode``, ``slot``, ``csr``), the model tests of
-       ``test_backbone_model.py``, the bound checkers and the proof of
-       ``syw_tun_sync`` only. No top-level test of the mode exists yet, so
-       the slot-timing figure of backbone mode, the codes seen by a slave
-       against the published epoch starts, and sync frames interleaved with
-       the tunnel receive target are not measured. No mutant has been drawn
-       over its lines, and its coverage figures are not yet in the table
-       above.
+       ``test_backbone_model.py``, the bound checkers, the proof of
+       ``syw_tun_sync`` and the two top-level tests of
+       ``test_backbone_timing.py``. The top-level cases of early, late and
+       outside-window marks, redundant copies, overlap, sequence errors,
+       rejected frames, missing marks, mode changes and a reset in mid frame
+       are not written yet. No mutant has been drawn over its lines, its
+       coverage figures are not yet in the table above, and design review
+       rows A1 to A6 are open. The slot-timing test takes PERMANENCE at the
+       configured clock rate, so its figure leaves out the rate error on
+       PERMANENCE (design review A1).
      - The mode is in progress. Its cover points are hit by the unit
        benches, and ``make coverage`` checks them.

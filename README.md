@@ -128,6 +128,7 @@ limits (see `syn/README.md`).
 | per-protocol classification, verdicts, class windows and counters | as the model predicts | 17 entries at `N_LINKS` = 4 and 2 at 24 pass, including the review cases C1, C2 and C5 and the races at offsets -4 to +4 | `make test` | `dv/top/test_protocol.py` |
 | a classifier group at line rate in per-protocol mode | nothing lost or wrongly discarded, no link held | every packet delivered, no link held (2,400 characters at 4 links, 3,600 at 24) | `make test` | `dv/top/test_protocol.py::test_group_line_rate` |
 | slot boundaries after a 200 ppm step, 1,024-cycle slots | within 8 cycles of ideal | worst 6.9 cycles | `make test` | `dv/top/test_sched.py::test_slot_timing` |
+| slot timing in backbone mode (`N_LINKS` = 4), 1 cycle of first-beat jitter, corrections 0 to 5 us, steps of +200 and -200 ppm | every slot boundary from the second mark after a step within 8 cycles of planned dispatch + PERMANENCE + 4 cycles | worst 2.41 cycles over 87 boundaries, with PERMANENCE taken at the configured clock rate (design review A1: the rate error on PERMANENCE itself is not yet in this figure) | `make test` | `dv/top/test_backbone_timing.py::test_backbone_slot_timing` |
 | in-slot idle, whole-slot sharing | at most 16 character times (170 cycles) | worst 10 cycles | `make test` | `dv/top/test_sched.py::test_local_node` |
 | in-slot idle, priority sharing | at most 16 character times (170 cycles) | worst 5 cycles | `make test` | `dv/top/test_sched.py::test_local_node` |
 | guard invariant at the crossbar entry | no exception | holds in every cycle in the bound checkers, and no grant outside an allowed slot at offsets -4 to +4 around a sync rise, scheduling turned on and a guard turned on | `make test` | `dv/top/test_sched.py` |
@@ -203,9 +204,11 @@ plan (`doc/verification.rst`), section Known issues.
 The backbone time mode (`doc/interface.rst`, section Backbone time) is in
 progress and is not yet a finished feature. Its RTL, bound checkers, unit
 benches, reference model and the proof of the sync frame unit are in place
-and pass. Its top-level tests, the slot-timing figure in backbone mode,
-its mutants, its full-size synthesis and the layouts of `syw_tun_sync` and
-of the changed `syw_tcode` have not been run.
+and pass, and two top-level tests measure its slot timing and its sync
+frames between the tunnel receive target's frames. Its other top-level
+cases, its mutants, its full-size synthesis and the layouts of
+`syw_tun_sync` and of the changed `syw_tcode` have not been run, and
+design review rows A1 to A6 are open.
 
 ## Documents
 
