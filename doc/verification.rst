@@ -553,20 +553,14 @@ exclusion that matches nothing, on a cover point of the plan that is in no
 checker and on a missed cover point that is not listed under known issues.
 Missed lines and branches are written to ``build/cov/missed.txt``.
 
-The figures below were measured by ``make coverage`` on the RTL with
-per-protocol guarding and two chunks a visit in the read engine (201 entries
-on six workers while the full-size model was built, then the 17 full-size
-entries), over the unit, model and top-level entries at both sizes, with
-the SECDED modules carrying no points (continuous assignments only). The
-201 entries took 1,057 s and the full-size entries 352 s more, with two unit
-layouts and a synthesis running beside them on the same eight cores. Every
-unit is above both limits, and all 106 cover points are hit. The remaining
-misses are mostly ``default`` arms of full state ``case`` statements and
-rare paths of the receive parser. The routing table's constant function
-``copy_count``, evaluated only at elaboration, is excluded like the RAM
-wrappers' tiling functions. The cover point table was completed after the
-run (two pass points of the input port were missing from it), and the
-report was run again on the data of the same run.
+The figures below were measured by ``make coverage`` as the last stage of
+``.ci/run`` on the RTL with backbone time, over the unit, model and
+top-level entries at both sizes, with the SECDED modules carrying no points
+(continuous assignments only). Every unit is above both limits, and all 128
+cover points are hit. The remaining misses are mostly ``default`` arms of
+full state ``case`` statements and rare paths of the receive parser. The
+routing table's constant function ``copy_count``, evaluated only at
+elaboration, is excluded like the RAM wrappers' tiling functions.
 
 .. list-table:: Coverage measured on ``make coverage``
    :header-rows: 1
@@ -578,8 +572,8 @@ report was run again on the data of the same run.
      - 16 of 16 (100.0%)
      - 7 of 7 (100.0%)
    * - csr
-     - 564 of 565 (99.8%)
-     - 234 of 235 (99.6%)
+     - 596 of 597 (99.8%)
+     - 247 of 248 (99.6%)
    * - fifo
      - 24 of 24 (100.0%)
      - 11 of 11 (100.0%)
@@ -602,14 +596,17 @@ report was run again on the data of the same run.
      - 12 of 12 (100.0%)
      - 6 of 6 (100.0%)
    * - slot
-     - 388 of 393 (98.7%)
+     - 390 of 395 (98.7%)
      - 191 of 195 (97.9%)
    * - tcode
-     - 60 of 60 (100.0%)
-     - 17 of 17 (100.0%)
+     - 86 of 86 (100.0%)
+     - 24 of 24 (100.0%)
    * - tun_rx
-     - 994 of 1,007 (98.7%)
-     - 427 of 436 (97.9%)
+     - 1,007 of 1,020 (98.7%)
+     - 428 of 437 (97.9%)
+   * - tun_sync
+     - 132 of 132 (100.0%)
+     - 73 of 73 (100.0%)
    * - tun_tx
      - 683 of 687 (99.4%)
      - 194 of 196 (99.0%)
@@ -617,8 +614,8 @@ report was run again on the data of the same run.
      - 137 of 137 (100.0%)
      - 34 of 34 (100.0%)
    * - all units
-     - 3,576 of 3,599 (99.4%)
-     - 1,437 of 1,454 (98.8%)
+     - 3,781 of 3,804 (99.4%)
+     - 1,531 of 1,548 (98.9%)
 
 Cover points
 ------------
@@ -1842,8 +1839,7 @@ weakness found by probing or reasoning, with its reason.
        ``test_backbone_timing.py``. The top-level cases of early, late and
        outside-window marks, redundant copies, overlap, sequence errors,
        rejected frames, missing marks, mode changes and a reset in mid frame
-       are not written yet. No mutant has been drawn over its lines, its
-       coverage figures are not yet in the table above, and design review
+       are not written yet. No mutant has been drawn over its lines, and design review
        rows A1 to A6 are open. The slot-timing test takes PERMANENCE at the
        configured clock rate, so its figure leaves out the rate error on
        PERMANENCE (design review A1).

@@ -103,10 +103,7 @@ mutants has passed. Each target given alone runs as the table says.
 Python packages are listed in `requirements.txt`. `.ci/run` installs them in
 a virtual environment under `build/` and runs the test command. On a clean
 clone with an empty HOME and nothing else running on the eight cores it took
-41 min 57 s (2,517 s). A later run on the present tests took 41 min 19 s,
-with a unit layout stopped and held in swap beside it for all but its first
-two minutes: test 15 min 28 s, then mutants and coverage. With a unit layout
-on three cores running beside it for the whole run it took 49 min 55 s.
+26 min 18 s, measured on the present tests with `/usr/bin/time`.
 
 ## Measured results
 
@@ -139,9 +136,9 @@ limits (see `syn/README.md`).
 | tunnel receive parser queue heads and queue room, from reset, 4 and 24 links | proved | unbounded k-induction proofs pass | `make formal` | `formal/tun_rx_parse` |
 | SECDED encoder and decoder, data widths 3, 5, 9, 25 and 29 | one flipped bit corrected, two flagged uncorrectable, code of the specification | complete proof (no state, BMC depth 1) passes for every data word and flip | `make formal` | `formal/ecc` |
 | crossbar progress, four ports | granted within a stated bound | unbounded k-induction proofs pass: unicast, group-adaptive and direct-lane requests granted within 22 cycles without distribution traffic and 77 with it, distribution requests within 35 | `make formal` | `formal/progress` |
-| line coverage per unit | at least 90% | lowest 98.7% (schedule engine and tunnel receiver), 99.4% over all units | `make coverage` | verification plan, Coverage |
-| branch coverage per unit | at least 90% | lowest 97.9% (schedule engine and tunnel receiver), 98.8% over all units | `make coverage` | verification plan, Coverage |
-| cover points of the test plan | every one hit | 106 of 106 hit | `make coverage` | verification plan, Cover points |
+| line coverage per unit | at least 90% | lowest 98.7% (schedule engine and tunnel receiver), 99.4% over all units, 100% for `syw_tun_sync` | `make coverage` | verification plan, Coverage |
+| branch coverage per unit | at least 90% | lowest 97.9% (schedule engine and tunnel receiver), 98.9% over all units, 100% for `syw_tun_sync` | `make coverage` | verification plan, Coverage |
+| cover points of the test plan | every one hit | 128 of 128 hit | `make coverage` | verification plan, Cover points |
 | mutants | every one killed or proved equivalent, at most two waived | of 48, 41 killed, 6 proved equivalent (M009, M010, M017, M029 and M052 at `N_LINKS` = 24, M030 at 4), 1 waived (M016, its writer half proved at 4 and its reader half not proved; known issues) | `make mutants` | `dv/mutants/mutants.tsv` |
 | full-size random test, every feature on | every seed passes | 32 of 32 seeds pass (1, 2 and 101 to 130) before the table protection; seeds 1 and 2 pass with it | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
 | table protection, single and double errors planted through ECC_INJECT in every routing copy, both schedule banks and both fields of a row | single errors corrected, double errors spilled as table errors or closing the slot, each counted, logged and raising its interrupt as the model predicts | 15 cases pass (the routing copies also at 24 links), including the review cases E1 to E5 | `make test` | `dv/top/top_ecc.py` |
