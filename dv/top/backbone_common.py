@@ -5,7 +5,7 @@ from cocotb.triggers import FallingEdge, Lock, RisingEdge, Timer
 
 from sched_common import ApbWatch, SlotWatch, configure_slots, report, setup
 from sched_timing import compare_with_model, to_cycle
-from sywmodel import REGS, Mark, SyncConfig, SyncModel, build_sync_frame, due_offset
+from sywmodel import REGS, SyncConfig, SyncModel, build_sync_frame
 from sywmodel.backbone import PATH_DELAY, run_marks
 from sywmodel.slot import FRACTION, SlotConfig
 from sywtb.links import CLOCK_PS
@@ -212,8 +212,8 @@ def ctrl_mode(ctrl):
 
 class Backbone:
     """Bench for backbone time: the testbench, its slot and APB watches, the
-    MAC driver and watch, the sync register values in force by cycle, the
-    time modes and the marks planned so far."""
+    MAC driver and watch, the sync register values in force by cycle and the
+    time modes."""
 
     def __init__(self, tb, sb, rng, slots):
         self.tb = tb
@@ -227,7 +227,6 @@ class Backbone:
         self.cfg = SyncConfig()
         self.config_writes = []
         self.modes = TimeModes()
-        self.planned = []
         self.start = tb.cycle
         self.irq_clear = None
 
@@ -301,10 +300,6 @@ class Backbone:
         self.irq_clear = self.apb.last_write(REGS.IRQ_STATUS)
 
     # sync frames
-    def offset(self, correction, cycle=None):
-        cfg = self.config_at(self.tb.cycle if cycle is None else cycle)
-        return due_offset(cfg.permanence, correction, cfg.clock_rate)
-
     def frame(self, number, correction=0, **fields):
         fields.setdefault("dst", self.cfg.sync_group)
         return build_sync_frame(number=number, correction=correction, **fields)
@@ -333,12 +328,6 @@ class Backbone:
         engine, rule, log = run_marks(model.marks(until), until, SlotConfig(**vars(self.slots)),
                                       modes=self.modes.changes, mode="slave")
         return model, engine, rule, log
-
-    def planning_engine(self, until):
-        marks = [Mark(due, number, flags) for due, number, flags in self.planned]
-        engine, _, _ = run_marks(marks, until, SlotConfig(**vars(self.slots)),
-                                 modes=self.modes.changes, mode="slave")
-        return engine
 
 
 async def backbone_bench(dut, seed, dts=2048, cts=4, k=2, tol=16, permanence_ns=1000.0,

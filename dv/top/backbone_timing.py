@@ -6,32 +6,28 @@ from cocotb.triggers import ClockCycles
 from backbone_common import (
     MARK_TO_CODE,
     backbone_bench,
+    beat_count,
     check_backbone,
     line_pacing,
 )
 from common import spill_checks
 from sched_common import finish, report
 from sched_timing import LIMIT, PPM, to_cycle
-from sywmodel import TunnelReceiver, backbone_ideal_epoch_start, due_offset
-from sywtb.mac import CLOCK_HZ
+from sywmodel import backbone_ideal_epoch_start, due_offset
 from tunnel_common import (
     RX_COUNTERS,
     WINDOW,
     busy_fraction,
-    pack_records,
-    remote_frames,
     tunnel_on,
     watch_outputs,
 )
 from tunnel_rx import (
     BUSY_LIMIT,
     FRAME_BYTES,
-    LINK_CAPACITY,
-    LOAD,
     SETTLE,
     check_all,
-    receive_packets,
     route_links,
+    target_frames,
 )
 
 NOMINAL_RATE = 0.425
@@ -41,7 +37,6 @@ NS_FRACTION = 1 << 16
 CORRECTION_MAX_NS = 5000.0
 MARK_EARLY = -0.94
 MARK_LATE = 1.94
-BEAT_BYTES = 8
 
 
 def clock_rate_register(rate=NOMINAL_RATE):
@@ -52,10 +47,6 @@ def clock_rate_register(rate=NOMINAL_RATE):
 def permanence_cycles(permanence, clock_rate):
     """PERMANENCE converted at CLOCK_RATE, without rounding."""
     return permanence * clock_rate / (1 << CONVERSION_SHIFT)
-
-
-def beats(data):
-    return (len(data) + BEAT_BYTES - 1) // BEAT_BYTES
 
 
 def ideal_boundaries(dispatch, permanence, cts):
@@ -309,33 +300,13 @@ async def test_sync_between_tunnel_frames(dut):
     await bench.set_mode("backbone")
 
     # tunnel frames as in the receive target test
-    frame_bits = (FRAME_BYTES + 4) * 8
-    spacing = frame_bits / (LOAD * tb.n * LINK_CAPACITY) * CLOCK_HZ
-    frame_count = int(WINDOW / spacing) + 2
-    per_frame = (FRAME_BYTES - 22) / 68
-    packets = receive_packets(tb, sb, rng, int(frame_count * per_frame) + 1, 64)
-    records = pack_records(packets, FRAME_BYTES)[:frame_count]
-    if not records[-1][-1].last:
-        records[-1].pop()
-    tunnel_frames = remote_frames(tb, records)
-    receiver = TunnelReceiver(tb.tunnel, tb.router)
-    receiver.set_on(True)
-    for frame in tunnel_frames:
-        receiver.frame(frame)
-    complete = set()
-    for queue in receiver.queues.values():
-        for chars, _, _ in queue:
-            complete.add((chars[1], chars[2] << 8 | chars[3]))
-    for key in list(sb.expected):
-        if key not in complete:
-            del sb.expected[key]
-    total = len(sb.expected)
+    spacing, tunnel_frames, receiver, total = target_frames(tb, sb, rng)
 
     # sync frames, one per integration cycle
     start = tb.cycle + 200
     firsts = [start + int(index * spacing) for index in range(len(tunnel_frames))]
-    tunnel_beats = beats(tunnel_frames[0])
-    sync_beats = beats(bench.frame(1))
+    tunnel_beats = beat_count(tunnel_frames[0])
+    sync_beats = beat_count(bench.frame(1))
     reach = int(permanence_ns - 100) * NOMINAL_RATE
     period = dts * cts
     tail = int(spacing / 2)

@@ -49,6 +49,35 @@ def receive_packets(tb, sb, rng, count, length, outputs=None, sources=None):
     return packets
 
 
+def target_frames(tb, sb, rng):
+    """Frames of the receive target for the window and a little beyond, with
+    the receiver model fed with them. Returns the spacing in cycles, the
+    frames, the model and the number of packets expected."""
+    frame_bits = (FRAME_BYTES + 4) * 8
+    spacing = frame_bits / (LOAD * tb.n * LINK_CAPACITY) * CLOCK_HZ
+    frame_count = int(WINDOW / spacing) + 2
+    per_frame = (FRAME_BYTES - 22) / 68
+    packets = receive_packets(tb, sb, rng, int(frame_count * per_frame) + 1, 64)
+    records = pack_records(packets, FRAME_BYTES)[:frame_count]
+    if not records[-1][-1].last:
+        records[-1].pop()
+    frames = remote_frames(tb, records)
+    model = TunnelReceiver(tb.tunnel, tb.router)
+    model.set_on(True)
+    for frame in frames:
+        model.frame(frame)
+
+    # packets cut off by the last frame are not expected
+    complete = set()
+    for queue in model.queues.values():
+        for chars, _, _ in queue:
+            complete.add((chars[1], chars[2] << 8 | chars[3]))
+    for key in list(sb.expected):
+        if key not in complete:
+            del sb.expected[key]
+    return spacing, frames, model, len(sb.expected)
+
+
 async def deliver(tb, frames, spacing=None):
     """Hands frames to the MAC model, one every `spacing` cycles from now, or
     back to back at the contract's rate without it."""
@@ -91,30 +120,7 @@ async def test_receive_target(dut):
     await route_links(tb)
     outputs = watch_outputs(tb)
 
-    # frames for the window and a little beyond
-    frame_bits = (FRAME_BYTES + 4) * 8
-    spacing = frame_bits / (LOAD * tb.n * LINK_CAPACITY) * CLOCK_HZ
-    frame_count = int(WINDOW / spacing) + 2
-    per_frame = (FRAME_BYTES - 22) / 68
-    packets = receive_packets(tb, sb, rng, int(frame_count * per_frame) + 1, 64)
-    records = pack_records(packets, FRAME_BYTES)[:frame_count]
-    if not records[-1][-1].last:
-        records[-1].pop()
-    frames = remote_frames(tb, records)
-    model = TunnelReceiver(tb.tunnel, tb.router)
-    model.set_on(True)
-    for frame in frames:
-        model.frame(frame)
-
-    # packets cut off by the last frame are not expected
-    complete = set()
-    for queue in model.queues.values():
-        for chars, end, result in queue:
-            complete.add((chars[1], chars[2] << 8 | chars[3]))
-    for key in list(sb.expected):
-        if key not in complete:
-            del sb.expected[key]
-    total = len(sb.expected)
+    spacing, frames, model, total = target_frames(tb, sb, rng)
     offered = sum(wire_bytes(f) for f in frames) * 8 / (len(frames) * spacing / CLOCK_HZ)
     tb.log.info(
         f"{len(frames)} frames of {FRAME_BYTES} bytes every {spacing:.1f} cycles, "
