@@ -80,7 +80,9 @@ class MacFrame:
 
 class MacWatch:
     """Every beat taken on s_mac_axis, grouped into frames with the cycles of
-    their first and last beats. A frame that a reset cuts goes to `cut`."""
+    their first and last beats. A frame that a reset cuts goes to `cut`.
+    A frame's bytes are eight for every beat before the last and those of the
+    last beat up to its highest tkeep bit, as a sync frame's length counts."""
 
     def __init__(self, tb):
         self.tb = tb
@@ -114,8 +116,10 @@ class MacWatch:
                 self.current = MacFrame(cycle)
             frame = self.current
             frame.cycles.append(cycle)
-            frame.data += bytes(data >> (8 * i) & 0xFF for i in range(BEAT_BYTES) if keep >> i & 1)
-            if int(dut.s_mac_axis_tlast.value):
+            last = int(dut.s_mac_axis_tlast.value)
+            count = keep.bit_length() if last else BEAT_BYTES
+            frame.data += bytes(data >> (8 * i) & 0xFF for i in range(count))
+            if last:
                 frame.last = cycle
                 frame.bad = bool(int(dut.s_mac_axis_tuser.value))
                 frame.data = bytes(frame.data)
