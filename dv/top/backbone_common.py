@@ -142,21 +142,24 @@ class MacDriver:
         self.bus = {name: getattr(dut, f"s_mac_axis_{name}")
                     for name in ("tdata", "tkeep", "tvalid", "tlast", "tuser")}
 
-    async def send(self, data, first, offsets=None, bad=False):
-        return await self.send_burst([(data, bad)], first, offsets)
+    async def send(self, data, first, offsets=None, bad=False, last_keep=None):
+        return await self.send_burst([(data, bad, last_keep)], first, offsets)
 
     async def send_burst(self, frames, first, offsets=None):
-        """Returns the planned cycle of every beat. Fails when `first` has
+        """Frames are (data, bad) or (data, bad, tkeep of the last beat).
+        Returns the planned cycle of every beat. Fails when `first` has
         passed or the pacing breaks the MAC contract."""
         beats = []
-        for data, bad in frames:
+        for data, bad, *rest in frames:
             data = bytes(data)
             count = beat_count(data)
             for index in range(count):
                 chunk = data[index * BEAT_BYTES:(index + 1) * BEAT_BYTES]
                 last = index == count - 1
-                beats.append((int.from_bytes(chunk, "little"), (1 << len(chunk)) - 1, last,
-                              bad and last))
+                keep = (1 << len(chunk)) - 1
+                if last and rest and rest[0] is not None:
+                    keep = rest[0]
+                beats.append((int.from_bytes(chunk, "little"), keep, last, bad and last))
         if offsets is None:
             offsets = line_pacing(len(beats))
         if len(offsets) != len(beats):
@@ -402,11 +405,14 @@ def expected_counters(model, engine, rule, until=None):
     return counts
 
 
-async def check_backbone(bench, name, extra_counters=None, links=None, status=True):
+async def check_backbone(bench, name, extra_counters=None, links=None, status=True,
+                         extra_codes=()):
     """Compares everything the marks decide with the model: time-codes on the
     links, published epoch and slot starts, every global counter, SYNC_LAST,
     STATUS, DTS_CUR and the interrupt bits of backbone time. Waits for a cycle
-    free of slot engine events to read the counters. Returns errors."""
+    free of slot engine events to read the counters. `extra_codes` are codes
+    expected on the links besides those of the marks, such as a master's.
+    Returns errors."""
     tb = bench.tb
     watch = bench.watch
     errors = []
@@ -422,7 +428,7 @@ async def check_backbone(bench, name, extra_counters=None, links=None, status=Tr
     report(tb, f"{name}: marks handled", log)
 
     # time-codes
-    want = expected_codes(tb, log, links)
+    want = sorted(expected_codes(tb, log, links) + list(extra_codes))
     seen = seen_codes(tb, bench.start, read)
     report(tb, f"{name}: time-codes sent", seen)
     if seen != want:
