@@ -32,11 +32,13 @@ from tunnel_rx import (
 
 NOMINAL_RATE = 0.425
 RATE_UNIT = 1 << 24
-CONVERSION_SHIFT = 40
 NS_FRACTION = 1 << 16
 CORRECTION_MAX_NS = 5000.0
-MARK_EARLY = -0.94
-MARK_LATE = 1.94
+
+# mark error terms of the slot-timing budget (cycles)
+STAMP_LATE = 1.0
+ROUNDING = 0.5
+QUANTIZATION = 0.002
 
 
 def clock_rate_register(rate=NOMINAL_RATE):
@@ -44,15 +46,27 @@ def clock_rate_register(rate=NOMINAL_RATE):
     return int(round(rate * RATE_UNIT))
 
 
-def permanence_cycles(permanence, clock_rate):
-    """PERMANENCE converted at CLOCK_RATE, without rounding."""
-    return permanence * clock_rate / (1 << CONVERSION_SHIFT)
+def backbone_permanence(permanence, ns_cycles):
+    """PERMANENCE counted in the backbone's nanoseconds, each `ns_cycles`
+    router cycles long (cycles, real)."""
+    return permanence / NS_FRACTION * ns_cycles
 
 
-def ideal_boundaries(dispatch, permanence, cts):
-    """Ideal epoch starts and the slot length of every epoch between two
-    consecutive planned dispatches (cycles, real)."""
-    starts = [backbone_ideal_epoch_start(d, permanence) for d in dispatch]
+def mark_bounds(permanence_ns, offset=PPM):
+    """Budget bounds of a mark's error e(n) with corrections from 0 up, and
+    of every slot boundary from them, for a backbone rate offset of either
+    sign."""
+    rate = permanence_ns * NOMINAL_RATE * offset
+    early = -ROUNDING - rate - QUANTIZATION
+    late = STAMP_LATE + ROUNDING + rate + QUANTIZATION
+    return early, late, (2 * early - late - 1, 2 * late - early + 1)
+
+
+def ideal_boundaries(dispatch, permanences, cts):
+    """Ideal epoch starts, with each mark's PERMANENCE in cycles, and the
+    slot length of every epoch between two consecutive planned dispatches
+    (cycles, real)."""
+    starts = [backbone_ideal_epoch_start(d, p) for d, p in zip(dispatch, permanences)]
     lengths = [(b - a) / cts for a, b in zip(dispatch, dispatch[1:])]
     return starts, lengths
 
@@ -112,7 +126,8 @@ async def test_backbone_slot_timing(dut):
     """Sync frames once per integration cycle with random corrections of 0
     to 5 us, a 1-cycle first-beat jitter and the backbone 200 ppm slow, then
     nominal, then 200 ppm fast. The backbone's nanosecond follows its rate,
-    so each correction reaches the router with that rate error."""
+    so PERMANENCE less the correction, which the router converts at
+    CLOCK_RATE, reaches it with that rate error."""
     seed = 91
     dts = 2048
     cts = 4
@@ -126,7 +141,7 @@ async def test_backbone_slot_timing(dut):
     errors = []
     effect = await bench.configure(clock_rate=clock_rate_register())
     cfg = bench.config_at(effect)
-    permanence = permanence_cycles(cfg.permanence, cfg.clock_rate)
+    mark_early, mark_late, boundary_bound = mark_bounds(permanence_ns)
 
     # backbone schedule
     nominal = dts * cts
@@ -141,6 +156,8 @@ async def test_backbone_slot_timing(dut):
     dispatch = [float(tb.cycle + 400)]
     for factor in rates[:-1]:
         dispatch.append(dispatch[-1] + nominal * factor)
+    permanences = [backbone_permanence(cfg.permanence, NOMINAL_RATE * factor)
+                   for factor in rates]
 
     # frames
     stamp_errors = []
@@ -162,19 +179,21 @@ async def test_backbone_slot_timing(dut):
         first = arrival + rng.randint(0, 1)
         stamp_errors.append(first - instant)
         corrections.append(correction / NS_FRACTION)
-        rate_errors.append(correction / NS_FRACTION * (ns_cycles - cfg.clock_rate / RATE_UNIT))
+        converted = (cfg.permanence - correction) / NS_FRACTION
+        rate_errors.append(converted * (cfg.clock_rate / RATE_UNIT - ns_cycles))
         flags = rng.randint(0, 3)
         flags_seen.append(flags)
         destination = cfg.sync_group if n % 2 else cfg.mac_local
         await bench.send_sync(n + 1, first, correction, flags=flags, dst=destination)
 
-    end = backbone_ideal_epoch_start(dispatch[-1], permanence) + nominal
+    end = backbone_ideal_epoch_start(dispatch[-1], permanences[-1]) + nominal
     await to_cycle(tb, int(end))
 
     report(tb, f"{name}: corrections (ns)", f"{min(corrections):.1f} to {max(corrections):.1f}")
     report(tb, f"{name}: first-beat stamp against the frame's arrival (cycles)",
            spread(stamp_errors))
-    report(tb, f"{name}: rate error of the corrections (cycles)", spread(rate_errors))
+    report(tb, f"{name}: rate error of PERMANENCE less the correction (cycles)",
+           spread(rate_errors))
 
     # stimulus as taken
     frames = bench.mac.since(bench.start)
@@ -188,20 +207,24 @@ async def test_backbone_slot_timing(dut):
     if len(epochs) != len(dispatch):
         errors.append(f"{name}: {len(epochs)} epoch marks in the model, {len(dispatch)} frames sent")
 
-    # each mark's due against planned dispatch + PERMANENCE, from its code
+    # each mark's due against planned dispatch + PERMANENCE of backbone time
     codes = sorted(c for c, link, _, _ in tb.links.tc_received if link == 1 and c >= bench.start)
     dues = [c - MARK_TO_CODE for c in codes]
     if len(dues) != len(dispatch):
         errors.append(f"{name}: {len(dues)} time-codes on link 1, {len(dispatch)} marks planned")
-    mark_errors = [due - (d + permanence) for due, d in zip(dues, dispatch)]
+    mark_errors = [due - (d + p) for due, d, p in zip(dues, dispatch, permanences)]
     for n, error in enumerate(mark_errors):
-        if not MARK_EARLY <= error <= MARK_LATE:
+        if not mark_early <= error <= mark_late:
             errors.append(f"{name}: mark {n + 1} due {dues[n]}, {error:+.3f} cycles from "
-                          f"{dispatch[n] + permanence:.3f}, outside {MARK_EARLY} to +{MARK_LATE}")
+                          f"{dispatch[n] + permanences[n]:.3f}, outside {mark_early:+.3f} to "
+                          f"{mark_late:+.3f}")
     report(tb, f"{name}: mark error e(n) against the ideal due (cycles)", spread(mark_errors))
+    report(tb, f"{name}: budget of e(n) and of a boundary (cycles)",
+           f"{mark_early:+.3f} to {mark_late:+.3f}, {boundary_bound[0]:+.3f} to "
+           f"{boundary_bound[1]:+.3f}")
 
     # independent ideal: planned dispatch + PERMANENCE + path delay
-    ideal, lengths = ideal_boundaries(dispatch, permanence, cts)
+    ideal, lengths = ideal_boundaries(dispatch, permanences, cts)
     checked = step_windows(steps, len(lengths))
     published = [(c, k) for c, k, _ in bench.watch.slot_starts if c >= bench.start]
     ideal_errors, worst, deviations = boundary_deviations(published, ideal, lengths, checked,
@@ -209,6 +232,10 @@ async def test_backbone_slot_timing(dut):
     errors += ideal_errors
     if worst is None:
         errors.append(f"{name}: no slot boundary in a checked epoch")
+    for n, index, cycle, deviation in deviations:
+        if not boundary_bound[0] <= deviation <= boundary_bound[1]:
+            errors.append(f"{name}: epoch {n} slot {index} at {cycle}, deviation "
+                          f"{deviation:+.2f} cycles outside the budget")
     unchecked = set(range(len(lengths))) - checked
     _, worst_unchecked, _ = boundary_deviations(published, ideal, lengths, unchecked, cts, name)
     predicted = [(c, k) for c, k, _ in engine.slot_starts(bench.tb.cycle) if c >= bench.start]
@@ -296,7 +323,7 @@ async def test_sync_between_tunnel_frames(dut):
     outputs = watch_outputs(tb)
     effect = await bench.configure(clock_rate=clock_rate_register())
     cfg = bench.config_at(effect)
-    permanence = permanence_cycles(cfg.permanence, cfg.clock_rate)
+    permanence = backbone_permanence(cfg.permanence, NOMINAL_RATE)
     await bench.set_mode("backbone")
 
     # tunnel frames as in the receive target test
@@ -388,7 +415,7 @@ async def test_sync_between_tunnel_frames(dut):
 
     # slot boundaries against the ideal of the regular dispatches
     dispatch = [d for d, _, _, _ in sync_data]
-    ideal, lengths = ideal_boundaries(dispatch, permanence, cts)
+    ideal, lengths = ideal_boundaries(dispatch, [permanence] * len(dispatch), cts)
     published = [(c, k) for c, k, _ in bench.watch.slot_starts if c >= bench.start]
     ideal_errors, worst, _ = boundary_deviations(published, ideal, lengths,
                                                  set(range(1, len(lengths))), cts, name)
