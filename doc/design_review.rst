@@ -32,8 +32,6 @@ two chunks a visit for queues 25 and 26. Rows B1 to B5 come from the review of t
 plan for backbone time, and rows A1 to A6 from the review of that mode as
 built, which worked its cases through the specification, the RTL of the
 sync frame unit, the time-code unit and the slot timer, and the model.
-Rows A1 to A6 are open: the specification has not yet been changed for
-them.
 
 .. list-table::
    :header-rows: 1
@@ -910,48 +908,89 @@ them.
        the epoch end can reach about -4.8 to +3.5 cycles for one sign of a
        200 ppm step, still inside 8.
      - medium
-     - Open. The rate term is to be stated on PERMANENCE less the
-       correction, and the test's ideal boundary taken with PERMANENCE in
-       the backbone's nanoseconds.
-     - ``test_backbone_timing.py::test_backbone_slot_timing`` takes the
-       ideal with PERMANENCE at the configured rate, so it does not yet
-       measure this term.
+     - The rate term is stated on PERMANENCE less the correction, with
+       PERMANENCE and the correction in the backbone's nanoseconds. The
+       truncation term is now a cycle either way, because the early case
+       subtracts a truncated correction and so rounds D_TS up. At the reset
+       PERMANENCE e(n) lies within -1.352 to +2.352 cycles and every
+       boundary within -6.056 to +7.056. Under the test's conditions
+       (PERMANENCE 6 us, corrections of 0 to 5 us) the budget gives -1.012
+       to +2.012 and -5.036 to +6.036 cycles. The test's ideal boundary
+       takes PERMANENCE in the backbone's nanoseconds at the rate of each
+       phase.
+     - ``test_backbone_timing.py::test_backbone_slot_timing`` checks every
+       mark's error against the budget of e(n) and every boundary from the
+       second mark after a step against the budget and the 8-cycle target.
+       A run of the test alone (it is part of ``make test-top``) gave e(n)
+       from -0.702 to +1.318 cycles and a worst deviation of 1.93 cycles
+       over 87 boundaries.
    * - A2
      - The published epoch start is stated as planned dispatch plus
        PERMANENCE plus the fixed path delay, which leaves out the MAC
        receive latency and the last link's delay between the correction's
        reference point and the first-beat stamp.
      - medium
-     - Open. The correction's reference point and the MAC receive latency
-       are to be stated.
-     - none yet
+     - The correction is taken to end at the first-beat stamp. The receive
+       latency from the end of the backbone's correction to the first beat
+       (last link, PHY and MAC) must be constant and is accounted for by the
+       last bridge in the correction or by writing PERMANENCE less it. A
+       latency left out delays every boundary by the same amount, and the
+       published epoch start is stated with it.
+     - A statement with no test. The latency lies outside the block, and
+       the slot-timing test's corrections carry each frame to its first
+       beat, so its latency is zero.
    * - A3
      - No bound on PERMANENCE is given for the slot-timing target, which
        fails above about 48 us for a steady 200 ppm offset, while the
        register allows 65.5 us.
      - low
-     - Open. The largest PERMANENCE for the target is to be stated.
-     - none yet
+     - With a steady offset the rate errors of successive marks share a
+       sign, and a boundary lies at most 4.506 + (P + c_max) x f x 2 x
+       10\ :sup:`-4` cycles late when the backbone's clock is fast. The target holds while PERMANENCE
+       plus the largest correction is at most 41.1 us at 425 MHz, so
+       PERMANENCE up to 36.1 us with corrections of up to 5 us. Above it
+       the marks stay relevant, and a boundary can lie up to 10.5 cycles
+       from ideal at 65.5 us. The review's 48 us took the truncation as 0
+       to -1 cycle, and the stated limit takes it as a cycle either way
+       (A1). Being a bound, the limit can be conservative.
+     - A statement with no test. The slot-timing test runs at 6 us, and
+       random stamps and corrections do not reach the worst case that the
+       limit guards against.
    * - A4
      - The text says the engine is unsynchronized until its first mark,
        but after a reset or a backbone entry the first mark of a running
        count is out of sequence, so synchronization comes a cycle of the
        backbone later. RTL, model and forwarding rule agree.
      - low
-     - Open, wording only.
-     - tcode unit ``backbone_first_mark``
+     - The forwarding rule for marks and the Mode changes table say that
+       the engine stays unsynchronized at the first mark of a running count
+       and synchronizes at the second, one integration cycle later, with
+       the configured D_TS.
+     - tcode unit ``backbone_first_mark`` for the first number after
+       entry. The engine's synchronization at the second mark has no
+       top-level test, as the top-level cases of sequence errors are not
+       written yet.
    * - A5
      - The stamp jitter of 0 to 1 cycle is the test's assumption. The MAC
        contract bounds only the delivery rate and allows about 19 cycles
        of first-beat variation.
      - low
-     - Open. The jitter the target assumes is to be stated as a
-       requirement on the MAC.
-     - none yet
+     - The MAC must accept a sync frame's first beat 0 to 1 cycle after
+       the instant given by the correction and the receive latency, which
+       is stated as a requirement beside the delivery rate of its contract.
+     - A statement with no test, as it binds the MAC outside the block.
+       ``test_backbone_timing.py::test_backbone_slot_timing`` drives first
+       beats 0 or 1 cycle after that instant.
    * - A6
      - The unit description says a rising ``cfg_backbone`` acts as a
        falling ``cfg_master``, but entry from slave mode also goes to idle,
        as the interface specification says.
      - low
-     - Open, wording only.
-     - slot unit, cover point ``c_backbone_entry_synced``
+     - The unit description says that a rising ``cfg_backbone`` makes the
+       slot engine unsynchronized and stops its timer until the next epoch
+       code, on entry from slave mode as from master mode, as the Mode
+       changes table says.
+     - slot unit ``backbone_entry_from_slave`` and
+       ``backbone_entry_from_master``, the checker's
+       ``a_backbone_entry_unsynced`` and the cover point
+       ``c_backbone_entry_synced``

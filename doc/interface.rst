@@ -1084,11 +1084,16 @@ a half rounding up. A frame with *c* >= *P* is late and is not converted. Every 
 a sync frame is judged or converted by (the backbone time registers,
 ``MAC_LOCAL`` and ``VLAN``) is taken in the cycle of its last beat.
 
-With *f* the clock's true rate in cycles per nanosecond, the due differs from
+Both *P* and *c* count nanoseconds of the backbone's time. With *f* the
+clock's true rate in cycles per such nanosecond, the due differs from
 *s* + (*P* - *c*) x *f* by at most 0.5 cycle of rounding plus
-(*P* - *c*) x \|\ *R* x 2\ :sup:`-24` - *f*\ \| cycles of rate error. With
-``CLOCK_RATE`` set to the nearest value of the true rate the quantization part
-of that error is below 0.002 cycle over the whole range of the correction.
+(*P* - *c*) x \|\ *R* x 2\ :sup:`-24` - *f*\ \| cycles of rate error. The
+rate error is therefore taken on ``PERMANENCE`` less the correction, the span
+the router converts, and not on the correction. With ``CLOCK_RATE`` set to
+the nearest value of the nominal rate, the part of that error that comes from
+its quantization is below 0.002 cycle over the whole range of the register.
+The rest is the offset between the backbone's clock and the router's, which
+the slot-timing budget takes as 200 ppm at most.
 
 The due of a sync frame whose last beat is accepted in cycle *L* is known in
 cycle *L* + 8, and every count and interrupt of the frame (valid, rejected,
@@ -1105,6 +1110,31 @@ Every valid sync frame is converted, in arrival order, from its own fields
 alone. Two frames that arrive back to back, such as redundant copies in one
 burst of the MAC, are both converted, and their dues are known eight cycles
 after each one's last beat.
+
+Reference point
+~~~~~~~~~~~~~~~
+
+The router takes a sync frame's correction to end in the cycle in which it
+stamps the frame, when the frame's first beat is accepted on ``s_mac_axis``.
+A backbone whose correction ends earlier, for example where the frame leaves
+the last bridge, leaves out the delay of the last link and the receive
+latency of the PHY and MAC from the wire to the first beat. Their sum, the
+receive latency of the integration, must be constant, and is accounted for in
+one of two ways:
+
+- the last bridge adds it to the correction, or
+- ``PERMANENCE`` is written as the backbone's permanence less the latency.
+
+A receive latency that is not accounted for delays every mark, and with it
+every slot boundary, by the same amount.
+
+The MAC must accept a sync frame's first beat no earlier than its planned
+dispatch plus the correction plus the part of the receive latency that the
+correction leaves out, and at most one cycle after that instant, so that the
+stamp errs by 0 to +1 cycle. This requirement on the MAC comes in addition to
+the delivery rate of its contract (see Receive). The delivery rate alone would let a MAC hold a minimum frame
+until its last byte and then deliver it in one burst, which moves the first
+beat by about 19 cycles, well outside the slot-timing budget.
 
 Marks
 ~~~~~
@@ -1170,49 +1200,76 @@ missing. Received time-codes in backbone mode pass through the pending
 registers as in master mode and are counted and ignored when handled. The
 first mark after reset or after entering backbone mode is an epoch mark only
 when its number is 1. Any other number is out of sequence, and 0 is a
-duplicate.
+duplicate. A backbone whose count is already running therefore leaves the
+slot engine unsynchronized at its first mark, and the engine synchronizes at
+the second, one integration cycle later, with the configured D_TS.
 
 The slot engine handles epoch and out-of-sequence marks exactly as it
 handles epoch and out-of-sequence time-codes in slave mode (see Time-code
 cases and Watchdogs), with the mark's arrival in cycle *D* + 1. An epoch mark
-handled in cycle *D* therefore gives a published epoch start in cycle *D* + 4.
-This is the fixed path delay of backbone mode: the slot boundaries of an
-epoch started by a mark lie at the planned dispatch plus ``PERMANENCE`` plus
-4 cycles, to within the error terms below.
+handled in cycle *D* therefore gives a published epoch start in cycle *D* + 4,
+which is the fixed path delay of backbone mode. An epoch started by a mark is
+published 4 cycles after the mark's planned dispatch plus ``PERMANENCE``,
+counted in the backbone's nanoseconds, plus any receive latency that is not
+accounted for (see Reference point). Its slot boundaries follow from that
+start, to within the error terms below.
 
 Slot timing
 ~~~~~~~~~~~
 
-Each mark that is relevant starts an epoch at its due and sets D_TS so that
-the epoch matches the last interval between marks. If mark *n* lies e(*n*)
-cycles from its ideal due, the timer's next epoch end lies 2e(*n*) -
-e(*n*-1) from ideal, less up to one cycle for the truncation of D_TS to 8
-fraction bits and of its boundaries to whole cycles. The error of one mark is
-the sum of these terms.
+The ideal due of mark *n* is its planned dispatch plus ``PERMANENCE`` in the
+backbone's nanoseconds. Each mark that is relevant starts an epoch at its due
+and sets D_TS so that the epoch matches the last interval between marks. If
+mark *n* lies e(*n*) cycles from its ideal due, the timer's next epoch end
+lies 2e(*n*) - e(*n*-1) from ideal, and a boundary inside the epoch lies
+between e(*n*) and that value in proportion to the part of the epoch it has
+reached. The truncation of D_TS to 8 fraction bits and of the boundaries to
+whole cycles widens this by up to one cycle either way. With every e(*n*)
+between e\ :sub:`min` and e\ :sub:`max` at a steady rate of the backbone, each
+boundary therefore lies between 2e\ :sub:`min` - e\ :sub:`max` - 1 and
+2e\ :sub:`max` - e\ :sub:`min` + 1 cycles from ideal.
+
+The error of one mark is the sum of these terms, with *P* - *c* the span that
+the router converts and *f* the clock's rate (see Due cycle).
 
 .. list-table::
    :header-rows: 1
 
    * - Term
      - Bound (cycles)
-   * - first-beat stamp, the MAC's delivery jitter (1 cycle in the test)
+   * - first-beat stamp (see Reference point)
      - 0 to +1
    * - rounding of the conversion
      - -0.5 to +0.5
-   * - rate error, 200 ppm of a correction up to 5 us (5,000 ns x 0.425 x
-       2 x 10\ :sup:`-4`)
-     - -0.43 to +0.43
+   * - rate error, 200 ppm of *P* - *c*, which is 5 to 10 us at the reset
+       ``PERMANENCE`` with corrections of 0 to 5 us (10,000 ns x 0.425 x
+       2 x 10\ :sup:`-4`), late when the backbone's clock is fast
+     - -0.85 to +0.85
    * - quantization of ``CLOCK_RATE``
-     - below 0.002
+     - -0.002 to +0.002
 
-So e(*n*) lies between -0.94 and +1.94 cycles, and an epoch end made by the
-timer lies within -4.9 and +4.9 cycles of ideal, inside the 8 cycles of the
-slot-timing target. A boundary inside an epoch started by a mark carries the
-error of that mark and the part of the D_TS correction that it has reached,
-and lies within the same bound. After a step of the backbone's integration
-cycle the first mark after the step lies outside this bound by the step, and
-the slot engine corrects D_TS with it; every boundary from the second mark
-after the step lies within the bound.
+At the reset ``PERMANENCE`` e(*n*) therefore lies between -1.352 and +2.352
+cycles, and every boundary within -6.056 and +7.056 cycles of ideal, inside
+the 8 cycles of the slot-timing target. After a step of the backbone's
+integration cycle the first mark after the step lies outside this bound by
+the step, and the slot engine corrects D_TS with it. Every boundary from the
+second mark after the step lies within the bound.
+
+The bound above takes the rate error of each mark with either sign. With a
+steady offset the rate errors of successive marks share one sign, and with
+corrections from 0 to *c*\ :sub:`max` a boundary then lies at most
+4.506 + (*P* + *c*\ :sub:`max`) x *f* x 2 x 10\ :sup:`-4` cycles late when
+the backbone's clock is fast, and at most 3.506 cycles plus the same rate
+term early when it is slow. The slot-timing target therefore holds while
+
+  *P* + *c*\ :sub:`max` <= 3.494 / (*f* x 2 x 10\ :sup:`-4`)
+
+which at 425 MHz is 41.1 us, so ``PERMANENCE`` may be up to 36.1 us with
+corrections of up to 5 us. The register allows up to 65.5 us. Above the
+limit the marks stay relevant and the engine stays synchronized, but the
+budget no longer keeps the boundaries within 8 cycles. With ``PERMANENCE``
+at 65.5 us and corrections of up to 5 us a boundary can lie up to 10.5 cycles
+from ideal. A smaller offset raises the limit in inverse proportion.
 
 Mode changes
 ~~~~~~~~~~~~
@@ -1223,8 +1280,10 @@ Mode changes
    * - Change
      - Effect
    * - slave or master to backbone
-     - the slot engine becomes unsynchronized until its first mark, as on
-       entering slave mode from master; last cycle number cleared
+     - the slot engine becomes unsynchronized, from slave mode as from
+       master, until its first epoch mark, which is the second mark of a
+       running count (see Forwarding rule for marks); last cycle number
+       cleared
    * - backbone to slave
      - the slot engine goes on as it is, and the next epoch time-code is
        judged by its window

@@ -410,8 +410,11 @@ Time-code paths
 cycle, ahead of the pending codes, whose pick waits a cycle. ``syw_tcode``
 shows the last cycle number on ``sync_last``. Both units and ``syw_slot``
 take ``cfg_backbone`` from ``syw_csr``, where ``cfg_master`` is low in
-backbone mode. ``syw_slot`` treats a rising ``cfg_backbone`` as it treats a
-falling ``cfg_master``.
+backbone mode. On a rising ``cfg_backbone`` ``syw_slot`` becomes
+unsynchronized and stops its timer until the next epoch code, which starts
+an epoch with the configured D_TS, as on a falling ``cfg_master``. This
+holds on entry from slave mode, where ``cfg_master`` was already low, as on
+entry from master mode, where both change in the same cycle.
 
 ``syw_tcode`` pulses ``slot_tc_seq`` for an epoch time-code and
 ``slot_tc_jump`` for an out-of-sequence code. It sends codes to the tunnel
