@@ -483,10 +483,12 @@ async def check_backbone(bench, name, extra_counters=None, links=None, status=Tr
     irq = await tb.read(REGS.IRQ_STATUS)
     clear = bench.irq_clear if bench.irq_clear is not None else 0
     events = {n for c, n in engine.events if c > clear}
+    frame_events = {n for c, n in model.events if c > clear}
     want_irq = {
-        "out of sequence": rule.counts["out_of_sequence"] > 0,
-        "late mark": "late" in {n for _, n in model.events},
-        "overlap": "overlap" in {n for _, n in model.events},
+        "out of sequence": any(kind == "out_of_sequence" and due > clear
+                               for due, _, _, kind in log),
+        "late mark": "late" in frame_events,
+        "overlap": "overlap" in frame_events,
         "watchdog": bool(events & {"early", "late"}),
         "synchronization gained": "sync_gained" in events,
         "synchronization lost": "sync_lost" in events,
