@@ -863,8 +863,14 @@ sync frame unit, the time-code unit and the slot timer, and the model.
      - tcode unit ``backbone_marks`` and the checker's
        ``a_backbone_no_timer_send``;
        ``test_backbone_timing.py::test_backbone_slot_timing`` compares the
-       codes on every link with the published epoch starts. The top-level
-       cases of early and late marks are not written yet.
+       codes on every link with the published epoch starts;
+       ``test_backbone_marks.py`` (``test_marks_in_window``,
+       ``test_marks_outside_window``, ``test_late_after_timer_start``) drives
+       a model slave on every link with the codes it receives and checks its
+       slot starts against the router's; ``test_backbone_frames.py``
+       (``test_missing_marks_in_phase``, ``test_missing_marks_off_phase``)
+       checks that no code leaves at the timer's epoch starts while marks
+       are missing.
    * - B2
      - With PERMANENCE above an epoch, one waiting mark dropped every
        second frame and the engine never saw another epoch mark.
@@ -872,7 +878,9 @@ sync frame unit, the time-code unit and the slot timer, and the model.
      - PERMANENCE must be shorter than an epoch less the longest sync
        frame. A frame of the waiting mark's number is a counted duplicate
        and one of another number a counted overlap with an interrupt.
-     - tun_sync unit ``duplicate_and_overlap``
+     - tun_sync unit ``duplicate_and_overlap``;
+       ``test_backbone_marks.py::test_redundant_copies`` and
+       ``test_overlap``
    * - B3
      - A serial conversion could not finish before the last beat, and
        copies one burst apart shared the multiplier.
@@ -881,7 +889,9 @@ sync frame unit, the time-code unit and the slot timer, and the model.
        or above it, the difference converted in a pipeline that takes a
        frame every cycle, and the cycle at which a due is known stated.
      - tun_sync unit ``back_to_back``, ``late_boundary`` and
-       ``conversion_sweep``; the proof ``make -C formal tun-sync``
+       ``conversion_sweep``; the proof ``make -C formal tun-sync``;
+       ``test_backbone_marks.py::test_redundant_copies``, ``test_late_rule``
+       and ``test_correction_range``
    * - B4
      - A conversion that erred by a cycle, or by 200 ppm of a long
        correction after a step of the backbone's rate, broke the 8-cycle
@@ -889,9 +899,10 @@ sync frame unit, the time-code unit and the slot timer, and the model.
      - medium
      - The conversion rounds to the nearest cycle, and the budget is stated
        term by term. See A1 for the rate term.
-     - ``test_backbone_timing.py::test_backbone_slot_timing``, worst 2.41
-       cycles with 1 cycle of stamp jitter, corrections of 0 to 5 us and
-       steps of +200 and -200 ppm
+     - ``test_backbone_timing.py::test_backbone_slot_timing``, worst 1.93
+       cycles over 87 boundaries with 1 cycle of stamp jitter, corrections
+       of 0 to 5 us, steps of +200 and -200 ppm and PERMANENCE in the
+       backbone's nanoseconds
    * - B5
      - A correction above PERMANENCE could give a far due on a wrapping
        counter, and a mark could wait behind received codes.
@@ -899,7 +910,10 @@ sync frame unit, the time-code unit and the slot timer, and the model.
      - B3's late rule, and the mark handled ahead of received codes, which
        are ignored in backbone mode.
      - tun_sync unit ``late_boundary``; tcode unit ``backbone_marks`` and
-       the cover point ``c_mark_with_pending``
+       the cover point ``c_mark_with_pending``;
+       ``test_backbone_marks.py::test_late_rule`` and
+       ``test_correction_range`` at the top level. No top-level case
+       handles a mark while received codes wait.
    * - A1
      - The slot-timing table takes the rate error on the correction (0.43
        cycle at 5 us), but the router converts PERMANENCE less the
@@ -967,9 +981,12 @@ sync frame unit, the time-code unit and the slot timer, and the model.
        and synchronizes at the second, one integration cycle later, with
        the configured D_TS.
      - tcode unit ``backbone_first_mark`` for the first number after
-       entry. The engine's synchronization at the second mark has no
-       top-level test, as the top-level cases of sequence errors are not
-       written yet.
+       entry; ``test_backbone_marks.py::test_mark_sequence`` (first marks 0
+       and 0x1234, and 2 after re-entry) and
+       ``test_backbone_frames.py::test_missing_marks_in_phase`` (an
+       out-of-sequence mark, then one in sequence) compare the published
+       epoch starts and STATUS with the model, which synchronizes at the
+       second mark.
    * - A5
      - The stamp jitter of 0 to 1 cycle is the test's assumption. The MAC
        contract bounds only the delivery rate and allows about 19 cycles

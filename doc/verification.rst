@@ -293,10 +293,47 @@ others find up to date.
    * - ``dv/top/test_backbone_timing.py``
      - slot timing in backbone mode with 1 cycle of first-beat jitter,
        corrections of 0 to 5 us and steps of +200 and -200 ppm, against the
-       model and against the ideal boundary within 8 cycles; sync frames
-       ahead of, behind and between the tunnel receive target's frames, with
-       the target met, no sequence gap or ignored frame and every mark due
-       as computed from its planned stamp
+       model and against the ideal boundary (planned dispatch plus
+       PERMANENCE in the backbone's nanoseconds) within 8 cycles, with each
+       mark's error and each boundary also held to the bounds of the
+       specification's budget; sync frames ahead of, behind and between the
+       tunnel receive target's frames, with the target met, no sequence gap
+       or ignored frame and every mark due as computed from its planned
+       stamp
+   * - ``dv/top/test_backbone_marks.py``
+     - marks on time, early and late inside the relevancy window and at its
+       edges, and outside it up to the loss of synchronization, with a
+       model slave driven by the codes of every link whose slot starts must
+       equal the router's (B1); late marks 1 to 1,000 cycles after a
+       timer-made epoch start, with no code at the timer's start and none
+       on a link whose transmit enable is clear; redundant copies in one MAC
+       burst at line pacing and at the tightest pacing of the MAC contract,
+       with late copies among them and a copy known in the waiting mark's
+       due cycle (B2, B3); overlaps and interrupt bit 19 across a clear;
+       the mark number sequence (first mark 0 and not 1, equal numbers,
+       jumps, a step back, the wrap to 0, re-entry) with SYNC_LAST, STATUS
+       and counters 57 and 58 after every mark; the late rule at PERMANENCE
+       and one unit either side, and at the known cycle (B3, B5); dues over
+       the top of the correction field and the range of CLOCK_RATE,
+       including a product half a cycle over a whole count, against the
+       specification's formula computed in the test
+   * - ``dv/top/test_backbone_frames.py``
+     - rejected sync frames (bad frame, foreign domain, version 2, 59 and 65
+       bytes, broadcast and a group address one bit off, a tag without
+       ``VLAN.EN``, no tag or a wrong VID with it, a last beat 4,096 and
+       4,200 cycles after the first, 14 bytes and 18 bytes behind a tag),
+       each followed by a plain frame of the same due, and the accepted
+       edges (60 and 64 bytes, also with only the last beat's highest byte
+       kept, both destination addresses, the right VID with other priority
+       bits, a span of 4,095 cycles); frames ending before their EtherType
+       counted by the tunnel receiver as ignored frames and never by the
+       sync unit; valid and rejected frames in master and slave mode
+       counted only as valid or rejected, with no mark and only the
+       master's own codes; marks missing for three epochs and resumed in
+       phase (out of sequence first, then on time) and half an epoch off
+       (irrelevant marks up to the loss of synchronization and
+       resynchronization from the next in-sequence pair), with the timer's
+       epoch starts sending no code (B1)
    * - ``dv/top/test_sched.py``
      - slot timing target; time-code at the last slot's expiry, loops, swap
        timing, range rule; guard invariant under random guarded traffic,
