@@ -36,6 +36,7 @@ UNITS = (
     ("syw_xbar", "xbar", "dv/units/xbar/test_xbar.py"),
     ("syw_tcode", "tcode", "dv/units/tcode/test_tcode.py"),
     ("syw_lnode", "lnode", "dv/units/lnode/test_lnode.py"),
+    ("syw_tun_sync", "tun_sync", "dv/units/tun_sync/test_tun_sync.py"),
     ("syw_tun_tx", "tun_tx", "dv/units/tun_tx/test_tun_tx.py"),
     ("syw_tun_rx", "tun_rx", "dv/units/tun_rx/test_tun_rx.py"),
     ("syw_csr", "csr", "dv/units/csr/test_csr.py"),
