@@ -1087,14 +1087,16 @@ first draw gave 30 rows, a second draw of one control line added M031, and a
 third draw added six rows (M032 to M037) in the tunnel receiver's read
 engine and lanes when they replaced the queue readers, and a fourth draw
 added eight rows (M038 to M045) in the protected routing table and schedule
-banks, and a fifth draw added eight rows (M046 to M053) among the lines
-added or changed for per-protocol guarding. Rows M005, M008, M002, M023 and
+banks, a fifth draw added eight rows (M046 to M053) among the lines
+added or changed for per-protocol guarding, and a sixth draw added six rows
+(M054 to M059) among the lines added or changed for backbone time, five in
+the sync frame unit and one in the time-code unit. Rows M005, M008, M002, M023 and
 M044 are dropped, because their lines are gone since the receive cell
 allocator became a free list, since the queue readers became one shared
 read engine, since the schedule window read decodes its field, since the
 table copies gained the sweep and the scrubber, and since the scrubber
-selects its word by number among the class mask words, so 48 rows are in
-the set. Of these, 41 are killed by their unit's test, six are proved
+selects its word by number among the class mask words, so 54 rows are in
+the set. Of these, 47 are killed by their unit's test, six are proved
 equivalent (M009 on the routing table, M010 on the global registers, M017
 on the crossbar, M029 on the tunnel receiver and M052 on the guard at
 ``N_LINKS`` = 24, M030 on the tunnel receiver at ``N_LINKS`` = 4), and M016
@@ -1266,8 +1268,10 @@ A complete ``make mutants`` run of the table before the fifth draw passed
 in 566 s, with four rows at a time on eight cores that a layout and other
 simulations shared. The proof times above come from the earlier runs. A
 later run with eight rows at a time passed in 562 s on a machine that
-layouts shared. In ``.ci/run`` on the present table it ended with 41
-killed, 7 proved and 1 survived (M016, as its waiver expects). The
+layouts shared. After the sixth draw, ``dv/mutants/run.py --ci --jobs 2``
+(the command of ``make mutants`` with two rows at a time) ended in 985 s
+on a machine that layouts and simulations shared, with 47 killed, 7 proved
+and 1 survived (M016, as its waiver expects). The
 waived row M016 took 494 s of it, because a row that survives runs its whole
 test file, so the runner starts waived rows first.
 
