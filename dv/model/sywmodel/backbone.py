@@ -1,7 +1,8 @@
+import heapq
 import struct
 from dataclasses import dataclass, field, replace
 
-from .slot import SlotConfig, SlotEngine
+from .slot import SLOT_LEAD, SlotConfig, SlotEngine
 
 SYNC_VERSION = 0x01
 TPID = 0x8100
@@ -12,6 +13,9 @@ SYNC_MAX = 64
 SPAN_LIMIT = 4096
 KNOWN_DELAY = 8
 PATH_DELAY = 4
+# a received code sampled at the codec interface in cycle t is forwarded and
+# reaches the slot engine in t + 2
+CODE_DELAY = 2
 NUMBER_MASK = 0xFFFFFFFF
 HALF = 1 << 39
 SHIFT = 40
@@ -301,14 +305,17 @@ def mark_kind(last, number):
 
 
 class MarkRule:
-    """Forwarding rule for marks in the time-code unit."""
+    """Forwarding rule for marks in the time-code unit, with the time counter
+    that received codes and master epochs share with it."""
 
     def __init__(self):
         self.last = 0
         self.counter = 0
         self.flags = 0
         self.counts = {"duplicate": 0, "out_of_sequence": 0}
+        self.code_counts = {"out_of_sequence": 0, "ignored": 0}
         self.interrupts = set()
+        self.sent = []
 
     def enter_backbone(self):
         self.last = 0
@@ -328,6 +335,27 @@ class MarkRule:
         self.flags = flags & 3
         return kind
 
+    def receive(self, value: int, flags: int, mode: str) -> str:
+        """A received time-code in its turn: 'epoch', 'equal',
+        'out_of_sequence', or 'ignored' outside slave mode."""
+        if mode != "slave":
+            self.code_counts["ignored"] += 1
+            return "ignored"
+        value &= 0x3F
+        if value == self.counter:
+            return "equal"
+        kind = "epoch" if value == (self.counter + 1) & 0x3F else "out_of_sequence"
+        if kind == "out_of_sequence":
+            self.code_counts["out_of_sequence"] += 1
+            self.interrupts.add(IRQ_OUT_OF_SEQUENCE)
+        self.counter = value
+        self.flags = flags & 3
+        return kind
+
+    def master_epoch(self, flags: int):
+        self.counter = (self.counter + 1) & 0x3F
+        self.flags = flags & 3
+
 
 def backbone_ideal_epoch_start(dispatch_cycle, permanence_cycles):
     """Published epoch start of a mark: planned dispatch + PERMANENCE + the
@@ -336,45 +364,88 @@ def backbone_ideal_epoch_start(dispatch_cycle, permanence_cycles):
     return dispatch_cycle + permanence_cycles + PATH_DELAY
 
 
-def run_marks(marks, until, config=None, modes=(), mode="backbone"):
-    """Drive a MarkRule and a SlotEngine from marks and time mode changes.
+def value_at(changes, cycle, initial):
+    """Value in force in `cycle` from (cycle, value) changes, a change
+    counting from its own cycle."""
+    value = initial
+    for start, new in sorted(changes, key=lambda c: c[0]):
+        if start <= cycle:
+            value = new
+    return value
+
+
+def run_marks(marks, until, config=None, modes=(), mode="backbone", codes=(), tc_flags=()):
+    """Drive a MarkRule and a SlotEngine from marks, received time-codes and
+    time mode changes.
 
     `marks` are Mark objects (as SyncModel.marks() gives them), `modes` are
     (cycle, mode) pairs with mode 'slave', 'master' or 'backbone', and `mode`
-    is the mode at cycle 0. Returns (engine, rule, log); each log entry is
-    (due, number, flags, kind), and an epoch mark leaves as a time-code with
-    value number & 0x3F in due + 1."""
+    is the mode at cycle 0. `codes` are received time-codes as (cycle sampled
+    at the codec interface, port, value, flags), and `tc_flags` are (cycle,
+    CTRL.TC_FLAGS) changes, 0 before the first.
+
+    Returns (engine, rule, log); each log entry is (due, number, flags, kind)
+    of a mark. `rule.sent` lists every code the unit sends as (cycle, value,
+    flags, port it came from or None): an epoch mark in due + 1, a master
+    epoch in the cycle its start is published and a forwarded code in t + 2."""
     rule = MarkRule()
     engine = SlotEngine(config or SlotConfig(), master=mode == "master",
                         backbone=mode == "backbone")
+    changes = list(modes)
 
-    # forwarding rule in cycle order, mode change first
-    steps = [(cycle, 0, "mode", name) for cycle, name in modes]
-    steps += [(mark.due, 1, "mark", mark) for mark in marks]
+    # events in cycle order: a mode change first, then a mark's handling or
+    # arrival at the engine, then a received code in its turn
+    queue = [(cycle, 0, n, "mode", name) for n, (cycle, name) in enumerate(changes)]
+    queue += [(m.due, 1, len(queue) + n, "mark", m) for n, m in enumerate(marks)]
+    queue += [(cycle + CODE_DELAY, 2, len(queue) + n, "code", (port, value, flags))
+              for n, (cycle, port, value, flags) in enumerate(codes)]
+    heapq.heapify(queue)
+    order = len(queue)
     current = mode
     log = []
-    engine_steps = []
-    for cycle, _, kind, item in sorted(steps, key=lambda s: s[:2]):
+    seen = 0
+
+    def master_epochs():
+        nonlocal seen
+        for epoch in engine.epochs[seen:]:
+            if value_at(changes, epoch.start, mode) == "master":
+                rule.master_epoch(value_at(tc_flags, epoch.start, 0))
+                rule.sent.append((epoch.start + SLOT_LEAD, rule.counter, rule.flags, None))
+        seen = len(engine.epochs)
+
+    while queue:
+        cycle, _, _, kind, item = heapq.heappop(queue)
+        engine.advance(cycle)
+        master_epochs()
         if kind == "mode":
             if item == "backbone" and current != "backbone":
                 rule.enter_backbone()
             current = item
-            engine_steps.append((cycle, 0, "mode", item))
-            continue
-        if current != "backbone":
-            raise ValueError(f"mark due {cycle} outside backbone mode")
-        handled = rule.handle(item.number, item.flags)
-        log.append((item.due, item.number & NUMBER_MASK, item.flags & 3, handled))
-        if handled != "duplicate":
-            engine_steps.append((cycle + 1, 1, handled, None))
-
-    # slot engine, mode change ahead of a mark arriving in the same cycle
-    for cycle, _, kind, item in sorted(engine_steps, key=lambda s: s[:2]):
-        if kind == "mode":
             engine.set_mode(cycle, item)
-        elif kind == "epoch":
-            engine.code(cycle)
+        elif kind == "mark":
+            if current != "backbone":
+                raise ValueError(f"mark due {cycle} outside backbone mode")
+            handled = rule.handle(item.number, item.flags)
+            log.append((item.due, item.number & NUMBER_MASK, item.flags & 3, handled))
+            if handled == "epoch":
+                rule.sent.append((cycle + 1, rule.counter, rule.flags, None))
+            if handled != "duplicate":
+                heapq.heappush(queue, (cycle + 1, 1, order, "arrive", handled))
+                order += 1
+        elif kind == "arrive":
+            if item == "epoch":
+                engine.code(cycle)
+            else:
+                engine.jump(cycle)
         else:
-            engine.jump(cycle)
+            port, value, flags = item
+            handled = rule.receive(value, flags, current)
+            if handled == "epoch":
+                rule.sent.append((cycle, rule.counter, rule.flags, port))
+                engine.code(cycle)
+            elif handled == "out_of_sequence":
+                engine.jump(cycle)
+        master_epochs()
     engine.advance(until)
+    master_epochs()
     return engine, rule, log

@@ -399,3 +399,37 @@ def test_marks_after_mode_entry():
     assert engine.epochs[0].start == 6097 and engine.epochs[0].cause == "first"
     assert not engine.synced
     assert rule.counts == {"duplicate": 0, "out_of_sequence": 3}
+
+
+def test_time_counter_across_modes():
+    # marks 1 and 2, three master epochs from 7,000, then slave codes
+    config = SlotConfig(dts=1024 * FRACTION, cts=4, k=2, tol=16)
+    marks = [Mark(2000, 1, 2), Mark(6096, 2, 2)]
+    modes = [(7000, "master"), (16000, "slave")]
+    codes = [(9000, 1, 40, 0), (18000, 3, 6, 1), (22000, 3, 9, 0)]
+    engine, rule, log = run_marks(marks, 30_000, config, modes=modes, codes=codes,
+                                  tc_flags=[(0, 1)])
+    assert [kind for *_, kind in log] == ["epoch", "epoch"]
+    assert rule.sent == [(2001, 1, 2, None), (6097, 2, 2, None), (7003, 3, 1, None),
+                         (11099, 4, 1, None), (15195, 5, 1, None), (18002, 6, 1, 3)]
+    assert rule.code_counts == {"out_of_sequence": 1, "ignored": 1}
+    assert rule.interrupts == {5}
+    assert (rule.last, rule.counter, rule.flags) == (2, 9, 0)
+    assert [(e.start, e.cause) for e in engine.epochs[:6]] == [
+        (2001, "first"), (6097, "timer"), (7000, "master"), (11096, "timer"),
+        (15192, "timer"), (18002, "first")]
+
+
+def test_slave_code_after_backbone():
+    # the engine goes on in slave mode and judges the next code by its window
+    config = SlotConfig(dts=1024 * FRACTION, cts=4, k=2, tol=16)
+    marks = [Mark(2000, 1, 0), Mark(6096, 2, 0)]
+    modes = [(7000, "slave")]
+    codes = [(10_190, 2, 3, 0)]
+    engine, rule, log = run_marks(marks, 20_000, config, modes=modes, codes=codes)
+    # one cycle early against the timer's end in 10,193
+    assert engine.synced
+    assert [(e.start, e.cause) for e in engine.epochs[:4]] == [
+        (2001, "first"), (6097, "timer"), (10_192, "early"), (14_287, "timer")]
+    assert engine.dts == 1024 * FRACTION - FRACTION // 4
+    assert rule.sent[-1] == (10_192, 3, 0, 2)
