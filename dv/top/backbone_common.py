@@ -28,6 +28,7 @@ SYNC_COUNTERS = {
     "SYNC_MODE_DROP": "mode_drop",
 }
 MARK_COUNTERS = {"MARK_DUPLICATE": "duplicate", "MARK_OUT_OF_SEQ": "out_of_sequence"}
+CODE_COUNTERS = {"TC_OUT_OF_SEQ": "out_of_sequence", "TC_MASTER_IGNORED": "ignored"}
 SLOT_COUNTERS = {
     "SLOT_IRRELEVANT": "irrelevant",
     "SLOT_SYNC_LOST": "sync_lost",
@@ -227,6 +228,7 @@ class Backbone:
         self.cfg = SyncConfig()
         self.config_writes = []
         self.modes = TimeModes()
+        self.tc_flags = []
         self.start = tb.cycle
         self.irq_clear = None
 
@@ -290,6 +292,9 @@ class Backbone:
         mode = ctrl_mode(ctrl)
         if mode != self.modes.at(effect):
             self.modes.add(effect, mode)
+        flags = ctrl >> REGS.CTRL_TC_FLAGS_SHIFT & 3
+        if flags != (self.tc_flags[-1][1] if self.tc_flags else 0):
+            self.tc_flags.append((effect, flags))
         tb.tcode.master = mode == "master"
         tb.tcode.set_backbone(mode == "backbone")
         tb.tcode.tunnel_on = bool(ctrl & REGS.CTRL_TUNNEL_EN)
@@ -322,11 +327,18 @@ class Backbone:
             model.frame(frame.first, frame.last, frame.data, frame.bad)
         return model
 
+    def received_codes(self):
+        """Time-codes sampled on links with their receive enable set since
+        the start, as (cycle, link, value, flags)."""
+        rx = self.tb.tcode.rx_enable
+        return [c for c in self.tb.links.tc_sent if c[0] >= self.start and rx.get(c[1], True)]
+
     def expected(self, until):
         """(sync model, slot engine, mark rule, mark log) up to `until`."""
         model = self.sync_model()
         engine, rule, log = run_marks(model.marks(until), until, SlotConfig(**vars(self.slots)),
-                                      modes=self.modes.changes, mode="slave")
+                                      modes=self.modes.changes, mode="slave",
+                                      codes=self.received_codes(), tc_flags=self.tc_flags)
         return model, engine, rule, log
 
 
@@ -368,14 +380,14 @@ def quiet_cycle(engine, after, before=100, span=1500):
     return cycle
 
 
-def expected_codes(tb, log, links=None):
-    """(cycle, link, value, flags) of every time-code the marks send on the
-    links with their transmit enable set."""
+def expected_codes(tb, rule, links=None):
+    """(cycle, link, value, flags) of every time-code the time-code unit
+    sends on the links with their transmit enable set: epoch marks, master
+    epochs and forwarded codes, which skip the link they came from."""
     links = links or [link for link in range(1, tb.n + 1) if tb.tcode.tx_enable.get(link, True)]
     codes = []
-    for due, number, flags, kind in log:
-        if kind == "epoch":
-            codes += [(due + MARK_TO_CODE, link, number & 0x3F, flags & 3) for link in links]
+    for cycle, value, flags, source in rule.sent:
+        codes += [(cycle, link, value, flags) for link in links if link != source]
     return sorted(codes)
 
 
@@ -389,6 +401,8 @@ def expected_counters(model, engine, rule, until=None):
         counts[name] = model.counters[key]
     for name, key in MARK_COUNTERS.items():
         counts[name] = rule.counts[key]
+    for name, key in CODE_COUNTERS.items():
+        counts[name] = rule.code_counts[key]
     events = {}
     for cycle, name in engine.events:
         if until is None or cycle <= until:
@@ -418,7 +432,7 @@ async def check_backbone(bench, name, extra_counters=None, links=None, status=Tr
     report(tb, f"{name}: marks handled", log)
 
     # time-codes
-    want = expected_codes(tb, log, links)
+    want = expected_codes(tb, rule, links)
     seen = seen_codes(tb, bench.start, read)
     report(tb, f"{name}: time-codes sent", seen)
     if seen != want:
@@ -434,7 +448,7 @@ async def check_backbone(bench, name, extra_counters=None, links=None, status=Tr
     if seen_starts != want_starts:
         errors.append(f"{name}: epoch starts {seen_starts}, expected {want_starts}")
     code_cycles = {c for c, *_ in seen}
-    on_time = {due + MARK_TO_CODE for due, _, _, kind in log if kind == "epoch"}
+    on_time = {cycle for cycle, *_ in rule.sent}
     causes = {e.start + MARK_TO_PUBLISHED - MARK_TO_CODE: e.cause for e in engine.epochs}
     for start in seen_starts:
         code = start - (MARK_TO_PUBLISHED - MARK_TO_CODE)
@@ -484,7 +498,7 @@ async def check_backbone(bench, name, extra_counters=None, links=None, status=Tr
     clear = bench.irq_clear if bench.irq_clear is not None else 0
     events = {n for c, n in engine.events if c > clear}
     want_irq = {
-        "out of sequence": rule.counts["out_of_sequence"] > 0,
+        "out of sequence": rule.counts["out_of_sequence"] + rule.code_counts["out_of_sequence"] > 0,
         "late mark": "late" in {n for _, n in model.events},
         "overlap": "overlap" in {n for _, n in model.events},
         "watchdog": bool(events & {"early", "late"}),
