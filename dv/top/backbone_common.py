@@ -300,6 +300,17 @@ class Backbone:
         tb.tcode.tunnel_on = bool(ctrl & REGS.CTRL_TUNNEL_EN)
         return effect
 
+    def after_reset(self, cycle):
+        """The block was reset: registers, slot settings and time mode are
+        back at their reset values, and the checks start again in `cycle`."""
+        self.cfg = SyncConfig()
+        self.config_writes = []
+        self.slots = SlotConfig()
+        self.modes = TimeModes()
+        self.tc_flags = []
+        self.start = cycle
+        self.irq_clear = None
+
     async def clear_irq(self):
         await self.tb.write(REGS.IRQ_STATUS, 0xFFFFFFFF)
         self.irq_clear = self.apb.last_write(REGS.IRQ_STATUS)
