@@ -31,13 +31,13 @@ FRAME_SPAN = line_pacing(SYNC_BEATS)[-1]
 ROWS = [mask(1, 2, 3, 4), mask(2, 3), mask(1, 4), 0]
 FAIL_OPEN = (1, 4)
 
-# leads around a change: two links lead in the cycles just before and at the
-# guards' view of it, the other two carry long packets across it, and every
-# link also leads well before and after
+# leads around a change in mid slot 1: two links lead in the cycles just
+# before and at the guards' view of it, the other two carry long packets from
+# slot 0 across it, and every link also leads well before and after
 PATTERNS = (({1: 2, 2: 3}, (3, 4)), ({3: 2, 4: 3}, (1, 2)))
 SPREAD = (-1500, -900, 400, 1100, 2000)
-FLIGHT_LEAD = -300
-FLIGHT_LENGTH = 60
+FLIGHT_LEAD = -700
+FLIGHT_LENGTH = 90
 PROBE_LENGTH = 8
 
 # the first character of a packet is valid at the output at most 10 cycles
@@ -80,15 +80,15 @@ class GuardedTraffic:
         edge, flight = PATTERNS[self.count % len(PATTERNS)]
         self.count += 1
         for link in range(1, tb.n + 1):
-            leads = [(effect + offset, PROBE_LENGTH, False) for offset in SPREAD]
+            leads = [(effect + offset, PROBE_LENGTH, "spread") for offset in SPREAD]
             if link in edge:
-                leads.append((effect + edge[link], PROBE_LENGTH, True))
+                leads.append((effect + edge[link], PROBE_LENGTH, "edge"))
             if link in flight:
-                leads.append((effect + FLIGHT_LEAD, FLIGHT_LENGTH, False))
-            for lead, length, exact in sorted(leads):
+                leads.append((effect + FLIGHT_LEAD, FLIGHT_LENGTH, "flight"))
+            for lead, length, kind in sorted(leads):
                 task = cocotb.start_soon(probe(tb, link, link % tb.n + 1, lead, self.bench.sb,
                                                self.bench.rng, length))
-                self.probes.append((task, link, lead, exact))
+                self.probes.append((task, link, lead, kind, effect))
 
     def fates(self, engine, watch):
         """Errors, outcome counts by reason, and per-port discards and spills."""
@@ -98,13 +98,13 @@ class GuardedTraffic:
         ports = {link: {"GUARD": 0, "SPILL": 0} for link in range(1, tb.n + 1)}
         table = {}
         low = (1 << tb.n) - 1
-        for task, link, planned, exact in self.probes:
+        for task, link, planned, kind, effect in self.probes:
             entry = task.result()
             lead = entry.link_packet.lead_cycle
             if lead is None:
                 errors.append(f"link {link}: packet planned for {planned} never accepted")
                 continue
-            if exact and lead != planned:
+            if kind == "edge" and lead != planned:
                 errors.append(f"link {link}: leading character accepted in {lead}, "
                               f"planned {planned}")
             guard = Guard(link, GuardConfig(enabled=True, fail_open=link in FAIL_OPEN))
@@ -134,6 +134,12 @@ class GuardedTraffic:
                 ports[link]["SPILL"] += 1
             if verdict in ("slot", "unsync"):
                 ports[link]["GUARD"] += 1
+            if kind == "flight" and verdict == "deliver":
+                end = entry.link_packet.accepted[-1][0]
+                if end <= effect:
+                    errors.append(f"link {link}: long packet ended in {end}, not in flight at "
+                                  f"the change in {effect}")
+                verdict = "deliver across the change"
             key = (verdict, "delivered" if delivered else "not delivered")
             table[key] = table.get(key, 0) + 1
         return errors, counts, ports, table
