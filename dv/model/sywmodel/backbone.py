@@ -404,13 +404,18 @@ def run_marks(marks, until, config=None, modes=(), mode="backbone", codes=(), tc
     current = mode
     log = []
     seen = 0
+    counted = None
 
+    # a timer epoch that ends in the cycle master mode is entered is replaced
+    # by the master's own epoch in that cycle, which sends one code
     def master_epochs():
-        nonlocal seen
+        nonlocal seen, counted
         for epoch in engine.epochs[seen:]:
-            if value_at(changes, epoch.start, mode) == "master":
-                rule.master_epoch(value_at(tc_flags, epoch.start, 0))
-                rule.sent.append((epoch.start + SLOT_LEAD, rule.counter, rule.flags, None))
+            if epoch.start == counted or value_at(changes, epoch.start, mode) != "master":
+                continue
+            counted = epoch.start
+            rule.master_epoch(value_at(tc_flags, epoch.start, 0))
+            rule.sent.append((epoch.start + SLOT_LEAD, rule.counter, rule.flags, None))
         seen = len(engine.epochs)
 
     while queue:

@@ -433,3 +433,12 @@ def test_slave_code_after_backbone():
         (2001, "first"), (6097, "timer"), (10_192, "early"), (14_287, "timer")]
     assert engine.dts == 1024 * FRACTION - FRACTION // 4
     assert rule.sent[-1] == (10_192, 3, 0, 2)
+
+
+def test_master_entry_at_timer_end():
+    # the slave's timer ends in 6,097, the cycle master mode is entered
+    config = SlotConfig(dts=1024 * FRACTION, cts=4, k=2, tol=16)
+    engine, rule, log = run_marks([], 8000, config, modes=[(6097, "master")],
+                                  codes=[(1999, 1, 1, 0)], mode="slave")
+    assert [e.start for e in engine.epochs] == [2001, 6097, 6097]
+    assert rule.sent == [(2001, 1, 0, 1), (6100, 2, 0, None)]
