@@ -156,8 +156,8 @@ class ModeRun:
         self.traffic = traffic
         self.errors = []
         self.sender = None
-        cfg = bench.config_at(self.tb.cycle)
-        self.offset = due_offset(cfg.permanence, 0, cfg.clock_rate)
+        config = bench.config_at(self.tb.cycle)
+        self.offset = due_offset(config.permanence, 0, config.clock_rate)
         self.changes = []
         self.marks_handled = []
         self.outcomes = []
