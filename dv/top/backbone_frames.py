@@ -446,9 +446,12 @@ async def test_frames_in_master_and_slave(dut):
     report(tb, f"{name}: master codes", len(codes) // tb.n)
     if len(codes) < 3 * tb.n:
         errors.append(f"{name}: {len(codes) // tb.n} master epochs, the case spans three")
-    model_errors, (model, engine, rule, log) = await check_backbone(bench, name,
-                                                                     extra_codes=codes)
+    model_errors, (model, engine, rule, log) = await check_backbone(bench, name)
     errors += model_errors
+    seen = [c for c in seen_codes(tb, master, tb.cycle) if c[0] < slave + SLOT_LEAD]
+    if seen != sorted(codes):
+        errors.append(f"{name}: codes of the master phase differ from a master's, "
+                      f"{len(seen)} seen, {len(codes)} expected")
     errors += mark_errors(name, log, planned)
     errors += epoch_start_errors(bench, name, log, {1, 2}, set(), tb.cycle)
     finish(tb, errors)
