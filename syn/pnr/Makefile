@@ -17,12 +17,18 @@ ORFS = $(MAKE) --no-print-directory -C $(WORK_HOME) -f $(FLOW_HOME)/Makefile \
 
 export TMPDIR := /tmp
 
-.PHONY: pnr latency start table clean
+.PHONY: pnr latency classes start table clean
 
 pnr: start
 	$(ORFS) finish
 	$(ORFS) run RUN_SCRIPT=$(PNR_DIR)/unit_report.tcl RUN_LOG_NAME_STEM=7_unit_report
 	python3 $(PNR_DIR)/table.py $(REPORTS) | tee $(REPORTS)/table.txt
+
+# worst WC setup slack of the routed unit by path class (input or register
+# to output or register), for a unit that misses setup
+classes:
+	$(ORFS) run RUN_SCRIPT=$(PNR_DIR)/path_classes.tcl RUN_LOG_NAME_STEM=7_path_classes
+	cat $(REPORTS)/7_path_classes.txt
 
 # to clock tree synthesis, then the flop at the median insertion delay
 # becomes the unit's port clock reference in clock_reference.txt
