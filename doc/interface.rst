@@ -900,7 +900,9 @@ Receive
 ``s_mac_axis_tready`` is high whenever the block is out of reset. The MAC
 must not deliver more than 8 + *n*/2.72 beats in any *n* consecutive cycles
 (10 Gbit/s in bursts of at most 8 beats). ``tuser`` on the last beat marks a
-frame with a bad FCS.
+frame with a bad FCS. In backbone mode the MAC must also deliver the first
+beat of a sync frame within one cycle of a fixed latency after the frame's
+arrival (see Reference point).
 
 A sync frame (see Backbone time) is discarded before this filter, uncounted.
 Any other frame is ignored and counted when the tunnel is off, when its destination
@@ -1132,9 +1134,10 @@ The MAC must accept a sync frame's first beat no earlier than its planned
 dispatch plus the correction plus the part of the receive latency that the
 correction leaves out, and at most one cycle after that instant, so that the
 stamp errs by 0 to +1 cycle. This requirement on the MAC comes in addition to
-the delivery rate of its contract (see Receive). The delivery rate alone would let a MAC hold a minimum frame
-until its last byte and then deliver it in one burst, which moves the first
-beat by about 19 cycles, well outside the slot-timing budget.
+the delivery rate of its contract (see Receive). The delivery rate alone
+would let a MAC hold a minimum frame until its last byte and then deliver it
+in one burst, which moves the first beat by about 19 cycles, well outside
+the slot-timing budget.
 
 Marks
 ~~~~~
