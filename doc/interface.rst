@@ -394,8 +394,8 @@ In slave mode a received code of value *v* is handled by the forwarding rule.
      - counter and flags updated, not forwarded, counted, and given to the
        slot engine as an out-of-sequence code
 
-A code that arrives alone in cycle *t* is forwarded and reaches the slot
-engine in cycle *t* + 2. Codes that arrive in the same cycle are handled one a
+A code that arrives alone in cycle *t* takes its turn in cycle *t* + 1, is
+forwarded and reaches the slot engine in cycle *t* + 2. Codes that arrive in the same cycle are handled one a
 cycle in increasing port order, with the tunnel last. Each port holds one
 pending code, and a newer code replaces it.
 
@@ -405,7 +405,7 @@ with its transmit enable set, in the cycle in which ``epoch_start`` is
 published. Received codes pass through the same pending registers, and are
 counted one a cycle as they are handled and then ignored. A code replaced
 before its turn is not counted. A pending code is handled by the mode in force
-when its turn comes. Backbone mode takes its codes from sync frames of the
+in the cycle of its turn. Backbone mode takes its codes from sync frames of the
 Ethernet backbone (see Backbone time).
 
 Slot engine
