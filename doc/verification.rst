@@ -982,6 +982,16 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
        entry at 4 and 24 links). The data word, the flip positions and the
        received word are free inputs.
      - BMC, depth 1, bitwuzla, complete, passes (about 25 s at 29 bits)
+   * - ``tun-sync``
+     - at most one mark waits (a frame is never accepted while one waits),
+       a mark leaves only in backbone mode and only in the due cycle of the
+       waiting mark, and after a reset neither a mark nor a frame in the
+       conversion pipeline exists before a frame has ended on the MAC
+       stream
+     - ``syw_tun_sync`` alone with its cycle counter at 8 bits. The MAC
+       stream, the registers and the time mode are free inputs, and reset
+       may be asserted in any cycle.
+     - k-induction, length 4, yices, unbounded, passes (under a second)
 
 A bounded proof covers only behaviour that starts close enough to reset. The
 input port proof covers the first 14 cycles after reset. Runs of the input
@@ -1873,16 +1883,24 @@ weakness found by probing or reasoning, with its reason.
        stuck at zero reads as an empty entry or a closed row without an error
        report.
      - A property of the code; the sweep writes that word on purpose.
-   * - The backbone time mode is checked by its unit benches (``tun_sync``,
-       ``tcode``, ``slot``, ``csr``), the model tests of
-       ``test_backbone_model.py``, the bound checkers, the proof of
-       ``syw_tun_sync`` and the two top-level tests of
-       ``test_backbone_timing.py``. The top-level cases of early, late and
-       outside-window marks, redundant copies, overlap, sequence errors,
-       rejected frames, missing marks, mode changes and a reset in mid frame
-       are not written yet. No mutant has been drawn over its lines, and design review
-       rows A1 to A6 are open. The slot-timing test takes PERMANENCE at the
-       configured clock rate, so its figure leaves out the rate error on
-       PERMANENCE (design review A1).
-     - The mode is in progress. Its cover points are hit by the unit
-       benches, and ``make coverage`` checks them.
+   * - Some backbone time cases have no top-level test: a mark handled
+       while received time-codes wait (the tcode unit bench and the cover
+       point ``c_mark_with_pending`` have it), a received code whose turn
+       falls in the cycle of a mode change (the mode-change cases keep
+       codes away from the change), a register write between a sync
+       frame's first and last beat, and ``tkeep`` gaps in beats before a
+       frame's last. Master mode entered in the very cycle a timer epoch
+       ends, which the model reads as one epoch start and one code, is not
+       exercised at the top level.
+     - The cases were not written. A register write in mid frame and a
+       ``tkeep`` gap have no rule of their own in the specification beyond
+       the register values taken at the last beat and the length rule.
+   * - The slot-timing target in backbone mode holds for ``PERMANENCE`` plus
+       the largest correction up to 41.1 us with a 200 ppm offset (36.1 us
+       of ``PERMANENCE`` with corrections of up to 5 us), below the
+       register's 65.5 us, and assumes that the MAC delivers a sync frame's
+       first beat within one cycle of a fixed latency (design review A3,
+       A5).
+     - Limits of the budget, stated in the specification. The test runs at
+       6 us with 0 to 1 cycle of stamp jitter, and neither limit is
+       measured at its edge.

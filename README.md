@@ -69,6 +69,13 @@ cocotb on Verilator against a Python reference model.
   the row, and a packet passes only in a slot that allows its port and its
   class. Discards for a class or an unclassified packet are counted per
   port.
+- Backbone time: a third time mode takes the epoch from sync frames that
+  the Ethernet backbone sends once per integration cycle. Each valid sync
+  frame is stamped at its first beat, its correction is turned into a due
+  cycle at PERMANENCE after the planned dispatch, and the mark is forwarded
+  to the SpaceWire ports as a time-code in the cycle it is handled, with a
+  sequence rule on its 32-bit cycle number. Sync frames are counted by
+  verdict in every mode and never reach the tunnel receiver's counters.
 - APB register map with 32-bit counters and interrupts. The ID register
   reads `0x53595710` (version 1.0), and `sw/syw_regs.h` is the register
   header.
@@ -86,7 +93,7 @@ make lint test elab formal mutants coverage
 | `make lint` | Verilator `-Wall` and slang at full size (`N_LINKS` = 24) and reduced size (`N_LINKS` = 4), and the checkers under `--assert` at both sizes, failing on any warning. Waivers are in `rtl/syw_lint.vlt`, each with its reason. |
 | `make test` | unit, model and top-level cocotb tests on Verilator with assertions on and random initial state, in one pytest run on eight workers, with the full-size model built in the background from the start |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops and undriven or multiply driven nets |
-| `make formal` | SymbiYosys proofs at small sizes (crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership at 4 and 8 cells, the tunnel receive parser's queue heads and queue room, the SECDED encoder and decoder at every data width in use), three at a time. Every proof but the one at 8 cells ends within 2 minutes, and that one takes about 28 minutes on a loaded machine. `make -C formal known-failing` runs the proofs that fail on the current RTL, none at present. |
+| `make formal` | SymbiYosys proofs at small sizes (crossbar ownership and progress, the guard invariant, the input port's character stream, receive cell ownership at 4 and 8 cells, the tunnel receive parser's queue heads and queue room, the SECDED encoder and decoder at every data width in use, the sync frame unit's waiting mark), three at a time. Every proof but the one at 8 cells ends within 2 minutes, and that one takes about 28 minutes on a loaded machine. `make -C formal known-failing` runs the proofs that fail on the current RTL, none at present. |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` marked for CI, each planted in a copy of the RTL and run against its test, or against its proof of equivalence (a Yosys equivalence script or an sby miter) when the row is marked equivalent. A proof that a row names as part of its reason runs too and must pass |
 | `make coverage` | the tests of `make test` again with line, branch and cover-property counters, merged by `verilator_coverage`. The full-size model is built in the background while the other tests run, and a build that fails or exceeds 40 minutes fails the target. It also fails below 90% of the lines or branches of a unit or on a missed cover point that is not a known issue. Exclusions are in `dv/coverage/exclusions.txt`, each with its reason. |
 | `make random-soak SEEDS=20` | the full-size random test of `dv/top/test_full.py` (through `dv/top/soak_full.py`), every feature on at once, on seeds 101 onward, two at a time (`SOAK_JOBS`), not in CI |
@@ -125,7 +132,8 @@ limits (see `syn/README.md`).
 | per-protocol classification, verdicts, class windows and counters | as the model predicts | 17 entries at `N_LINKS` = 4 and 2 at 24 pass, including the review cases C1, C2 and C5 and the races at offsets -4 to +4 | `make test` | `dv/top/test_protocol.py` |
 | a classifier group at line rate in per-protocol mode | nothing lost or wrongly discarded, no link held | every packet delivered, no link held (2,400 characters at 4 links, 3,600 at 24) | `make test` | `dv/top/test_protocol.py::test_group_line_rate` |
 | slot boundaries after a 200 ppm step, 1,024-cycle slots | within 8 cycles of ideal | worst 6.9 cycles | `make test` | `dv/top/test_sched.py::test_slot_timing` |
-| slot timing in backbone mode (`N_LINKS` = 4), 1 cycle of first-beat jitter, corrections 0 to 5 us, steps of +200 and -200 ppm | every slot boundary from the second mark after a step within 8 cycles of planned dispatch + PERMANENCE + 4 cycles | worst 2.41 cycles over 87 boundaries, with PERMANENCE taken at the configured clock rate (design review A1: the rate error on PERMANENCE itself is not yet in this figure) | `make test` | `dv/top/test_backbone_timing.py::test_backbone_slot_timing` |
+| slot timing in backbone mode (`N_LINKS` = 4), 1 cycle of first-beat jitter, corrections 0 to 5 us, steps of +200 and -200 ppm | every slot boundary from the second mark after a step within 8 cycles of planned dispatch + PERMANENCE (in the backbone's nanoseconds) + 4 cycles | worst 1.93 cycles over 87 boundaries; mark errors -0.70 to +1.32 cycles against the budget's -1.01 to +2.01 | `make test` | `dv/top/test_backbone_timing.py::test_backbone_slot_timing` |
+| backbone time: marks in and outside the window, late marks after a timer start, redundant copies, overlap, sequence errors, the late rule, the correction range, rejected frames, missing marks, mode changes with guarded packets, reset in mid sync frame | as the model predicts | 27 entries at `N_LINKS` = 4 pass, with the codes of every link checked against the published epoch starts | `make test` | `dv/top/test_backbone_marks.py`, `test_backbone_frames.py`, `test_backbone_modes.py` |
 | in-slot idle, whole-slot sharing | at most 16 character times (170 cycles) | worst 10 cycles | `make test` | `dv/top/test_sched.py::test_local_node` |
 | in-slot idle, priority sharing | at most 16 character times (170 cycles) | worst 5 cycles | `make test` | `dv/top/test_sched.py::test_local_node` |
 | guard invariant at the crossbar entry | no exception | holds in every cycle in the bound checkers, and no grant outside an allowed slot at offsets -4 to +4 around a sync rise, scheduling turned on and a guard turned on | `make test` | `dv/top/test_sched.py` |
@@ -134,6 +142,7 @@ limits (see `syn/README.md`).
 | input port character stream, 4-entry FIFO | proved | bounded, BMC to depth 14 passes | `make formal` | `formal/port_in` |
 | receive cell ownership, 4 and 8 cells in packed list words, two queues | proved | unbounded k-induction proofs pass | `make formal` | `formal/cells` |
 | tunnel receive parser queue heads and queue room, from reset, 4 and 24 links | proved | unbounded k-induction proofs pass | `make formal` | `formal/tun_rx_parse` |
+| sync frame unit, `TIME_W` = 8 | proved | unbounded k-induction proof passes: one waiting mark, a mark only in backbone mode and in its due cycle, none after a reset before a frame has ended | `make formal` | `formal/tun_sync` |
 | SECDED encoder and decoder, data widths 3, 5, 9, 25 and 29 | one flipped bit corrected, two flagged uncorrectable, code of the specification | complete proof (no state, BMC depth 1) passes for every data word and flip | `make formal` | `formal/ecc` |
 | crossbar progress, four ports | granted within a stated bound | unbounded k-induction proofs pass: unicast, group-adaptive and direct-lane requests granted within 22 cycles without distribution traffic and 77 with it, distribution requests within 35 | `make formal` | `formal/progress` |
 | line coverage per unit | at least 90% | lowest 98.7% (schedule engine and tunnel receiver), 99.4% over all units, 100% for `syw_tun_sync` | `make coverage` | verification plan, Coverage |
@@ -147,8 +156,8 @@ limits (see `syn/README.md`).
 | full-size random test with six links in per-protocol mode and random class masks | passes | seed 4 passes: 129 per-protocol packets delivered, 114 class and 32 unclassified discards, counters within the model's range | `make test` | `dv/top/test_full.py::test_full_random_per_protocol_seed4` |
 | class mask words, single and double errors, scrubbing and injection | corrected, or closing only the word's links' classes while released-mode ports and the local node keep the slot (C3) | 9 entries pass (3 also at 24 links); a schedule scrub pass is 832 steps at 4 links and 1,664 at 24 | `make test` | `dv/top/test_top.py::test_ecc_class_*`, `test_ecc_scrub_*` |
 | setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
-| setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 391.9 ps (tunnel receiver) | `make synth` | `syn/README.md`, Results |
-| cells per unit, full size | under about 45,000, to lay out a unit alone | 317,655 cells and 46 RAM macros in all, every unit under the limit but the tunnel receiver (73,633) and transmitter (56,190) (known issue) | `make synth` | `syn/README.md`, Results |
+| setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 442.9 ps (tunnel receiver), 1,017.3 ps for the sync frame unit | `make synth` | `syn/README.md`, Results |
+| cells per unit, full size | under about 45,000, to lay out a unit alone | 330,155 cells and 46 RAM macros in all (RTL of the backbone time mode), every unit under the limit but the tunnel receiver (74,250) and transmitter (56,131) (known issue) | `make synth` | `syn/README.md`, Results |
 | layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,567 cells and 8 macros, WC setup / hold 310.0 / 80.6 ps, BC 640.6 / 33.7 ps, no violation or unrouted net, port clock 193.2 / 115.3 ps at WC / BC | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
 | layout of `syw_tcode`, `N_LINKS` = 24 | as above | 1,980 cells, WC 436.4 / 32.6 ps, BC 719.6 / 25.5 ps, no violation or unrouted net | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
 | layout of `syw_slot`, `N_LINKS` = 24 | as above | 17,432 cells and 5 macros, WC 55.2 / 71.7 ps, BC 543.7 / 39.1 ps, no violation or unrouted net (per-protocol RTL) | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
