@@ -355,6 +355,23 @@ async def last_mark_before(run, mode):
     await run.change(mode, change, synced=(True, True))
 
 
+async def reenter_and_leave(run, back, mode):
+    """Back to backbone mode in `back`, numbering from 1 again, then to `mode`
+    in the due cycle of mark 3."""
+    run.plan(back)
+    await run.change("backbone", back, synced=(True, False))
+    await run.expect_register(REGS.SYNC_LAST, 0, "SYNC_LAST after entering backbone mode")
+    due = back + 800
+    again = due + 1 + EPOCH + DTS + 500
+    run.plan(again)
+    run.marks(1, [due, due + EPOCH])
+
+    # mark 3 falls due in the cycle the change takes effect
+    run.marks(3, [again], [None])
+    await run.change(mode, again, synced=(True, True))
+    await last_mark_before(run, mode)
+
+
 async def backbone_to_slave(run):
     """Backbone to slave with mark 4 waiting and a frame whose due is known
     in the cycle of the change, the next code judged by its window, back to
@@ -381,18 +398,7 @@ async def backbone_to_slave(run):
 
     # back to backbone, numbering from 1 again
     back = run.slot_cycle(tb.cycle + 2000)
-    run.plan(back)
-    await run.change("backbone", back, synced=(True, False))
-    await run.expect_register(REGS.SYNC_LAST, 0, "SYNC_LAST after entering backbone mode")
-    due = back + 800
-    again = due + 1 + EPOCH + DTS + 500
-    run.plan(again)
-    run.marks(1, [due, due + EPOCH])
-
-    # mark 3 falls due in the cycle the change takes effect
-    run.marks(3, [again], [None])
-    await run.change("slave", again, synced=(True, True))
-    await last_mark_before(run, "slave")
+    await reenter_and_leave(run, back, "slave")
 
 
 async def backbone_to_master(run):
@@ -417,18 +423,7 @@ async def backbone_to_master(run):
 
     # back to backbone in mid-epoch of the master
     back = leave + 2 * EPOCH + DTS + 500
-    run.plan(back)
-    await run.change("backbone", back, synced=(True, False))
-    await run.expect_register(REGS.SYNC_LAST, 0, "SYNC_LAST after entering backbone mode")
-    due = back + 800
-    again = due + 1 + EPOCH + DTS + 500
-    run.plan(again)
-    run.marks(1, [due, due + EPOCH])
-
-    # mark 3 falls due in the cycle the change takes effect
-    run.marks(3, [again], [None])
-    await run.change("master", again, synced=(True, True))
-    await last_mark_before(run, "master")
+    await reenter_and_leave(run, back, "master")
 
 
 async def slave_to_backbone(run):

@@ -1,3 +1,4 @@
+import sys
 from pathlib import Path
 
 import pytest
@@ -5,6 +6,11 @@ import pytest
 from known_failing import KNOWN_FAILING
 
 HERE = Path(__file__).resolve().parent
+
+# the test files import the runner, the model and the testbench library
+for path in (HERE.parent, HERE.parent / "model", HERE.parent / "tb"):
+    if str(path) not in sys.path:
+        sys.path.insert(0, str(path))
 
 
 def pytest_configure(config):

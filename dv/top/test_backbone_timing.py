@@ -1,13 +1,8 @@
-import sys
 from pathlib import Path
 
-HERE = Path(__file__).resolve().parent
-DV = HERE.parent
-for path in (DV, DV / "model", DV / "tb"):
-    if str(path) not in sys.path:
-        sys.path.insert(0, str(path))
+import sywrun
 
-import sywrun  # noqa: E402
+HERE = Path(__file__).resolve().parent
 
 N_LINKS = 4
 

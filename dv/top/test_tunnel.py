@@ -1,15 +1,10 @@
-import sys
 from pathlib import Path
 
 import pytest
 
-HERE = Path(__file__).resolve().parent
-DV = HERE.parent
-for path in (DV, DV / "model", DV / "tb"):
-    if str(path) not in sys.path:
-        sys.path.insert(0, str(path))
+import sywrun
 
-import sywrun  # noqa: E402
+HERE = Path(__file__).resolve().parent
 
 
 def run_tunnel(module, n_links, testcase=None, seed=1):
