@@ -1,13 +1,4 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-set_propagated_clock [all_clocks]
-
-set spef $::env(RESULTS_DIR)/6_final.spef
-if { ![file exists $spef] } {
-  error "path classes: $spef is missing"
-}
-read_spef $spef
-source [file join [file dirname [info script]] insertion.tcl]
+source [file join [file dirname [info script]] routed.tcl]
 
 # worst WC setup slack and failing endpoints by where a path starts and ends
 set inputs [all_inputs -no_clocks]

@@ -1,14 +1,4 @@
-source $::env(SCRIPTS_DIR)/load.tcl
-load_design 6_final.odb 6_final.sdc
-set_propagated_clock [all_clocks]
-
-# wires extracted by the final report
-set spef $::env(RESULTS_DIR)/6_final.spef
-if { ![file exists $spef] } {
-  error "unit report: $spef is missing"
-}
-read_spef $spef
-source [file join [file dirname [info script]] insertion.tcl]
+source [file join [file dirname [info script]] routed.tcl]
 
 set block [ord::get_db_block]
 set out [open $::env(REPORTS_DIR)/7_unit_report.txt w]
