@@ -86,27 +86,37 @@ the verification plan).
 
 ## Results
 
-Full size, `make synth`, on the RTL with per-protocol guarding and two
-chunks a visit in the read engine: 317,655 cells and 46 RAM macros, area
-73,968 um2. Setup and hold are met (worst hold slack 2.6 ps), and every unit
-keeps the 353 ps margin. The run took 79 minutes at a low priority on a
-machine running the regression and a layout beside it.
+Full size, `make synth`, on the RTL with backbone time: 330,155 cells and 46
+RAM macros, area 75,620 um2. Setup and hold are met (worst hold slack 2.6
+ps), and every unit keeps the 353 ps margin. The run took 13 min 1 s with a
+peak of 1.3 GB, beside two layouts of tunnel receiver sub-units.
 
 | Unit | Cells | Endpoints | Near critical | Worst setup slack (ps) | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `u_tun_rx` | 73,633 | 12,283 | 0 | 391.9 | `u_parse/item_head_reg` to a queue count register of `u_state` |
-| `u_tun_tx` | 56,190 | 10,340 | 0 | 1,043.5 | a lane's released count to `u_plan/staged_sum_reg` |
-| `u_csr` | 40,485 | 5,584 | 0 | 877.5 | the slot engine's active bank to the error log |
-| `u_xbar` | 39,731 | 4,257 | 0 | 708.8 | `link_running` to an output's owner register |
-| `u_port_in` (24) | 37,540 | 5,448 | 0 | 561.3 | `s_apb_pwrite` to `hol_expired_reg` |
-| `u_guard` (24) | 26,232 | 3,768 | 0 | 915.6 | `link_running` to `tokens_reg` |
-| `u_slot` | 17,330 | 2,557 | 0 | 513.6 | the CSR's class window select to a held row register |
-| `u_classifier` | 10,870 | 828 | 0 | 1,151.6 | `s_apb_psel` to a map entry |
-| `u_lnode` | 7,809 | 909 | 0 | 1,165.2 | `s_ln0_axis_tvalid` to `u_tx/word_reg` |
-| `u_route` | 5,378 | 714 | 0 | 756.1 | `s_apb_pwrite` to a table copy's RAM enable |
-| `u_tcode` | 1,753 | 269 | 0 | 1,489.9 | `tc_rx_tick` to `pending_reg` |
-| `u_port_in_ln` | 702 | 81 | 0 | 1,388.2 | `u_xbar` output head flag to `hol_count_reg` |
-| `syw_top` (outputs) | 2 | 750 | 0 | 618.1 | a slot bank RAM output to `s_apb_prdata` |
+| `u_tun_rx` | 74,250 | 12,284 | 0 | 442.9 | `u_parse/item_head_reg` to a queue count register of `u_state` |
+| `u_tun_tx` | 56,131 | 10,340 | 0 | 1,043.3 | a lane's released count to `u_plan/staged_sum_reg` |
+| `u_csr` | 41,959 | 5,788 | 0 | 870.0 | the slot engine's swap flag to the error log |
+| `u_xbar` | 39,846 | 4,257 | 0 | 735.2 | `link_running` to an output's owner register |
+| `u_port_in` (24) | 37,577 | 5,448 | 0 | 589.5 | `s_apb_pwrite` to `hol_expired_reg` |
+| `u_guard` (24) | 26,232 | 3,768 | 0 | 905.5 | `link_running` to `tokens_reg` |
+| `u_slot` | 17,241 | 2,558 | 0 | 513.6 | the CSR's class window select to a held row register |
+| `u_classifier` | 10,860 | 828 | 0 | 1,181.0 | `s_apb_psel` to a map entry |
+| `u_tun_sync` | 9,783 | 1,160 | 0 | 1,017.3 | `s_mac_axis_tdata` to the frame's mark register |
+| `u_lnode` | 7,789 | 909 | 0 | 1,038.6 | `u_tx/index_reg` to `u_tx/cand_reg` |
+| `u_route` | 5,277 | 714 | 0 | 770.7 | `s_apb_pwrite` to a table copy's RAM enable |
+| `u_tcode` | 2,473 | 305 | 0 | 1,491.8 | `tc_rx_tick` to `pending_reg` |
+| `u_port_in_ln` | 735 | 81 | 0 | 1,361.8 | the tunnel parser's first-beat flag to `hol_count_reg` |
+| `syw_top` (outputs) | 2 | 750 | 0 | 589.7 | `u_lnode/u_tx/index_reg` to `s_ln0_axis_tready` |
+
+Backbone time adds the sync frame unit (9,783 cells, 1,160 of them flops)
+with its pipelined conversion, and about 700 cells to the
+time-code unit (the mark's forwarding rule and its 32-bit last number) and
+1,500 to the CSR (the sync registers and eight counters). The previous
+synthesis, of the RTL with per-protocol guarding and two chunks a visit in
+the read engine, had 317,655 cells and 46 macros, with a lowest unit slack
+of 391.9 ps (`u_tun_rx`). The tunnel receiver's RTL differs from that run
+only in the filter of sync frames, and why its worst slack rose by 51 ps was
+not traced.
 
 Per-protocol guarding adds the classifier (its 256-entry map in flops with
 four read ports), about 370 cells to each guard (header tracker, lookup
