@@ -1560,20 +1560,21 @@ weakness found by probing or reasoning, with its reason.
        proved. The parser proofs fail on both copies, because they let route
        pops happen apart from item pops. At ``N_LINKS`` = 4 the longest real
        writer idle is the 5-cycle sweep, which is why the case uses a force.
-   * - ``u_tun_rx`` (73,633 cells) and ``u_tun_tx`` (56,190 cells) are above the
+   * - ``u_tun_rx`` (74,250 cells) and ``u_tun_tx`` (56,131 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
      - Sharing the read control in time took the receiver from 84,680 to
        72,189 cells. Two chunks a visit for queues 25 and 26 then took it
        from 71,737 to 73,813 cells (``make synth`` on the RTL before and
-       after, 73,633 in the final ``make synth``), 1,411 of them in the engine (its 16-byte fill bus and the
+       after, 74,250 in the ``make synth`` of the RTL with backbone time), 1,411 of them in the engine (its 16-byte fill bus and the
        enables formed a stage early) and the rest in the lanes. The 26 lanes are 31,140 cells (1,130 for a
        link lane), most of it their rings of 16 or 32 bytes in flops with
        their write enables and output multiplexers, which the engine's one
        visit a cycle needs to keep every link at line rate. The engine holds
        8,431, and the parser, writer and state units 28,365. A further cut
        needs the rings in a shared RAM or a smaller writer and state unit.
-       Both units are to be laid out at ``N_LINKS`` = 4. This is the second
+       The receiver is laid out as its sub-units at ``N_LINKS`` = 24 and
+       the transmitter whole at ``N_LINKS`` = 4. This is the second
        attempt at the limit (after the shared read path of the queue
        readers), so the miss is listed with its figure.
    * - ``make pnr`` times every port of a unit from the clock at a
@@ -1581,20 +1582,27 @@ weakness found by probing or reasoning, with its reason.
        ``syw_route``, ``syw_lnode`` and ``syw_tun_tx`` (at ``N_LINKS`` = 4)
        met every check on the RTL with the table protection, ``syw_guard``,
        ``syw_port_in``, ``syw_classifier`` and ``syw_slot`` on the RTL with
-       per-protocol guarding, and ``syw_csr`` and ``syw_xbar`` on the RTL
-       with backbone time. ``syw_tcode`` met every check on the RTL before
-       backbone time and has not been laid out since it changed, and the new
-       ``syw_tun_sync`` has not been laid out. ``syw_tun_rx`` (at
-       ``N_LINKS`` = 4) has no finished layout, and this is a listed miss.
-       It places and routes globally with no overflow and no negative slack
-       on the global route estimate, but its first detailed routing pass
-       ended with 11,826 violations, mostly on M2, at a peak of 21.9 GB, and
-       its worst WC setup slack on the global route estimate is only 30.9
-       ps. Its sub-units at full size have not been laid out yet.
-     - Machine memory and time. The detailed router of the whole tunnel
-       receiver needs about 22 GB on a machine of 23 GB, and its run was
-       held in swap beside the regression. Its violations lie in the cell
-       rows, like those of the crossbar before its density was lowered.
+       per-protocol guarding, and ``syw_csr``, ``syw_xbar``, ``syw_tcode``,
+       ``syw_tun_sync`` and the tunnel receiver's parser, state unit, cell
+       list, read engine and three kinds of lane on the RTL with backbone
+       time, all at ``N_LINKS`` = 24. The receiver's writer
+       (``syw_tun_rx_write``) misses WC setup by 215.7 ps (TNS -29,556.4
+       ps) on 398 paths that run from an input to an output without a
+       register, while its paths from an input to a register (225.0 ps),
+       from a register to an output (239.9 ps) and between registers
+       (640.4 ps) meet. The receiver's glue between its sub-units and the
+       placement of its cell data and descriptor RAMs beside the logic are
+       not laid out.
+     - A path through a unit gets 941 ps, the period less both port
+       budgets, and the writer's decode between its item and route inputs
+       and its RAM and queue outputs takes about 1,157 ps. In the block
+       these paths start at the parser's registers and end at the RAMs and
+       the state unit, and ``make synth`` times them whole with no path of
+       the receiver under 442.9 ps of slack before placement. The budgets
+       are not relaxed for the writer, and the whole receiver does not fit
+       one layout on this machine (its whole-unit run at ``N_LINKS`` = 4
+       peaked at 21.9 GB with 11,826 violations after the first detailed
+       routing pass).
    * - On a per-protocol port the first character leaves 11 cycles after
        the identifier for a kept logical address, 9 for a deleted path
        address and 12 for a deleted logical address

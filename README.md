@@ -159,7 +159,8 @@ limits (see `syn/README.md`).
 | setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 442.9 ps (tunnel receiver), 1,017.3 ps for the sync frame unit | `make synth` | `syn/README.md`, Results |
 | cells per unit, full size | under about 45,000, to lay out a unit alone | 330,155 cells and 46 RAM macros in all (RTL of the backbone time mode), every unit under the limit but the tunnel receiver (74,250) and transmitter (56,131) (known issue) | `make synth` | `syn/README.md`, Results |
 | layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,567 cells and 8 macros, WC setup / hold 310.0 / 80.6 ps, BC 640.6 / 33.7 ps, no violation or unrouted net, port clock 193.2 / 115.3 ps at WC / BC | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
-| layout of `syw_tcode`, `N_LINKS` = 24 | as above | 1,980 cells, WC 436.4 / 32.6 ps, BC 719.6 / 25.5 ps, no violation or unrouted net | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
+| layout of `syw_tcode`, `N_LINKS` = 24 | as above | 2,690 cells, WC 383.7 / 31.8 ps, BC 693.7 / 26.3 ps, no violation or unrouted net (RTL of the backbone time mode) | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
+| layout of `syw_tun_sync`, `N_LINKS` = 24 | as above | 9,938 cells, WC 782.0 / 34.6 ps, BC 866.7 / 25.9 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_sync` | `syn/README.md`, Layout results |
 | layout of `syw_slot`, `N_LINKS` = 24 | as above | 17,432 cells and 5 macros, WC 55.2 / 71.7 ps, BC 543.7 / 39.1 ps, no violation or unrouted net (per-protocol RTL) | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
 | layout of `syw_lnode`, `N_LINKS` = 24 | as above | 7,737 cells, WC 190.8 / 72.6 ps, BC 575.3 / 42.6 ps, no violation or unrouted net | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
 | layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,576 cells, WC 580.8 / 33.9 ps, BC 775.8 / 27.6 ps, no violation or unrouted net (per-protocol RTL) | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
@@ -168,53 +169,52 @@ limits (see `syn/README.md`).
 | layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 20,787 cells and 10 macros, WC 640.5 / 77.0 ps, BC 797.7 / 38.1 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
 | layout of `syw_csr`, `N_LINKS` = 24 | as above | 46,538 cells and 1 macro, WC setup / hold 179.7 / 56.5 ps, BC 670.3 / 15.8 ps, no violation or unrouted net (RTL of the backbone time mode) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
 | layout of `syw_xbar`, `N_LINKS` = 24 | as above | 38,732 cells, WC 294.6 / 63.6 ps, BC 972.9 / 38.8 ps, no violation or unrouted net | `make pnr UNIT=syw_xbar` | `syn/README.md`, Layout results |
-| layout of `syw_tun_rx`, `N_LINKS` = 4 | as above | missed, not finished: 41 % utilization, global routing with no overflow and a WC setup slack of 30.9 ps on its estimate; the first detailed routing pass ended with 11,826 violations, mostly on M2, at a peak of 21.9 GB (known issue) | `make pnr UNIT=syw_tun_rx N_LINKS=4` | `syn/README.md`, Layout results |
+| layout of the tunnel receiver's sub-units, `N_LINKS` = 24 | as above, each alone | parser (5,063 cells), state unit (14,986), cell list (1,214), read engine (10,094) and a lane of each kind (1,333, 2,035 and 2,280) met every check, lowest WC setup 492.8 ps and BC hold 13.6 ps. The writer (9,737 cells) missed WC setup by 215.7 ps on 398 paths from input to output, which get 941 ps through a unit, with every path from or to a register met (known issue) | `make pnr UNIT=syw_tun_rx_<sub-unit>` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with per-protocol guarding, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with per-protocol guarding. 8,858 flop checks and 174 checks of re-encoded flops per run, none failing, and no flop unknown from the unknown state alone | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
 The unit layouts time every port from the clock at a reference flop of the
 unit, at each corner. The rows of the guard, the input port, the classifier
-and the slot engine are of the RTL with per-protocol guarding, and the other
-rows of the RTL with the table protection, which the later changes leave as
-it was in those units. The CSR row is of the RTL with backbone time. The
-crossbar is unchanged by the later features. `syw_tun_rx` has no finished
-layout under these constraints.
-The whole block is too large for one layout on this flow, so `make pnr` lays
-out each unit of `syw_top` on its own, at full size where the unit holds
-under about 45,000 cells and at `N_LINKS` = 4 otherwise. `syn/README.md`
+and the slot engine are of the RTL with per-protocol guarding, the rows of
+the CSR, the time-code unit, the sync frame unit and the tunnel receiver's
+sub-units of the RTL with backbone time, and the other rows of the RTL with
+the table protection, which the later changes leave as it was in those
+units. The whole block is too large for one layout on this flow, so `make
+pnr` lays out each unit of `syw_top` on its own, at full size where the unit
+holds under about 45,000 cells. The tunnel receiver is laid out as its
+sub-units at full size, without the glue between them and its cell data and
+descriptor RAMs, and the tunnel transmitter at `N_LINKS` = 4. `syn/README.md`
 gives the constraints, the floorplan and the full layout table.
 
 ## Known issues
 
 The release is marked 1.0 with every feature of the requirements built, but
-it does not yet pass every check of a release. The tunnel receiver
-(`syw_tun_rx` at `N_LINKS` = 4) has no finished layout under the present
-port constraints, which time every port from the clock at a reference flop
-of the unit at each corner. It routes globally with no overflow and no
-negative slack on the estimate, but its first detailed routing pass ended
-with 11,826 violations at a peak of 21.9 GB, and it is to be laid out as its
-sub-units at full size. The tunnel receiver holds 73,633 cells and the
-tunnel transmitter 56,190, above the 45,000 that a unit layout at full size
-can take, and the transmitter is laid out at `N_LINKS` = 4.
+it does not yet pass every check of a release. The tunnel receiver holds
+74,250 cells and the tunnel transmitter 56,131, above the 45,000 that a unit
+layout at full size can take. The receiver is laid out as its sub-units at
+full size, and its writer misses WC setup by 215.7 ps on paths that run
+from its inputs to its outputs without a register. A path through a unit
+gets the period less both port budgets, and these paths run from the
+parser's registers through the writer to the receiver's RAMs and state
+unit, where the full-size synthesis times them whole with at least 442.9 ps
+of slack before placement. The transmitter is laid out at `N_LINKS` = 4.
 
-Two features beyond release 1.0 are built: the table protection and the
-per-protocol guard rows. On a per-protocol port the first character leaves
-9 to 12 cycles after the protocol identifier, within the specification's
-12 cycles, so the latency target counted from the address character holds
-only for ports in the released mode. Mutant M016 of the tunnel receiver is waived, with
-only the writer half of its equivalence proved, and the latency with a
-deleted logical address is exactly at its limit in both modes. These and every
-other known issue, each with its reason, are listed in the verification
-plan (`doc/verification.rst`), section Known issues.
+Three features beyond release 1.0 are built: the table protection, the
+per-protocol guard rows and backbone time. On a per-protocol port the first
+character leaves 9 to 12 cycles after the protocol identifier, within the
+specification's 12 cycles, so the latency target counted from the address
+character holds only for ports in the released mode. Mutant M016 of the
+tunnel receiver is waived, with only the writer half of its equivalence
+proved, and the latency with a deleted logical address is exactly at its
+limit in both modes. These and every other known issue, each with its
+reason, are listed in the verification plan (`doc/verification.rst`),
+section Known issues.
 
-The backbone time mode (`doc/interface.rst`, section Backbone time) is in
-progress and is not yet a finished feature. Its RTL, bound checkers, unit
-benches, reference model and the proof of the sync frame unit are in place
-and pass, and two top-level tests measure its slot timing and its sync
-frames between the tunnel receive target's frames. Its other top-level
-cases, its mutants, its full-size synthesis and the layouts of
-`syw_tun_sync` and of the changed `syw_tcode` have not been run, and
-design review rows A1 to A6 are open.
+In backbone mode the slot-timing target holds for `PERMANENCE` up to 36.1 us
+with corrections of up to 5 us and a 200 ppm offset, below the register's
+65.5 us, and it assumes that the MAC delivers a sync frame's first beat
+within one cycle of a fixed latency (`doc/interface.rst`, section Backbone
+time).
 
 ## Documents
 

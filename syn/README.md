@@ -81,8 +81,9 @@ break the 64-cycle sweep and the single read of a row fetch. At four links
 the banks hold 6,016 bits and take two `fakeregfile_64x64`. The read contexts
 hold 2,272 bits, below the limit, so their wrapper instance sets `FLOP_LIMIT`
 to 0. The tunnel receiver and the tunnel transmitter stay
-above the limit and are laid out at `N_LINKS` = 4 (see the known issues of
-the verification plan).
+above the limit. The receiver is laid out as its sub-units at full size and
+the transmitter at `N_LINKS` = 4 (see Layout and the known issues of the
+verification plan).
 
 ## Results
 
@@ -165,6 +166,17 @@ parameters that `syw_top` passes to it (`syw_port_in` with `PORT` = 1 and
 `HAS_FIFO` = 1, `syw_guard` with `PORT` = 1). A unit is laid out at full
 size (`N_LINKS` = 24) unless it is still above about 45,000 cells there, in
 which case it is laid out at `N_LINKS` = 4 and listed below with its reason.
+
+The tunnel receiver is laid out as its sub-units instead, each alone at
+`N_LINKS` = 24 from the same configuration and constraints and with its own
+reference pin: `syw_tun_rx_parse`, `syw_tun_rx_write`, `syw_tun_rx_state`,
+`syw_tun_rx_cells`, `syw_tun_rx_engine` and one lane of each kind
+(`syw_tun_rx_lane` with `VARIANT=link`, `local` and `routed`, the
+parameters that the receiver gives the queue of a link, queue 25 and queue
+26). What is not laid out is the receiver's own logic between the sub-units
+and its cell data and descriptor RAMs (eight `fakeram7_256x256` and eight
+`fakeregfile_128x64`) placed beside the logic. The paths through them are
+timed whole only by the full-size synthesis.
 
 `make pnr UNIT=syw_route` runs the OpenROAD flow on the asap7 platform
 from synthesis to the final report, with `syn/pnr/config.mk` and
@@ -323,11 +335,11 @@ Each row was produced by `make pnr UNIT=<unit>` with the reference pin of
 `syn/pnr/clock_reference.txt` (found by `make -C syn/pnr latency
 UNIT=<unit>` on the same RTL) and printed by `syn/pnr/table.py`. The rows of
 `syw_guard`, `syw_port_in`, `syw_classifier` and `syw_slot` are of the RTL
-with per-protocol guarding, and the row of `syw_csr` is of the RTL with
+with per-protocol guarding, and the rows of `syw_csr`, `syw_tcode`,
+`syw_tun_sync` and the tunnel receiver's sub-units are of the RTL with
 backbone time. The other rows are of the RTL with the table protection,
-which per-protocol guarding and the read engine's two chunks a visit leave
-unchanged in those units. Backbone time changed `syw_tcode`, whose row is
-of the RTL before that change and has not been run again. Slack and TNS are in ps. Area includes the RAM
+which the later features leave unchanged in those units. Slack and TNS are
+in ps. Area includes the RAM
 macros, and utilization is that area over the core area. The port clock is
 the late arrival at the reference pin in the routed unit at each corner,
 and the insertion delays are those of the routed unit at WC.
@@ -337,21 +349,34 @@ and the insertion delays are those of the routed unit at WC.
 | `syw_guard` (link 1) | 24 | 1,264 | 0 | 163 | 43.8 % | 356.2 / 0 | 27.6 / 0 | 672.3 / 0 | 25.4 / 0 | 125.1 / 59.2 | 124.4 / 125.6 / 126.8 | 0 | 0 |
 | `syw_port_in` (link 1) | 24 | 1,576 | 0 | 213 | 42.2 % | 580.8 / 0 | 33.9 / 0 | 775.8 / 0 | 27.6 / 0 | 122.3 / 63.4 | 117.2 / 120.2 / 124.2 | 0 | 0 |
 | `syw_classifier` | 24 | 10,496 | 0 | 1,234 | 40.1 % | 119.2 / 0 | 70.3 / 0 | 510.6 / 0 | 41.4 / 0 | 140.2 / 80.5 | 130.4 / 139.7 / 143.4 | 0 | 0 |
-| `syw_tcode` | 24 | 1,980 | 0 | 253 | 44.3 % | 436.4 / 0 | 32.6 / 0 | 719.6 / 0 | 25.5 / 0 | 120.7 / 61.7 | 118.8 / 121.1 / 123.1 | 0 | 0 |
+| `syw_tcode` | 24 | 2,690 | 0 | 329 | 43.9 % | 383.7 / 0 | 31.8 / 0 | 693.7 / 0 | 26.3 / 0 | 130.7 / 67.3 | 127.9 / 130.1 / 132.0 | 0 | 0 |
+| `syw_tun_sync` | 24 | 9,938 | 0 | 1,388 | 41.1 % | 782.0 / 0 | 34.6 / 0 | 866.7 / 0 | 25.9 / 0 | 156.3 / 89.4 | 147.8 / 156.7 / 167.1 | 0 | 0 |
 | `syw_route` | 24 | 7,567 | 8 | 3,735 | 41.5 % | 310.0 / 0 | 80.6 / 0 | 640.6 / 0 | 33.7 / 0 | 193.2 / 115.3 | 148.6 / 190.4 / 207.6 | 0 | 0 |
 | `syw_slot` | 24 | 17,432 | 5 | 3,500 | 41.5 % | 55.2 / 0 | 71.7 / 0 | 543.7 / 0 | 39.1 / 0 | 225.7 / 133.5 | 163.2 / 228.6 / 243.1 | 0 | 0 |
 | `syw_lnode` | 24 | 7,737 | 0 | 958 | 41.3 % | 190.8 / 0 | 72.6 / 0 | 575.3 / 0 | 42.6 / 0 | 134.5 / 74.2 | 129.3 / 133.6 / 137.8 | 0 | 0 |
 | `syw_tun_tx` | 4 | 20,787 | 10 | 5,767 | 41.0 % | 640.5 / 0 | 77.0 / 0 | 797.7 / 0 | 38.1 / 0 | 238.4 / 140.1 | 177.2 / 235.6 / 250.1 | 0 | 0 |
 | `syw_xbar` | 24 | 38,732 | 0 | 5,047 | 31.4 % | 294.6 / 0 | 63.6 / 0 | 972.9 / 0 | 38.8 / 0 | 247.7 / 151.0 | 240.3 / 248.9 / 263.8 | 0 | 0 |
 | `syw_csr` | 24 | 46,538 | 1 | 6,332 | 21.7 % | 179.7 / 0 | 56.5 / 0 | 670.3 / 0 | 15.8 / 0 | 334.6 / 200.7 | 304.8 / 332.8 / 352.5 | 0 | 0 |
+| `syw_tun_rx_parse` | 24 | 5,063 | 2 | 1,173 | 42.1 % | 830.4 / 0 | 20.9 / 0 | 895.0 / 0 | 16.7 / 0 | 154.9 / 85.7 | 138.0 / 155.2 / 161.9 | 0 | 0 |
+| `syw_tun_rx_write` (missed) | 24 | 9,737 | 0 | 1,054 | 50.5 % | -215.7 / -29,556.4 | 79.2 / 0 | 384.1 / 0 | 45.0 / 0 | 112.0 / 62.2 | 110.0 / 112.8 / 115.3 | 0 | 0 |
+| `syw_tun_rx_state` | 24 | 14,986 | 0 | 2,126 | 40.5 % | 579.5 / 0 | 77.0 / 0 | 770.9 / 0 | 38.0 / 0 | 174.7 / 101.7 | 165.0 / 173.3 / 180.4 | 0 | 0 |
+| `syw_tun_rx_cells` | 24 | 1,214 | 2 | 702 | 41.0 % | 1,089.5 / 0 | 73.2 / 0 | 1,393.0 / 0 | 19.3 / 0 | 111.8 / 58.6 | 110.7 / 112.1 / 114.3 | 0 | 0 |
+| `syw_tun_rx_engine` | 24 | 10,094 | 2 | 1,411 | 44.2 % | 536.1 / 0 | 32.6 / 0 | 872.1 / 0 | 13.6 / 0 | 179.3 / 101.3 | 166.9 / 182.8 / 186.7 | 0 | 0 |
+| `syw_tun_rx_lane` (link) | 24 | 1,333 | 0 | 170 | 45.6 % | 492.8 / 0 | 58.4 / 0 | 735.3 / 0 | 38.8 / 0 | 128.3 / 60.9 | 127.1 / 128.3 / 129.2 | 0 | 0 |
+| `syw_tun_rx_lane` (queue 25) | 24 | 2,035 | 0 | 266 | 42.8 % | 524.7 / 0 | 56.4 / 0 | 757.7 / 0 | 35.7 / 0 | 123.0 / 62.8 | 121.6 / 123.7 / 126.5 | 0 | 0 |
+| `syw_tun_rx_lane` (queue 26) | 24 | 2,280 | 0 | 306 | 43.3 % | 497.2 / 0 | 55.5 / 0 | 737.0 / 0 | 36.4 / 0 | 132.0 / 67.0 | 130.0 / 132.4 / 134.4 | 0 | 0 |
 
-The reference pins lie at the routed median within 3 ps at WC in every
+The reference pins lie at the routed median within 3.5 ps at WC in every
 unit, although they were chosen after clock tree synthesis, because the
 pin follows the routed tree. At BC the port clock is between 0.47 and 0.60
 of the WC figure. Hold buffers in the final netlists number none in `syw_guard`,
-`syw_port_in` and `syw_tcode`, 266 in `syw_route`, 25 in `syw_slot` and 5
-in `syw_lnode` (under the virtual-clock model of the previous layouts 17,
-137, 85, 1,064, 706 and 434, most of them on outputs). The worst BC hold path of
+`syw_port_in`, `syw_tcode`, `syw_tun_sync`, the receiver's writer, state
+unit and lanes, 266 in `syw_route`, 25 in `syw_slot`, 5 in `syw_lnode`, 210
+in the receiver's parser, 41 in its cell list and 160 in its read engine
+(under the virtual-clock model of the earlier layouts of the first six
+units 17, 137, 85, 1,064, 706 and 434, most of them on outputs). The counts
+of the later units come from the instances named `hold` in their final
+netlists. The worst BC hold path of
 `syw_guard`, `syw_port_in` and `syw_tcode` runs from an input to a flop, of
 `syw_route` and `syw_slot` from a flop to an input of a table macro, and
 of `syw_lnode` from a flop to an output.
@@ -382,8 +407,8 @@ and 350 after the third, and ended with none. The run took 1 h 48 min on
 two cores beside other layouts, with a peak of 8.6 GB. Under the earlier
 virtual-clock model it had missed BC hold by 10.3 ps at the output `evt[0]`.
 
-The units that are not listed have no finished layout under these
-constraints.
+`syw_port_in` is laid out for link 1 only, so the local node's input port
+(`u_port_in_ln`, 735 cells) has no layout of its own.
 
 `syw_csr` and `syw_xbar` were each laid out with the machine to
 themselves, on eight threads. The CSR's reference was found again on the
@@ -405,27 +430,66 @@ to this machine's 23 GB, so it must not run beside anything larger than a
 unit bench. Earlier runs of
 both units were stopped for memory beside other layouts.
 
-`syw_tun_rx` at `N_LINKS` = 4 was run (`make pnr UNIT=syw_tun_rx
-N_LINKS=4`) with its reference found on the present RTL
-(`u_engine.u_pick.next_reg[1]`, 600.0 ps after clock tree synthesis, with
-insertion delays from 539.9 to 707.0 ps) and a halo of 4 um. It placed at 41 % utilization with
-1,377 hold buffers, routed globally with 13.7 % of the resources used and no
-overflow, and had a worst WC setup slack of 30.9 ps and no hold violation on
-the global route estimate. Its first detailed routing pass, on two cores
-and held in swap for 40 minutes while the regression ran, ended after 1 h
-50 min with 11,826 violations at a peak of 21.9 GB. Like the crossbar's
-they lie mostly on M2 inside the cell rows (end-of-line keep-out 4,707,
-end-of-line spacing 949, shorts 836). The second pass had not finished when
-these notes were written. It is a listed miss. The setup slack on the
-estimate leaves little for the routed parasitics.
+`syw_tcode` was laid out again on the RTL with backbone time and
+`syw_tun_sync` for the first time. The time-code unit's worst WC setup path
+now runs from the input `cfg_tx_en` to a forwarding register (383.7 ps,
+436.4 ps before backbone time). The sync frame unit's runs from the input
+`cfg_backbone` to its waiting flag (782.0 ps), and its pipelined conversion
+leaves more slack than that.
 
-The following units are laid out at `N_LINKS` = 4, because their
-synthesized size at `N_LINKS` = 24 is above about 45,000 cells, more than a
-layout on this machine can route in memory and time.
+The tunnel receiver's sub-units met every check but the writer's WC setup.
+Every path of the writer that starts or ends at one of its registers meets,
+and every failing path runs from an input to an output without a register
+(`make -C syn/pnr classes UNIT=syw_tun_rx_write`, which writes
+`7_path_classes.txt`):
+
+| Path class | Worst WC setup slack (ps) | Failing endpoints |
+| --- | --- | --- |
+| input to output | -215.7 | 398 |
+| input to register | 225.0 | 0 |
+| register to output | 239.9 | 0 |
+| register to register | 640.4 | 0 |
+
+The worst path leaves the input `s_item_data` and reaches `desc_we` through
+1,157 ps of logic, where a path through a unit gets 941 ps, the period less
+both port budgets. In the block these paths run from the parser's item
+registers through the writer's decode to the descriptor and cell data RAMs,
+the cell list and the state unit's queue registers, and the full-size
+synthesis, which times them whole before placement, finds no path of
+`u_tun_rx` under 442.9 ps of slack. The miss is a property of the cut
+between the parser and the writer, so a second run under the same budgets
+would not close it, and it is listed. The budgets are not relaxed for the
+writer.
+
+The runs went two at a time on three threads each, beside the full-size
+synthesis for its first 13 minutes and beside unit and top-level
+simulations at `N_LINKS` = 4, except the lane of queue 25, which ran alone
+on four threads. Wall times and peaks were taken with `/usr/bin/time`.
+
+| Unit | Reference (after clock tree synthesis) | `make -C syn/pnr latency` | `make pnr` | Detailed routing violations by pass |
+| --- | --- | --- | --- | --- |
+| `syw_tcode` | `pending_code_reg[62]`, 136.5 ps | 1 min 32 s, 0.4 GB | 4 min 30 s, 2.1 GB | 690, 70, 21, 0 |
+| `syw_tun_sync` | `bytes24[34]`, 185.0 ps | 2 min 47 s, 0.6 GB | 12 min 22 s, 4.0 GB | 1,670, 136, 55, 3, 3, 0 |
+| `syw_tun_rx_parse` | `route_head_reg[10]`, 177.9 ps | 1 min 50 s, 0.5 GB | 10 min 50 s, 3.9 GB | 1,317, 157, 139, 4, 1, 1, 0 |
+| `syw_tun_rx_write` | `word_reg[196]`, 117.3 ps | 8 min 16 s, 0.6 GB | 22 min 24 s, 3.7 GB | 3,091, 477, 287, 4, 0 |
+| `syw_tun_rx_state` | `ctx_queue_c_reg[0][53]`, 212.3 ps | 3 min 19 s, 0.7 GB | 22 min 46 s, 5.7 GB | 4,502, 815, 569, 21, 0 |
+| `syw_tun_rx_cells` | `prefetch_reg[3][4]`, 124.4 ps | 1 min 24 s, 0.4 GB | 3 min 38 s, 1.8 GB | 221, 20, 3, 0 |
+| `syw_tun_rx_engine` | `fill_data[48]`, 209.8 ps | 3 min 4 s, 0.5 GB | 19 min 15 s, 3.9 GB | 2,358, 269, 213, 3, 1, 1, 0 |
+| `syw_tun_rx_lane` (link) | `ring_reg[113]`, 134.3 ps | 1 min 19 s, 0.4 GB | 2 min 54 s, 1.6 GB | 206, 26, 2, 0 |
+| `syw_tun_rx_lane` (queue 25) | `ring_reg[75]`, 130.9 ps | 1 min 54 s, 0.4 GB | 4 min 25 s, 2.0 GB | 508, 41, 27, 0 |
+| `syw_tun_rx_lane` (queue 26) | `ring_reg[228]`, 139.2 ps | 1 min 23 s, 0.4 GB | 4 min 27 s, 2.4 GB | 592, 42, 10, 1, 1, 0 |
+
+The earlier whole-unit layout of `syw_tun_rx` at `N_LINKS` = 4 placed and
+routed globally with no overflow, and its first detailed routing pass ended
+with 11,826 violations, mostly on M2 inside the cell rows, at a peak of
+21.9 GB. It is not run again.
+
+The following unit is laid out at `N_LINKS` = 4, because its synthesized
+size at `N_LINKS` = 24 is above about 45,000 cells, more than a layout on
+this machine can route in memory and time.
 
 | Unit | Cells at `N_LINKS` = 24 after synthesis (`make synth`) |
 | --- | --- |
-| `syw_tun_rx` | see Results |
 | `syw_tun_tx` | see Results |
 
 ### Layout limits
@@ -438,7 +502,7 @@ neighbours when it reaches that flop, and every flop of the unit whose
 insertion delay differs from the reference's gains or loses the difference
 at its ports. The spread of each row's insertion delays bounds that
 difference. The reference is chosen once, after clock tree synthesis, and
-in the routed unit it can lie off the median (3 ps at most in the rows
+in the routed unit it can lie off the median (3.5 ps at most in the rows
 above).
 
 The parasitics come from one extraction corner and serve both timing
