@@ -386,10 +386,15 @@ def run_marks(marks, until, config=None, modes=(), mode="backbone", codes=(), tc
     CTRL.TC_FLAGS) changes, 0 before the first.
 
     Returns (engine, rule, log); each log entry is (due, number, flags, kind)
-    of a mark, and `rule.jumps` holds the cycle of every out-of-sequence mark
-    or code, each of which raises interrupt bit 5. `rule.sent` lists every code the unit sends as (cycle, value,
+    of a mark. `rule.sent` lists every code the unit sends as (cycle, value,
     flags, port it came from or None): an epoch mark in due + 1, a master
-    epoch in the cycle its start is published and a forwarded code in t + 2."""
+    epoch in the cycle its start is published and a forwarded code in t + 2.
+    `rule.jumps` holds the cycle of every out-of-sequence mark or code, each
+    of which raises interrupt bit 5.
+
+    Each received code takes its turn in t + 1 and is judged by the mode in
+    force then. Codes are taken one at a time, so codes that meet in one
+    cycle or replace a pending one are not modelled here."""
     rule = MarkRule()
     engine = SlotEngine(config or SlotConfig(), master=mode == "master",
                         backbone=mode == "backbone")
@@ -448,7 +453,7 @@ def run_marks(marks, until, config=None, modes=(), mode="backbone", codes=(), tc
                 engine.jump(cycle)
         else:
             port, value, flags = item
-            handled = rule.receive(value, flags, current)
+            handled = rule.receive(value, flags, value_at(changes, cycle - 1, mode))
             if handled == "epoch":
                 rule.sent.append((cycle, rule.counter, rule.flags, port))
                 engine.code(cycle)
