@@ -334,6 +334,24 @@ others find up to date.
        (irrelevant marks up to the loss of synchronization and
        resynchronization from the next in-sequence pair), with the timer's
        epoch starts sending no code (B1)
+   * - ``dv/top/test_backbone_modes.py``
+     - each of the six changes among master, slave and backbone mode in
+       mid-epoch: leaving backbone mode with a mark waiting (dropped and
+       counted), with a mark due in the cycle of the change (dropped) and in
+       the cycle before it (handled by backbone mode), a frame whose due is
+       known in the cycle of the change, entry with SYNC_LAST cleared and
+       the first mark judged from 0, MASTER written while in backbone mode,
+       received codes counted and ignored, and the next code judged by its
+       window after leaving for slave mode; the same changes with guards on
+       every link (two failing open, two closed) and packets led in from
+       1,500 cycles before to 2,000 after the change, including leads 2 and
+       3 cycles after it and long packets in flight, each packet's fate and
+       the guard and spill counters against the guard model on the
+       published schedule; a reset in mid sync frame with a mark waiting
+       and a frame in conversion, the cut frame's tail judged as a frame of
+       its own, and a read of SYNC_LAST and a write of PERMANENCE in the
+       first cycle after the reset, the write's effect seen in the next
+       mark's due
    * - ``dv/top/test_sched.py``
      - slot timing target; time-code at the last slot's expiry, loops, swap
        timing, range rule; guard invariant under random guarded traffic,
