@@ -180,8 +180,9 @@ timed whole only by the full-size synthesis.
 
 `make pnr UNIT=syw_route` runs the OpenROAD flow on the asap7 platform
 from synthesis to the final report, with `syn/pnr/config.mk` and
-`syn/pnr/constraint.sdc`, and writes only below `build/pnr`. `N_LINKS` and
-`NUM_CORES` (default 4) can be given on the command line. The RAM macros and
+`syn/pnr/constraint.sdc`, and writes only below `build/pnr`. `N_LINKS`,
+`NUM_CORES` (default 4) and `VARIANT` (a parameter set of `config.mk`, such
+as `link` for a receive lane) can be given on the command line. The RAM macros and
 the corners come from `syn/platform.mk`, which synthesis reads too, and the
 slang front end is that of synthesis, except that each unit is flattened.
 A change to the configuration or the constraints starts the unit over, and
@@ -323,6 +324,7 @@ therefore given a halo of 4 um (`HALO_syw_tun_rx` in
 | `7_unit_paths.txt` | the worst setup and hold path at each corner |
 | `5_route_drc.rpt` | the detailed router's violations |
 | `4_latency.txt` | insertion delay spread and median after clock tree synthesis and the chosen reference pin, written by `make -C syn/pnr latency` |
+| `7_path_classes.txt` | worst WC setup slack and failing endpoints from inputs and registers to outputs and registers, written by `make -C syn/pnr classes` |
 | `table.txt` | the row printed by `make pnr` |
 | `6_finish.rpt` and the other flow reports | the flow's own reports of each step |
 
