@@ -499,9 +499,11 @@ def event_counts(engine, start):
 
 
 async def missing_marks_case(dut, name, seed, resumed, shift, probes, starting, silent, kinds,
-                             events):
+                             events, moved=None):
     """Marks 1 to 4 once an epoch, none for cycles 5 to 7, then the numbers in
-    `resumed` at their cycles' dispatch moved on by `shift` cycles."""
+    `resumed` at their cycles' dispatch moved on by `shift` cycles, and those
+    in `moved` by their own number of cycles more."""
+    moved = moved or {}
     dts, cts = 1024, 4
     epoch = dts * cts
     bench = await backbone_bench(dut, seed, dts=dts, cts=cts, k=2, tol=16, permanence_ns=3000.0)
@@ -512,7 +514,8 @@ async def missing_marks_case(dut, name, seed, resumed, shift, probes, starting, 
     origin = tb.cycle + DISPATCH_LEAD
 
     def dispatch(number):
-        return origin + (number - 1) * epoch + (shift if number in resumed else 0)
+        return origin + (number - 1) * epoch + (shift if number in resumed else 0) + \
+            moved.get(number, 0)
 
     numbers = [1, 2, 3, 4] + list(resumed)
     plan = [(n, dispatch(n)) for n in numbers]
@@ -576,14 +579,17 @@ async def test_missing_marks_off_phase(dut):
     out of sequence, marks 9 to 11 are irrelevant and the third ends the
     synchronization, mark 12 is missing, mark 13 is out of sequence and
     restarts the measurement, and mark 14 synchronizes the engine again with
-    D_TS measured from mark 13."""
+    D_TS measured from mark 13. Mark 14 comes 256 cycles late on its
+    cycle and mark 15 one new epoch after it, so that the measured D_TS
+    differs from the configured one."""
     epoch = 1024 * 4
     probes = [
         (11, 4, "after mark 11", {"synced": False}),
-        (14, 4, "after mark 14", {"synced": True, "dts": 1024 * FRACTION}),
+        (14, 4, "after mark 14", {"synced": True, "dts": (epoch + 256) // 4 * FRACTION}),
     ]
     await missing_marks_case(
         dut, "missing marks off phase", 306, resumed=(8, 9, 10, 11, 13, 14, 15),
         shift=epoch // 2, probes=probes, starting={1, 2, 3, 4, 11, 14, 15},
         silent={8, 9, 10, 13}, kinds={8: "out_of_sequence", 13: "out_of_sequence"},
-        events={"late": 7, "sync_lost": 1, "sync_gained": 2, "irrelevant": 3})
+        events={"late": 7, "sync_lost": 1, "sync_gained": 2, "irrelevant": 3},
+        moved={14: 256, 15: 512})
