@@ -585,7 +585,9 @@ async def test_guarded_master_to_slave(dut):
 
 # reset in mid sync frame
 
-RESET_EDGES = 8
+# a reset shorter than the conversion, so that a frame in conversion at the
+# reset would still be due to come out after it
+RESET_EDGES = 2
 HEAD_BEATS = 2
 STALE_DUE = 150
 
