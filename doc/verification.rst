@@ -1918,9 +1918,9 @@ weakness found by probing or reasoning, with its reason.
        frame's last. Master mode entered in the very cycle a timer epoch
        ends, which the model reads as one epoch start and one code, is not
        exercised at the top level. The backbone model takes received codes
-       one at a time, without the order of codes that meet in one cycle or
-       a newer code replacing a pending one, and the backbone cases send
-       codes apart.
+       one at a time, without the order of codes that meet in one cycle, a
+       newer code replacing a pending one or a code waiting behind a mark
+       handled in its turn, and the backbone cases send codes apart.
      - The cases were not written. A register write in mid frame and a
        ``tkeep`` gap have no rule of their own in the specification beyond
        the register values taken at the last beat and the length rule.

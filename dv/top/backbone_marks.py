@@ -11,6 +11,7 @@ from backbone_common import (
     contract_errors,
     line_pacing,
     nanoseconds,
+    seen_codes,
 )
 from sched_common import finish, report
 from sched_timing import to_cycle
@@ -318,10 +319,6 @@ async def marks_bench(dut, seed, dts=DTS, **options):
     return await backbone_bench(dut, seed, dts=dts, cts=CTS, k=K, tol=TOL, **options)
 
 
-def codes_between(tb, start, end):
-    return [c for c in tb.links.tc_received if start <= c[0] <= end]
-
-
 @cocotb.test()
 async def test_marks_in_window(dut):
     """Epoch marks on time, early and late by less and by more than TOL, and
@@ -405,7 +402,7 @@ async def test_late_after_timer_start(dut):
                 near = [c for c in published if timer_start - 10 <= c <= restart + 10]
                 run.errors.append(f"{run.name}: mark {mark.number} late by {mark.dt}, epoch "
                                   f"starts {near}, expected {timer_start} and {restart}")
-            between = codes_between(tb, previous + 1, code - 1)
+            between = seen_codes(tb, previous + 1, code - 1)
             if between:
                 run.errors.append(f"{run.name}: time-codes {between} before late mark "
                                   f"{mark.number} sent in {code}")

@@ -389,12 +389,13 @@ def run_marks(marks, until, config=None, modes=(), mode="backbone", codes=(), tc
     of a mark. `rule.sent` lists every code the unit sends as (cycle, value,
     flags, port it came from or None): an epoch mark in due + 1, a master
     epoch in the cycle its start is published and a forwarded code in t + 2.
-    `rule.jumps` holds the cycle of every out-of-sequence mark or code, each
-    of which raises interrupt bit 5.
+    `rule.jumps` holds the cycle in which each out-of-sequence mark or code
+    is handled, each of which raises interrupt bit 5.
 
     Each received code takes its turn in t + 1 and is judged by the mode in
     force then. Codes are taken one at a time, so codes that meet in one
-    cycle or replace a pending one are not modelled here."""
+    cycle, a code that replaces a pending one and a code that waits a cycle
+    behind a mark handled in its turn are not modelled here."""
     rule = MarkRule()
     engine = SlotEngine(config or SlotConfig(), master=mode == "master",
                         backbone=mode == "backbone")
@@ -458,7 +459,7 @@ def run_marks(marks, until, config=None, modes=(), mode="backbone", codes=(), tc
                 rule.sent.append((cycle, rule.counter, rule.flags, port))
                 engine.code(cycle)
             elif handled == "out_of_sequence":
-                rule.jumps.append(cycle)
+                rule.jumps.append(cycle - 1)
                 engine.jump(cycle)
         master_epochs()
     engine.advance(until)
