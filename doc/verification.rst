@@ -1924,6 +1924,18 @@ weakness found by probing or reasoning, with its reason.
      - The cases were not written. A register write in mid frame and a
        ``tkeep`` gap have no rule of their own in the specification beyond
        the register values taken at the last beat and the length rule.
+   * - Weaker checks in the backbone top-level tests, found by a reading of
+       them: the model slave of ``test_marks_in_window`` is driven by the
+       codes seen on each link and takes the first as in sequence, so it
+       checks the published slots against those codes (which
+       ``check_backbone`` checks against the model); a guarded packet whose
+       verdict the guard model leaves open expects its spill counts from
+       whether it was delivered (no such packet occurred in the runs
+       read); the interrupt bits of the bench count events after the cycle
+       of the last IRQ_STATUS write, not in it; no mark is early by exactly
+       one cycle past the window's edge.
+     - Found by reading, not by a failure. None of these cases is reached
+       by the present stimulus in a way that hides a fault known today.
    * - The slot-timing target in backbone mode holds for ``PERMANENCE`` plus
        the largest correction up to 41.1 us with a 200 ppm offset (36.1 us
        of ``PERMANENCE`` with corrections of up to 5 us), below the
