@@ -1934,8 +1934,8 @@ weakness found by probing or reasoning, with its reason.
        read); the interrupt bits of the bench count events after the cycle
        of the last IRQ_STATUS write, not in it; no mark is early by exactly
        one cycle past the window's edge.
-     - Found by reading, not by a failure. None of these cases is reached
-       by the present stimulus in a way that hides a fault known today.
+     - Found by reading the tests, not by a failing run, and not yet
+       changed.
    * - The slot-timing target in backbone mode holds for ``PERMANENCE`` plus
        the largest correction up to 41.1 us with a 200 ppm offset (36.1 us
        of ``PERMANENCE`` with corrections of up to 5 us), below the
