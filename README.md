@@ -171,7 +171,7 @@ limits (see `syn/README.md`).
 | layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 20,787 cells and 10 macros, WC 640.5 / 77.0 ps, BC 797.7 / 38.1 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
 | layout of `syw_csr`, `N_LINKS` = 24 | as above | 46,538 cells and 1 macro, WC setup / hold 179.7 / 56.5 ps, BC 670.3 / 15.8 ps, no violation or unrouted net (RTL of the backbone time mode) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
 | layout of `syw_xbar`, `N_LINKS` = 24 | as above | 38,732 cells, WC 294.6 / 63.6 ps, BC 972.9 / 38.8 ps, no violation or unrouted net | `make pnr UNIT=syw_xbar` | `syn/README.md`, Layout results |
-| layout of the tunnel receiver's sub-units, `N_LINKS` = 24 | as above, each alone | parser (5,063 cells), state unit (14,986), cell list (1,214), read engine (10,094) and a lane of each kind (1,333, 2,035 and 2,280) met every check, lowest WC setup 492.8 ps and BC hold 13.6 ps. The writer (9,737 cells) missed WC setup by 215.7 ps on 398 paths from input to output, which get 941 ps through a unit, with every path from or to a register met (known issue) | `make pnr UNIT=syw_tun_rx_<sub-unit>` | `syn/README.md`, Layout results |
+| layout of the tunnel receiver's sub-units, `N_LINKS` = 24 | as above, each sub-unit a layout of its own | parser (5,063 cells), state unit (14,986), cell list (1,214), read engine (10,094) and a lane of each kind (1,333, 2,035 and 2,280) met every check, lowest WC setup 492.8 ps and BC hold 13.6 ps. The writer (9,737 cells) missed WC setup by 215.7 ps on 398 paths from input to output, which get 941 ps through a unit, with every path from or to a register met (known issue) | `make pnr UNIT=syw_tun_rx_<sub-unit>` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with per-protocol guarding, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with per-protocol guarding. 8,858 flop checks and 174 checks of re-encoded flops per run, none failing, and no flop unknown from the unknown state alone | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
