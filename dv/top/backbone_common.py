@@ -413,6 +413,21 @@ def seen_codes(tb, start, end):
     return sorted(c for c in tb.links.tc_received if start <= c[0] <= end)
 
 
+async def read_status(tb):
+    """STATUS as the slot engine's flags and the time counter with its flags."""
+    value = await tb.read(REGS.STATUS)
+    return {
+        "synced": bool(value & REGS.STATUS_SYNCED),
+        "early": bool(value & REGS.STATUS_EARLY),
+        "late": bool(value & REGS.STATUS_LATE),
+        "time": (value >> REGS.STATUS_TIME_SHIFT & 0x3F, value >> REGS.STATUS_TFLAGS_SHIFT & 3),
+    }
+
+
+async def running_dts(tb):
+    return await tb.read(REGS.DTS_CUR_INT) * FRACTION + await tb.read(REGS.DTS_CUR_FRAC)
+
+
 def expected_counters(model, engine, rule, until=None):
     counts = {}
     for name, key in SYNC_COUNTERS.items():
@@ -497,18 +512,12 @@ async def check_backbone(bench, name, extra_counters=None, links=None, status=Tr
     if last != rule.last:
         errors.append(f"{name}: SYNC_LAST {last:#x}, expected {rule.last:#x}")
     if status:
-        value = await tb.read(REGS.STATUS)
-        seen_status = {
-            "synced": bool(value & REGS.STATUS_SYNCED),
-            "early": bool(value & REGS.STATUS_EARLY),
-            "late": bool(value & REGS.STATUS_LATE),
-            "time": (value >> REGS.STATUS_TIME_SHIFT & 0x3F, value >> REGS.STATUS_TFLAGS_SHIFT & 3),
-        }
+        seen_status = await read_status(tb)
         want_status = {"synced": engine.synced, "early": engine.early, "late": engine.late,
                        "time": (rule.counter, rule.flags)}
         if seen_status != want_status:
             errors.append(f"{name}: STATUS {seen_status}, expected {want_status}")
-        dts = await tb.read(REGS.DTS_CUR_INT) * FRACTION + await tb.read(REGS.DTS_CUR_FRAC)
+        dts = await running_dts(tb)
         if dts != engine.dts:
             errors.append(f"{name}: DTS_CUR {dts / FRACTION}, expected {engine.dts / FRACTION}")
 

@@ -8,11 +8,14 @@ from backbone_common import (
     backbone_bench,
     check_backbone,
     line_pacing,
+    read_status,
+    running_dts,
     seen_codes,
 )
 from sched_common import finish, report
 from sched_timing import to_cycle
 from sywmodel import REGS, SyncConfig, TunnelReceiver, due_offset
+from sywmodel.backbone import KNOWN_DELAY
 from sywmodel.slot import FRACTION, SLOT_LEAD
 from tunnel_common import RX_COUNTERS, tunnel_on
 
@@ -124,19 +127,6 @@ def code_alignment(bench, name, log, read):
             errors.append(f"{name}: epoch start {start} with codes in {near}")
     report(tb, f"{name}: published epoch starts with a code 3 cycles ahead", with_code)
     return errors
-
-
-async def read_status(tb):
-    value = await tb.read(REGS.STATUS)
-    return {
-        "synced": bool(value & REGS.STATUS_SYNCED),
-        "early": bool(value & REGS.STATUS_EARLY),
-        "late": bool(value & REGS.STATUS_LATE),
-    }
-
-
-async def running_dts(tb):
-    return await tb.read(REGS.DTS_CUR_INT) * FRACTION + await tb.read(REGS.DTS_CUR_FRAC)
 
 
 # rejected and accepted sync frames, one a cycle of the backbone
@@ -409,7 +399,7 @@ async def test_frames_in_master_and_slave(dut):
     data = await bench.send_sync(1, first, flags=VARIANT_FLAGS, **plain_fields(cfg))
     verdicts.append("valid")
     frame = bench.mac.frames[-1]
-    known = frame.last + 8
+    known = frame.last + KNOWN_DELAY
     await to_cycle(tb, known)
     backbone = await bench.set_mode("backbone")
     report(tb, f"{name}: frame across the mode change", {"known": known, "backbone": backbone,

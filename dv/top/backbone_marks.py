@@ -11,11 +11,13 @@ from backbone_common import (
     contract_errors,
     line_pacing,
     nanoseconds,
+    read_status,
     seen_codes,
 )
 from sched_common import finish, report
 from sched_timing import to_cycle
 from sywmodel import REGS
+from sywmodel.backbone import KNOWN_DELAY
 from sywmodel.slot import FRACTION, SLOT_LEAD, SlotConfig, SlotEngine
 from sywmodel.slot import run as run_slave
 
@@ -25,7 +27,6 @@ K = 2
 TOL = 16
 FIELD_MAX = 0xFFFFFFFF
 RATE_MAX = 0x3FFFFFF
-KNOWN_AFTER_LAST = 8
 MARK_TO_ENGINE = MARK_TO_PUBLISHED - SLOT_LEAD
 FIRST_MARGIN = 700
 SETTLE = 40
@@ -450,16 +451,16 @@ async def test_redundant_copies(dut):
 
     # second copy known in the first one's due cycle, then one cycle after it
     offsets = line_pacing(2 * 8)
-    known = offsets[-1] - offsets[0] + KNOWN_AFTER_LAST
+    known = offsets[-1] - offsets[0] + KNOWN_DELAY
     for number, offset, outcomes in ((5, known, ["waiting", "duplicate"]),
                                      (6, known - 1, ["waiting", "waiting"])):
         correction = permanence - difference_for(offset, cfg.clock_rate)
         spans = await burst(number, "on_time", [correction, 0], outcomes, offsets,
                             label=f"second copy known {known - offset} cycles after the due")
         due = run.marks[-1 if number == 5 else -2].due
-        if spans[1][1] + KNOWN_AFTER_LAST - due != known - offset:
+        if spans[1][1] + KNOWN_DELAY - due != known - offset:
             run.errors.append(f"{run.name}: plan of mark {number}: second copy known "
-                              f"{spans[1][1] + KNOWN_AFTER_LAST}, first copy due {due}")
+                              f"{spans[1][1] + KNOWN_DELAY}, first copy due {due}")
 
     await run.check()
     run.finish()
@@ -482,7 +483,7 @@ async def test_overlap(dut):
     first = run.firsts[-1]
     await run.expect_irq(overlap, False, "before the first overlap")
     _, last = await run.frame(3, first + 100, 0, "overlap")
-    await run.settle(last + KNOWN_AFTER_LAST + 2)
+    await run.settle(last + KNOWN_DELAY + 2)
     await run.expect_irq(overlap, True, "after the first overlap")
     await bench.clear_irq()
     await run.expect_irq(overlap, False, "after the clear")
@@ -492,7 +493,7 @@ async def test_overlap(dut):
 
     # known in the due cycle of mark 3
     due = await run.mark(3, "on_time", run.arrival())
-    await run.frame(9, due - KNOWN_AFTER_LAST - line_pacing(8)[-1], 0, "overlap")
+    await run.frame(9, due - KNOWN_DELAY - line_pacing(8)[-1], 0, "overlap")
     await run.settle(due + SETTLE)
     await run.expect_irq(overlap, True, "after the overlap known in the due cycle")
     counts = await run.expect_counts(counts, {"SYNC_VALID": 2, "SYNC_OVERLAP": 1}, "mark 3")
@@ -501,7 +502,7 @@ async def test_overlap(dut):
     # known a cycle after the due of mark 4, so no mark waits
     due = await run.mark(4, "on_time", run.arrival())
     cfg = run.config()
-    first = due + 1 - KNOWN_AFTER_LAST - line_pacing(8)[-1]
+    first = due + 1 - KNOWN_DELAY - line_pacing(8)[-1]
     run.apply(first + spec_offset(cfg.permanence, 0, cfg.clock_rate), 5, "epoch", "late")
     await run.frame(5, first, 0, "waiting")
     await run.settle(run.marks[-1].due + SETTLE)
@@ -539,10 +540,8 @@ async def test_mark_sequence(dut):
 
     async def expect(label):
         last = await tb.read(REGS.SYNC_LAST)
-        value = await tb.read(REGS.STATUS)
-        seen = {"last": last,
-                "value": value >> REGS.STATUS_TIME_SHIFT & 0x3F,
-                "flags": value >> REGS.STATUS_TFLAGS_SHIFT & 3}
+        value, flags = (await read_status(tb))["time"]
+        seen = {"last": last, "value": value, "flags": flags}
         seen.update(await run.counters(MARK_NAMES))
         if seen != status:
             run.errors.append(f"{run.name}: {label}: {seen}, expected {status}")
@@ -603,22 +602,22 @@ async def test_late_rule(dut):
     for correction in (permanence, permanence - 1, permanence + 1):
         _, last = await run.frame(2, first, correction, "late")
         first = last + 60
-    await run.settle(last + KNOWN_AFTER_LAST + 2)
+    await run.settle(last + KNOWN_DELAY + 2)
     await run.expect_irq(late_bit, True, "after the late frames")
     counts = await run.expect_counts(counts, {"SYNC_VALID": 3, "SYNC_LATE": 3},
                                      "corrections at PERMANENCE")
 
     # due in its known cycle, then one cycle later, one unit of correction apart
     span = line_pacing(8)[-1]
-    difference = difference_for(span + KNOWN_AFTER_LAST + 1, cfg.clock_rate)
+    difference = difference_for(span + KNOWN_DELAY + 1, cfg.clock_rate)
     due = run.arrival() - MARK_TO_ENGINE
-    first = due - (span + KNOWN_AFTER_LAST + 1)
+    first = due - (span + KNOWN_DELAY + 1)
     await run.frame(2, first - 2000, permanence - difference + 1, "late")
     await run.mark(2, "on_time", due + MARK_TO_ENGINE, permanence - difference)
     await run.settle(due + SETTLE)
     counts = await run.expect_counts(counts, {"SYNC_VALID": 2, "SYNC_LATE": 1}, "due boundary")
     seen = sorted(c for c, link, _, _ in run.tb.links.tc_received if link == 1 and c > first)
-    known = run.firsts[-1] + span + KNOWN_AFTER_LAST
+    known = run.firsts[-1] + span + KNOWN_DELAY
     if seen[:1] != [known + 1 + MARK_TO_CODE]:
         run.errors.append(f"{run.name}: mark due {known + 1} known in {known}, codes on link 1 "
                           f"{seen[:2]}")
@@ -660,7 +659,7 @@ async def test_correction_range(dut):
         first = last + 60
     await bench.configure(permanence=FIELD_MAX - 1)
     _, last = await run.frame(1, tb.cycle + 20, FIELD_MAX, "late")
-    await run.settle(last + KNOWN_AFTER_LAST + 2)
+    await run.settle(last + KNOWN_DELAY + 2)
     counts = await run.expect_counts(counts, {"SYNC_VALID": 3, "SYNC_LATE": 3}, "top of the field")
     await bench.configure(permanence=FIELD_MAX)
 
