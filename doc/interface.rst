@@ -882,7 +882,10 @@ zero-length record with the first and last segment flags set. A frame is full
 when fewer than 8 bytes remain below ``MAX_FRAME``, and the staged data could
 fill a frame when its data bytes alone reach ``MAX_FRAME`` less the Ethernet
 and tunnel headers. A frame is built whole in a frame buffer before its first
-beat is sent, so ``tvalid`` never drops within it.
+beat is sent, so ``tvalid`` never drops within it. The registers that shape
+a frame (``MAC_LOCAL``, ``MAC_REMOTE``, ``VLAN``, ``ETHERTYPE`` and
+``MAX_FRAME``) are taken once, in the cycle in which the builder starts it,
+and the whole frame is built and sent with those values.
 
 A lane never drops a character. It holds its input back while its staging
 space is full.
@@ -959,9 +962,12 @@ the open packet of its source and is discarded uncounted. A gap or turning the
 tunnel off closes every context, including one that is discarding a dropped
 packet.
 
-The tunnel state applies to a frame when the receiver starts to parse it,
-which can be up to 64 beats after its arrival, so turning the tunnel off
-takes effect between frames. A frame that fails the filter is counted as
+The tunnel state and the registers that judge a frame (``CTRL.TUNNEL_EN``,
+``MAC_LOCAL``, ``VLAN``, ``ETHERTYPE`` and ``SYNC_ETHERTYPE``) are taken
+once, in the cycle in which the receiver starts to parse the frame, which can
+be up to 64 beats after its arrival, and every field of the frame is judged
+against those values. Turning the tunnel off or writing one of these
+registers therefore takes effect between frames. A frame that fails the filter is counted as
 ignored even when it is marked bad, and a frame that ends before its Ethernet
 header is complete is ignored. A frame is also malformed if a data record has
 source port 0 or above ``N_LINKS``\ +1 or a length above 256, or if the
@@ -1061,8 +1067,8 @@ A sync frame is valid when all of these hold:
 Every other sync frame is rejected. Both are counted in every time mode, but
 only a valid sync frame in backbone mode forms a mark. The length is eight
 bytes for every beat before the last plus the bytes of the last beat up to
-its highest ``tkeep`` bit. The tunnel receiver applies ``SYNC_ETHERTYPE``
-when it parses a frame, up to 64 beats after its arrival, so
+its highest ``tkeep`` bit. The tunnel receiver takes ``SYNC_ETHERTYPE``
+when it starts to parse a frame, up to 64 beats after its arrival, so
 ``SYNC_ETHERTYPE`` should be written before backbone mode is entered and
 while no sync frames arrive. The tunnel receiver
 discards every sync frame without counting it and without any other effect,
