@@ -108,6 +108,7 @@ module syw_port_in #(
       reg [ENTRY_W-1:0] held_entry_reg;
       reg [ENTRY_W-1:0] held_entry_next;
       reg first_cycle_reg;
+      reg running_reg;
       reg discard_reg;
       reg discard_next;
       reg eep_write;
@@ -123,10 +124,12 @@ module syw_port_in #(
       wire is_marker = s_data[MARKER];
       wire discard_active = first_cycle_reg ? link_running : discard_reg;
 
-      // an error pulse or a stopped link closes the open packet ahead of a
-      // character accepted in the same cycle, which starts the next packet.
-      // that character waits in the held register while the EEP is written.
-      wire close_now = in_packet_reg && (link_error || !link_running);
+      // an error pulse or the cycle in which the link stops closes the open
+      // packet ahead of a character accepted in that cycle, which waits in the
+      // held register while the EEP is written. the stop is an edge, so a
+      // packet started while the link does not run stays open.
+      wire stop_now = running_reg && !link_running;
+      wire close_now = in_packet_reg && (link_error || stop_now);
       wire open_before = in_packet_reg && !close_now;
       wire keep_char = accept && !discard_active && (open_before || !is_marker);
       wire lead_now = keep_char && !open_before;
@@ -175,6 +178,7 @@ module syw_port_in #(
           held_valid_reg <= 1'b0;
           held_entry_reg <= {ENTRY_W{1'b0}};
           first_cycle_reg <= 1'b1;
+          running_reg <= 1'b0;
           discard_reg <= 1'b0;
         end else begin
           in_packet_reg <= in_packet_next;
@@ -182,6 +186,7 @@ module syw_port_in #(
           held_valid_reg <= held_valid_next;
           held_entry_reg <= held_entry_next;
           first_cycle_reg <= 1'b0;
+          running_reg <= link_running;
           discard_reg <= discard_next;
         end
       end

@@ -129,14 +129,17 @@ module syw_port_in_formal (
   end
 
   // expected fifo stream, framed from the codec side as the specification
-  // states it: reset discard, empty packets dropped, EEP on error or stop
+  // states it: reset discard, empty packets dropped, EEP on an error pulse
+  // or in the cycle the link stops
   wire accepted = s_valid && s_ready;
   wire marker = s_data[CW-1];
   logic first_cycle;
   logic discarding;
   logic open_packet;
+  logic was_running;
+  wire stopping = was_running && !link_running;
   wire discard_now = first_cycle ? link_running : discarding;
-  wire close_now = open_packet && (link_error || !link_running);
+  wire close_now = open_packet && (link_error || stopping);
   wire open_now = open_packet && !close_now;
   wire keep_now = accepted && !discard_now && (open_now || !marker);
   wire [ENTRY_W-1:0] char_entry = {!open_now, !open_now && lead_pp, open_now ? 3'd0 : lead_verdict, s_data};
@@ -151,11 +154,13 @@ module syw_port_in_formal (
       first_cycle <= 1'b1;
       discarding  <= 1'b0;
       open_packet <= 1'b0;
+      was_running <= 1'b0;
       gen_count   <= '0;
     end else begin
       first_cycle <= 1'b0;
       discarding  <= discard_now && link_running && !(accepted && marker);
       open_packet <= keep_now ? !marker : open_now;
+      was_running <= link_running;
       gen_count   <= gen_count + generated;
     end
   end

@@ -59,26 +59,34 @@ module syw_port_in_check #(
 
   wire  stream_rules = HAS_FIFO != 0 || offer_taken;
 
-  // packet framing at the codec, where an error pulse or a stopped link
-  // closes the open packet before the character accepted in that cycle
+  // packet framing at the codec, where an error pulse or the cycle in which
+  // the link stops closes the open packet before the character accepted in
+  // that cycle
   logic first_cycle;
   logic discarding;
   logic open_packet;
+  logic was_running;
+  logic stopped_start;
   wire  accepted = s_valid && s_ready;
   wire  marker = s_data[MARKER];
+  wire  stopping = was_running && !link_running;
   wire  discard_now = first_cycle ? link_running : discarding;
-  wire  open_now = open_packet && !link_error && link_running;
+  wire  open_now = open_packet && !link_error && !stopping;
   wire  starts_packet = accepted && !discard_now && !open_now && !marker;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       first_cycle <= 1'b1;
-      discarding  <= 1'b0;
+      discarding <= 1'b0;
       open_packet <= 1'b0;
+      was_running <= 1'b0;
+      stopped_start <= 1'b0;
     end else begin
       first_cycle <= 1'b0;
       discarding  <= discard_now && link_running && !(accepted && marker);
       open_packet <= accepted && !discard_now ? open_now && !marker || starts_packet : open_now;
+      was_running <= link_running;
+      if (starts_packet) stopped_start <= !link_running;
     end
   end
 
@@ -114,7 +122,7 @@ module syw_port_in_check #(
       char_valid == (accepted && !discard_now && (open_now || !marker)));
     a_char_close :
     assert property (@(posedge clk) disable iff (!checking)
-      char_close == (open_packet && (link_error || !link_running)));
+      char_close == (open_packet && (link_error || stopping)));
     a_hold_no_ready :
     assert property (@(posedge clk) disable iff (!checking) input_hold |-> !s_ready);
   end else begin : g_no_guard
@@ -196,7 +204,10 @@ module syw_port_in_check #(
   c_link_error_mid_packet :
   cover property (@(posedge clk) disable iff (!checking) HAS_FIFO != 0 && open_packet && link_error);
   c_link_stop_mid_packet :
-  cover property (@(posedge clk) disable iff (!checking) HAS_FIFO != 0 && open_packet && !link_running);
+  cover property (@(posedge clk) disable iff (!checking) HAS_FIFO != 0 && open_packet && stopping);
+  c_stopped_start_carried :
+  cover property (@(posedge clk) disable iff (!checking)
+    HAS_FIFO != 0 && stopped_start && open_now && accepted && marker);
   c_eep_link :
   cover property (@(posedge clk) disable iff (!checking) evt[`SYW_EV_IN_EEP_LINK]);
   c_pp_head_waiting :
@@ -233,7 +244,7 @@ module syw_port_in_check #(
     wire [`SYW_VERDICT_W-1:0] verdict_in = syw_port_in.lead_verdict;
     wire cut_out = syw_port_in.pkt_cut;
 
-    wire close_now = open_packet && (link_error || !link_running);
+    wire close_now = open_packet && (link_error || stopping);
     wire keep_now = accepted && !discard_now && (open_now || !marker);
     wire [ENTRY_W-1:0] char_entry = {!open_now, !open_now && lead_pp, verdict_in, s_data};
     wire [1:0] generated = {1'b0, close_now} + {1'b0, keep_now};
