@@ -114,6 +114,7 @@ class GuardStandIn:
         # the port discards up to the first end marker when its link ran in
         # the first cycle out of reset, which the environment does not step
         self.discarding = bool(running_at_reset)
+        self.was_running = False
         self.open = None
         self.queue = []
 
@@ -135,7 +136,8 @@ class GuardStandIn:
     def observe(self, cycle, accepted, char, running, error, stamp, outputs):
         """Frame one cycle and compare with the port's outputs, a dict of
         char_valid, char_data, char_close, lead_valid, res_pop, res_valid."""
-        close = self.open is not None and (error or not running)
+        stopping = self.was_running and not running
+        close = self.open is not None and (error or stopping)
         open_now = self.open is not None and not close
         marker = bool(char & 0x100)
         keep = accepted and not self.discarding and (open_now or not marker)
@@ -171,6 +173,7 @@ class GuardStandIn:
         if keep and marker:
             self.open = None
         self.discarding = self.discarding and running and not (accepted and marker)
+        self.was_running = bool(running)
 
 
 class Env:

@@ -395,6 +395,60 @@ async def link_error_next_packet(dut):
     assert sum(env.event_counts(0)[:6]) == 0
 
 
+async def run_until_accepted(env, slot, count, limit=50):
+    """Step until `slot` has accepted `count` characters in all."""
+    for _ in range(limit):
+        if len(env.accepted[slot]) >= count:
+            return
+        await env.step()
+    raise AssertionError(f"slot {slot}: {len(env.accepted[slot])} characters accepted, expected {count}")
+
+
+@cocotb.test()
+async def packet_while_stopped(dut):
+    """A packet started while the link does not run is kept whole, and only the stop closes the open one."""
+    env = Env(dut, seed=19)
+    await env.start()
+    await env.write_table({40: Entry(0b000001)})
+    slot = 1
+    expected = []
+    eeps = 0
+
+    # the codec drops the rest of a packet at the stop and offers the next
+    # packet's address while stopped, either in the stop cycle or two later
+    for delay in (0, 2):
+        env.send(slot, [40, 1, 2, 3, 4, EOP])
+        await run_until_accepted(env, slot, len(env.accepted[slot]) + 2)
+        env.queue[slot].clear()
+        env.link_running[slot] = 0
+        await env.run(delay)
+        env.send(slot, [40])
+        await env.run(6)
+        assert not env.queue[slot], "address not accepted while the link was stopped"
+        env.link_running[slot] = 1
+        env.send(slot, [5, 6, 7, 8, EOP])
+        await env.run_until_idle()
+        expected += [[40, 1, EEP], [40, 5, 6, 7, 8, EOP]]
+        eeps += 1
+        assert [p["chars"] for p in env.packets[slot]] == expected, env.packets[slot]
+        assert env.event_counts(slot)[EV_EEP] == eeps
+
+    # a whole packet delivered while stopped, between packets
+    env.link_running[slot] = 0
+    await env.run(3)
+    env.send(slot, [40, 5, 6, 7, 8, EOP])
+    await env.run_until_idle()
+    expected.append([40, 5, 6, 7, 8, EOP])
+    assert [p["chars"] for p in env.packets[slot]] == expected, env.packets[slot]
+    assert env.event_counts(slot)[EV_EEP] == eeps
+    env.link_running[slot] = 1
+    await env.run(10)
+
+    assert all(p["mask"] == 0b000001 and not p["multi"] for p in env.packets[slot]), env.packets[slot]
+    assert sum(env.event_counts(slot)) == eeps, env.event_counts(slot)
+    assert env.event_counts(0) == [0] * EV_W
+
+
 @cocotb.test()
 async def reset_discard(dut):
     """A link running in the first cycle after reset drops up to its first end marker."""
