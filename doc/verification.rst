@@ -94,8 +94,8 @@ others find up to date.
    * - ``dv/units/port_route/test_port_route.py``
      - address decode, deletion, every spill reason and its event, pipeline
        latency, head-of-line timeout and its race with the grant, window
-       spill, EEP on link error and stop, reset discard, guard hooks, local
-       node offer withdrawal, random traffic; routing table window, random
+       spill, EEP on link error and stop, packets taken while the link does
+       not run, reset discard, guard hooks, local node offer withdrawal, random traffic; routing table window, random
        lookups, arbitration, write meeting a lookup; RAM wrappers with
        macro models; FIFO
    * - ``dv/units/slot/test_slot.py``
@@ -758,8 +758,10 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
      - csr unit (``test_csr``, ``test_csr_four_links``)
    * - link error and link stop mid-packet
      - ``c_link_error_mid_packet``, ``c_link_stop_mid_packet``: an error
-       pulse or a stopped link while the checker's packet framing has a
-       packet open; ``c_eep_link``: the EEP event that counts it
+       pulse or the cycle in which the link stops while the checker's packet
+       framing has a packet open; ``c_eep_link``: the EEP event that counts
+       it; ``c_stopped_start_carried``: a packet started while the link does
+       not run takes its end marker
      - ``test_top.py::test_random_traffic``, port_route unit
    * - output link stop mid-packet (drain)
      - ``c_output_stop_mid_packet``: an owned crossbar output whose port is
@@ -923,8 +925,8 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
    * - ``port-in``
      - the FIFO receives exactly the characters of the specification's
        framing (reset discard, empty packets dropped, one EEP on an error
-       pulse or a stopped link, placed before a character accepted in that
-       cycle), in order, nothing added; the FIFO returns them in order; a
+       pulse or in the cycle a link stops, placed before a character accepted
+       in that cycle), in order, nothing added; the FIFO returns them in order; a
        character of a granted packet leaves the port unless the packet was
        cut or it is a deleted path address; a packet that is not granted
        leaves nothing; characters leave only inside a grant, with one end
