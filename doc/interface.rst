@@ -135,7 +135,8 @@ The leading character selects the destinations.
 
 A routing table entry holds a port mask, a header-deletion bit, a
 distribution bit and a valid bit. The header-deletion bit removes the leading
-character before the packet leaves the router. A lookup gives one of the
+character before the packet leaves the router. A packet left with no data
+characters by header deletion leaves a link output as a lone end marker. A lookup gives one of the
 following results, checked in this order.
 
 .. list-table::
@@ -394,8 +395,8 @@ In slave mode a received code of value *v* is handled by the forwarding rule.
      - counter and flags updated, not forwarded, counted, and given to the
        slot engine as an out-of-sequence code
 
-A code that arrives alone in cycle *t* takes its turn in cycle *t* + 1, is
-forwarded and reaches the slot engine in cycle *t* + 2. Codes that arrive in the same cycle are handled one a
+A code that arrives alone in cycle *t* takes its turn in cycle *t* + 1, and
+leaves on ``tc_tx_tick`` and reaches the slot engine in cycle *t* + 2. Codes that arrive in the same cycle are handled one a
 cycle in increasing port order, with the tunnel last. Each port holds one
 pending code, and a newer code replaces it.
 
@@ -572,7 +573,9 @@ is set, and its slot rules apply when scheduling is also on.
        ``INTERVAL`` = 0 and while the guard is off, and gains one token every
        ``INTERVAL`` cycles of a free-running interval counter; a leading
        character that finds no token is discarded; ``INTERVAL`` = 0 disables
-       the bucket
+       the bucket. A write that makes ``INTERVAL`` nonzero leaves the tokens
+       of the old ``DEPTH``, at most the new one, so a full bucket needs
+       ``DEPTH`` written first with ``INTERVAL`` = 0.
    * - start window
      - a passed packet can be granted only so that the grant takes effect in
        a cycle whose published row allows the port; in a cycle that is
@@ -1417,7 +1420,7 @@ Global registers
      - SCRUB
      - RW
      - [15:0] INTERVAL, cycles from the start of one scrub step to the
-       start of the next (0: scrubber off)
+       start of the next, at least 4 (0: scrubber off, 1 to 3 act as 4)
    * - 0x064
      - SCRUB_PASS
      - RO
@@ -1443,8 +1446,8 @@ Global registers
 A write to DTS_INT loads the configured D_TS from DTS_INT and DTS_FRAC, so
 DTS_FRAC is written first. A configured D_TS outside its range is clamped,
 and DTS_INT and DTS_FRAC read back the clamped value after a DTS_INT write. A
-DTS_FRAC write alone changes only DTS_FRAC. K is clamped against the C_TS in
-force when K is written. A CTS write below K lowers K to the new C_TS rounded
+DTS_FRAC write alone changes only DTS_FRAC. K is clamped against the last value
+written to CTS, even before that value applies. A CTS write below K lowers K to the new C_TS rounded
 down to even, and a later, larger C_TS does not raise K again.
 
 Tunnel registers
@@ -1732,7 +1735,8 @@ STATUS rises when the sweep is done, and routing and schedule window accesses
 wait for it. A word is reported only when a read finds an error in it.
 
 Scrubber. With INTERVAL nonzero, the scrubber starts a step every INTERVAL
-cycles. After reset the scrubber starts at the first word. A step reads one
+cycles. A step is read, decoded and retired before the next one starts, so
+steps start at least 4 cycles apart and INTERVAL values of 1 to 3 act as 4. After reset the scrubber starts at the first word. A step reads one
 code word: each routing entry of copy 0 in address
 order, then copies 1, 2 and 3 (copies that exist), then for rows 0 to 63 of
 bank 0 the allowed mask, the protocol field and the class mask words 0 to

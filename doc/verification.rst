@@ -358,7 +358,8 @@ others find up to date.
        leading characters at slot ends, third irrelevant code mid-packet on
        fail-open and fail-closed ports; scheduling turned on while
        unsynchronized, after sync was lost with scheduling off and with it
-       on; in-slot idle target and protocol
+       on; in-slot idle target (idle cycles in total within each allowed
+       slot) and protocol
        slots of the local node; mode changes in mid-traffic; swap requested
        early, midway and late in the last published slot; the guard invariant
        at the crossbar entry (the grant pulse) for waiting requests released

@@ -136,8 +136,8 @@ limits (see `syn/README.md`).
 | slot boundaries after a 200 ppm step, 1,024-cycle slots | within 8 cycles of ideal | worst 6.9 cycles | `make test` | `dv/top/test_sched.py::test_slot_timing` |
 | slot timing in backbone mode (`N_LINKS` = 4), 1 cycle of first-beat jitter, corrections 0 to 5 us, steps of +200 and -200 ppm | every slot boundary from the second mark after a step within 8 cycles of planned dispatch + PERMANENCE (in the backbone's nanoseconds) + 4 cycles | worst 1.93 cycles over 87 boundaries; mark errors -0.70 to +1.32 cycles against the budget's -1.01 to +2.01 | `make test` | `dv/top/test_backbone_timing.py::test_backbone_slot_timing` |
 | backbone time: marks in and outside the window, late marks after a timer start, redundant copies, overlap, sequence errors, the late rule, the correction range, rejected frames, missing marks, mode changes with guarded packets, reset in mid sync frame | as the model predicts | 27 entries at `N_LINKS` = 4 pass, with the codes of every link checked against the published epoch starts | `make test` | `dv/top/test_backbone_marks.py`, `test_backbone_frames.py`, `test_backbone_modes.py` |
-| in-slot idle, whole-slot sharing | at most 16 character times (170 cycles) | worst 10 cycles | `make test` | `dv/top/test_sched.py::test_local_node` |
-| in-slot idle, priority sharing | at most 16 character times (170 cycles) | worst 5 cycles | `make test` | `dv/top/test_sched.py::test_local_node` |
+| in-slot idle, whole-slot sharing | at most 16 character times (170 cycles) in total within each allowed slot | worst 10 cycles | `make test` | `dv/top/test_sched.py::test_local_node` |
+| in-slot idle, priority sharing | at most 16 character times (170 cycles) in total within each allowed slot | worst 5 cycles | `make test` | `dv/top/test_sched.py::test_local_node` |
 | guard invariant at the crossbar entry | no exception | holds in every cycle in the bound checkers, and no grant outside an allowed slot at offsets -4 to +4 around a sync rise, scheduling turned on and a guard turned on | `make test` | `dv/top/test_sched.py` |
 | crossbar ownership, four ports | proved | unbounded k-induction proof passes | `make formal` | `formal/xbar` |
 | guard invariant at the grant cycle, with the class of a per-protocol packet | proved | unbounded k-induction proof passes (depth 6), with the result queue bound | `make formal` | `formal/guard` |
