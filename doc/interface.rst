@@ -136,8 +136,8 @@ The leading character selects the destinations.
 A routing table entry holds a port mask, a header-deletion bit, a
 distribution bit and a valid bit. The header-deletion bit removes the leading
 character before the packet leaves the router. A packet left with no data
-characters by header deletion leaves a link output as a lone end marker. A lookup gives one of the
-following results, checked in this order.
+characters by header deletion leaves a link output as a lone end marker. A
+lookup gives one of the following results, checked in this order.
 
 .. list-table::
    :header-rows: 1
@@ -396,9 +396,10 @@ In slave mode a received code of value *v* is handled by the forwarding rule.
        slot engine as an out-of-sequence code
 
 A code that arrives alone in cycle *t* takes its turn in cycle *t* + 1, and
-leaves on ``tc_tx_tick`` and reaches the slot engine in cycle *t* + 2. Codes that arrive in the same cycle are handled one a
-cycle in increasing port order, with the tunnel last. Each port holds one
-pending code, and a newer code replaces it.
+leaves on ``tc_tx_tick`` and reaches the slot engine in cycle *t* + 2. Codes
+that arrive in the same cycle are handled one a cycle in increasing port
+order, with the tunnel last. Each port holds one pending code, and a newer
+code replaces it.
 
 In master mode the router increments its counter at the start of each of its
 epochs and sends the code, with the flags of ``CTRL.TC_FLAGS``, on every port
@@ -1446,9 +1447,10 @@ Global registers
 A write to DTS_INT loads the configured D_TS from DTS_INT and DTS_FRAC, so
 DTS_FRAC is written first. A configured D_TS outside its range is clamped,
 and DTS_INT and DTS_FRAC read back the clamped value after a DTS_INT write. A
-DTS_FRAC write alone changes only DTS_FRAC. K is clamped against the last value
-written to CTS, even before that value applies. A CTS write below K lowers K to the new C_TS rounded
-down to even, and a later, larger C_TS does not raise K again.
+DTS_FRAC write alone changes only DTS_FRAC. K is clamped against the last
+value written to CTS, even before that value applies. A CTS write below K
+lowers K to the new C_TS rounded down to even, and a later, larger C_TS does
+not raise K again.
 
 Tunnel registers
 ~~~~~~~~~~~~~~~~
@@ -1736,8 +1738,9 @@ wait for it. A word is reported only when a read finds an error in it.
 
 Scrubber. With INTERVAL nonzero, the scrubber starts a step every INTERVAL
 cycles. A step is read, decoded and retired before the next one starts, so
-steps start at least 4 cycles apart and INTERVAL values of 1 to 3 act as 4. After reset the scrubber starts at the first word. A step reads one
-code word: each routing entry of copy 0 in address
+steps start at least 4 cycles apart and INTERVAL values of 1 to 3 act as 4.
+After reset the scrubber starts at the first word. A step reads one code
+word: each routing entry of copy 0 in address
 order, then copies 1, 2 and 3 (copies that exist), then for rows 0 to 63 of
 bank 0 the allowed mask, the protocol field and the class mask words 0 to
 *G* - 1, then bank 1. A pass is 224 steps per routing copy and 128 (2 + *G*)
