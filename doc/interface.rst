@@ -301,13 +301,16 @@ next packet.
 Errors at the input
 ~~~~~~~~~~~~~~~~~~~
 
-When a link reports an error or stops running while its input is inside a
-packet (at least one character accepted and no end marker yet), the input
-appends an EEP to that packet and counts it. Characters that arrive after the
-error belong to a new packet. A character accepted in the cycle of the error
-pulse, or in a cycle in which the link does not run, arrives after the error:
-the EEP is placed before it, and it starts the new packet. An end marker
-accepted there is an empty packet.
+When a link reports an error (a ``link_error`` pulse) or stops running
+(``link_running`` falls) while its input is inside a packet (at least one
+character accepted and no end marker yet), the input appends an EEP to that
+packet and counts it. The EEP is owed once, in the cycle of the pulse or of
+the fall, and only for a packet that is open in that cycle. Characters that
+arrive after the error belong to a new packet. A character accepted in the
+cycle of the pulse or of the fall arrives after the error: the EEP is placed
+before it, and it starts the new packet. An end marker accepted there is an
+empty packet. A packet that starts while the link does not run is carried
+like any other, up to its end marker or the next error or stop.
 
 Latency
 ~~~~~~~
@@ -1942,7 +1945,9 @@ middle of a packet or frame. The router closes these cleanly.
 - A link that runs in the first cycle after reset discards its received
   characters up to and including the first end marker, uncounted. A packet
   that starts on such a link after the reset is lost in this way, because
-  the router cannot tell it from the tail of an earlier one.
+  the router cannot tell it from the tail of an earlier one. An error pulse
+  or the link stopping ends the discard, and a character accepted in that
+  cycle starts a new packet.
 - Every link output whose link runs in the first cycle after reset sends one
   EEP before its first packet. The EEP is dropped if the link stops first.
 - Every local receive stream first delivers one beat with ``tkeep`` = 0x1,
