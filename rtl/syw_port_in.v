@@ -107,7 +107,6 @@ module syw_port_in #(
       reg held_valid_next;
       reg [ENTRY_W-1:0] held_entry_reg;
       reg [ENTRY_W-1:0] held_entry_next;
-      reg first_cycle_reg;
       reg running_reg;
       reg discard_reg;
       reg discard_next;
@@ -122,7 +121,12 @@ module syw_port_in #(
 
       wire accept = s_valid && s_ready;
       wire is_marker = s_data[MARKER];
-      wire discard_active = first_cycle_reg ? link_running : discard_reg;
+
+      // discard_reg resets high for the first cycle after reset and stays
+      // high only while the link runs, so a low link_running here is the
+      // stop. the stop or an error pulse ends the discard ahead of the
+      // character accepted in that cycle.
+      wire discard_active = discard_reg && link_running && !link_error;
 
       // an error pulse or the cycle in which the link stops closes the open
       // packet ahead of a character accepted in that cycle, which waits in the
@@ -168,7 +172,7 @@ module syw_port_in #(
           end
         end
 
-        discard_next = discard_active && link_running && !(accept && is_marker);
+        discard_next = discard_active && !(accept && is_marker);
       end
 
       always @(posedge clk) begin
@@ -177,15 +181,13 @@ module syw_port_in #(
           eep_pending_reg <= 1'b0;
           held_valid_reg <= 1'b0;
           held_entry_reg <= {ENTRY_W{1'b0}};
-          first_cycle_reg <= 1'b1;
           running_reg <= 1'b0;
-          discard_reg <= 1'b0;
+          discard_reg <= 1'b1;
         end else begin
           in_packet_reg <= in_packet_next;
           eep_pending_reg <= eep_pending_next;
           held_valid_reg <= held_valid_next;
           held_entry_reg <= held_entry_next;
-          first_cycle_reg <= 1'b0;
           running_reg <= link_running;
           discard_reg <= discard_next;
         end

@@ -130,7 +130,7 @@ module syw_port_in_formal (
 
   // expected fifo stream, framed from the codec side as the specification
   // states it: reset discard, empty packets dropped, EEP on an error pulse
-  // or in the cycle the link stops
+  // or in the cycle the link stops, either of which also ends the discard
   wire accepted = s_valid && s_ready;
   wire marker = s_data[CW-1];
   logic first_cycle;
@@ -138,7 +138,7 @@ module syw_port_in_formal (
   logic open_packet;
   logic was_running;
   wire stopping = was_running && !link_running;
-  wire discard_now = first_cycle ? link_running : discarding;
+  wire discard_now = (first_cycle ? link_running : discarding && !stopping) && !link_error;
   wire close_now = open_packet && (link_error || stopping);
   wire open_now = open_packet && !close_now;
   wire keep_now = accepted && !discard_now && (open_now || !marker);
@@ -158,7 +158,7 @@ module syw_port_in_formal (
       gen_count   <= '0;
     end else begin
       first_cycle <= 1'b0;
-      discarding  <= discard_now && link_running && !(accepted && marker);
+      discarding  <= discard_now && !(accepted && marker);
       open_packet <= keep_now ? !marker : open_now;
       was_running <= link_running;
       gen_count   <= gen_count + generated;

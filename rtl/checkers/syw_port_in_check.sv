@@ -60,8 +60,8 @@ module syw_port_in_check #(
   wire  stream_rules = HAS_FIFO != 0 || offer_taken;
 
   // packet framing at the codec, where an error pulse or the cycle in which
-  // the link stops closes the open packet before the character accepted in
-  // that cycle
+  // the link stops closes the open packet, or ends the reset discard, before
+  // the character accepted in that cycle
   logic first_cycle;
   logic discarding;
   logic open_packet;
@@ -70,7 +70,7 @@ module syw_port_in_check #(
   wire  accepted = s_valid && s_ready;
   wire  marker = s_data[MARKER];
   wire  stopping = was_running && !link_running;
-  wire  discard_now = first_cycle ? link_running : discarding;
+  wire  discard_now = (first_cycle ? link_running : discarding && !stopping) && !link_error;
   wire  open_now = open_packet && !link_error && !stopping;
   wire  starts_packet = accepted && !discard_now && !open_now && !marker;
 
@@ -83,7 +83,7 @@ module syw_port_in_check #(
       stopped_start <= 1'b0;
     end else begin
       first_cycle <= 1'b0;
-      discarding  <= discard_now && link_running && !(accepted && marker);
+      discarding  <= discard_now && !(accepted && marker);
       open_packet <= accepted && !discard_now ? open_now && !marker || starts_packet : open_now;
       was_running <= link_running;
       if (starts_packet) stopped_start <= !link_running;
