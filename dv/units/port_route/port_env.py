@@ -112,7 +112,8 @@ class GuardStandIn:
 
     def reset(self, running_at_reset):
         # the port discards up to the first end marker when its link ran in
-        # the first cycle out of reset, which the environment does not step
+        # the first cycle out of reset, which the environment does not step.
+        # an error pulse or the stop ends the discard
         self.discarding = bool(running_at_reset)
         self.was_running = False
         self.open = None
@@ -140,7 +141,8 @@ class GuardStandIn:
         close = self.open is not None and (error or stopping)
         open_now = self.open is not None and not close
         marker = bool(char & 0x100)
-        keep = accepted and not self.discarding and (open_now or not marker)
+        discard = self.discarding and running and not error
+        keep = accepted and not discard and (open_now or not marker)
         lead = keep and not open_now
         where = f"slot {self.slot}, cycle {cycle}"
         assert outputs["char_close"] == int(close), f"{where}: char_close {outputs['char_close']}, expected {int(close)}"
@@ -172,7 +174,7 @@ class GuardStandIn:
             self.open["chars"].append(char)
         if keep and marker:
             self.open = None
-        self.discarding = self.discarding and running and not (accepted and marker)
+        self.discarding = discard and not (accepted and marker)
         self.was_running = bool(running)
 
 

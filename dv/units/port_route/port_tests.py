@@ -481,6 +481,48 @@ async def reset_discard(dut):
 
 
 @cocotb.test()
+async def reset_discard_ended(dut):
+    """An error pulse or the link stopping ends the reset discard, and the character accepted then starts a packet."""
+    env = Env(dut)
+    pulses = []
+
+    def pulse_at(count, signal):
+        # the link event falls in the cycle the tail's next character is offered
+        def hook(e):
+            due = len(e.accepted[0]) == count and not pulses
+            if signal == "error":
+                e.link_error[0] = int(due)
+            elif due:
+                e.link_running[0] = 0
+            if due:
+                pulses.append(e.cycle)
+        return hook
+
+    cases = [
+        # event, characters after reset, expected packets at port 1
+        ("error", [0x55, 0x66, 40, 1, 2, EOP, 40, 3, EOP], [[40, 1, 2, EOP], [40, 3, EOP]]),
+        ("stop", [0x55, 0x66, 40, 5, 6, EOP, 40, 7, EOP], [[40, 5, 6, EOP], [40, 7, EOP]]),
+        ("error", [0x55, 0x66, EOP, 40, 8, EOP], [[40, 8, EOP]]),
+    ]
+    for number, (signal, chars, expected) in enumerate(cases):
+        if number == 0:
+            await env.start(running_at_reset=True)
+        else:
+            env = Env(dut, seed=20 + number)
+            await env.reset(running_at_reset=True)
+        await env.write_table({40: Entry(0b000001)})
+        pulses.clear()
+        env.hooks.append(pulse_at(2, signal))
+        env.send(0, chars)
+        await env.run_until_idle()
+        assert len(pulses) == 1, pulses
+        assert env.accepted[0][2] == (pulses[0], chars[2]), (env.accepted[0][:3], pulses)
+        assert [p["chars"] for p in env.packets[0]] == expected, (signal, env.packets[0])
+        assert all(p["mask"] == 0b000001 for p in env.packets[0]), env.packets[0]
+        assert env.event_counts(0) == [0] * EV_W, env.event_counts(0)
+
+
+@cocotb.test()
 async def guard_hooks(dut):
     """Verdict discard, cut, and the pkt_* pulses."""
     env = Env(dut, seed=15)
