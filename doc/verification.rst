@@ -95,9 +95,11 @@ others find up to date.
      - address decode, deletion, every spill reason and its event, pipeline
        latency, head-of-line timeout and its race with the grant, window
        spill, EEP on link error and stop, packets taken while the link does
-       not run, reset discard, guard hooks, local node offer withdrawal, random traffic; routing table window, random
-       lookups, arbitration, write meeting a lookup; RAM wrappers with
-       macro models; FIFO
+       not run, reset discard and its end at an error pulse or a stop with a
+       character accepted in that cycle, guard hooks, local node offer
+       withdrawal, random traffic; routing table window, random lookups,
+       arbitration, write meeting a lookup; RAM wrappers with macro models;
+       FIFO
    * - ``dv/units/slot/test_slot.py``
      - every time-code case with hand-computed boundaries, range limits,
        200 ppm steps at 1,024-cycle slots, master mode, C_TS and K limits,
@@ -925,9 +927,10 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
      - k-induction, length 6, unbounded, passes
    * - ``port-in``
      - the FIFO receives exactly the characters of the specification's
-       framing (reset discard, empty packets dropped, one EEP on an error
-       pulse or in the cycle a link stops, placed before a character accepted
-       in that cycle), in order, nothing added; the FIFO returns them in order; a
+       framing (reset discard, ended by an error pulse or a stop, empty
+       packets dropped, one EEP on an error pulse or in the cycle a link
+       stops, placed before a character accepted in that cycle, which is not
+       discarded), in order, nothing added; the FIFO returns them in order; a
        character of a granted packet leaves the port unless the packet was
        cut or it is a deleted path address; a packet that is not granted
        leaves nothing; characters leave only inside a grant, with one end
