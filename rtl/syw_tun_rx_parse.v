@@ -384,6 +384,12 @@ module syw_tun_rx_parse #(
   reg         ignored_next;
   reg         take;
 
+  // registers that judge the frame, taken with its first unit
+  reg                  frame_vlan_en_reg;
+  reg [`SYW_VID_W-1:0] frame_vlan_vid_reg;
+  reg [          15:0] frame_ethertype_reg;
+  reg [          15:0] frame_sync_ethertype_reg;
+
   wire [ 7:0] b0 = unit_data[7:0];
   wire [ 7:0] b1 = unit_data[15:8];
   wire [ 7:0] b2 = unit_data[23:16];
@@ -395,9 +401,9 @@ module syw_tun_rx_parse #(
   wire        rec_src_ok = (rec_src != 5'd0) && (rec_src <= N_LINKS + 1);
   wire [47:0] dst = {beat_data_reg[7:0], beat_data_reg[15:8], b0, b1, b2, b3};
   wire [15:0] type_field = {b2, b3};
-  wire        vlan_ok = {b0[3:0], b1} == cfg_vlan_vid && type_field == cfg_ethertype;
-  wire        type_ok = type_field == cfg_ethertype && type_field != VLAN_TPID;
-  wire        type_sync = unit_present && type_field == cfg_sync_ethertype;
+  wire        vlan_ok = {b0[3:0], b1} == frame_vlan_vid_reg && type_field == frame_ethertype_reg;
+  wire        type_ok = type_field == frame_ethertype_reg && type_field != VLAN_TPID;
+  wire        type_sync = unit_present && type_field == frame_sync_ethertype_reg;
 
   assign lookup_addr = b0;
   assign lookup_valid = unit_valid && state_reg == P_DATA && first_unit_reg && first_segment_reg &&
@@ -466,8 +472,8 @@ module syw_tun_rx_parse #(
                 sync_next   = 1'b1;
                 state_next  = P_SKIP;
               end else if (type_field == VLAN_TPID) begin
-                ignore_next = ignore_reg || !cfg_vlan_en;
-              end else if (cfg_vlan_en) begin
+                ignore_next = ignore_reg || !frame_vlan_en_reg;
+              end else if (frame_vlan_en_reg) begin
                 ignore_next = 1'b1;
                 state_next  = P_SKIP;
               end else if (ignore_reg || !type_ok) begin
@@ -620,6 +626,18 @@ module syw_tun_rx_parse #(
       tunnel_en_reg <= cfg_tunnel_en;
       off_pending_reg <= off_pending_next;
       ignored_reg <= ignored_next;
+    end
+  end
+
+  // The registers are loaded in every cycle that waits for a first unit, so
+  // they keep the values of the cycle that takes it. TUNNEL_EN and MAC_LOCAL
+  // are judged in that cycle and need no copy.
+  always @(posedge clk) begin
+    if (state_reg == P_ETH && eth_pos_reg == 2'd0) begin
+      frame_vlan_en_reg <= cfg_vlan_en;
+      frame_vlan_vid_reg <= cfg_vlan_vid;
+      frame_ethertype_reg <= cfg_ethertype;
+      frame_sync_ethertype_reg <= cfg_sync_ethertype;
     end
   end
 
