@@ -87,8 +87,12 @@ module syw_tun_rx_state #(
   localparam [1:0] W_RUN = 2'd1;
   localparam [1:0] W_SWEEP = 2'd2;
 
-  localparam EV_PEND_W = 8;
-  localparam EV_OUT_W = 12;
+  // A frame carries at most 65535 records with one event of a kind each, and
+  // its gap or session sweep adds an EEP for every context. owed_reg holds no
+  // more than one frame's worth either: it gains at most one event a cycle
+  // and kind after the previous commit, and pays one out a cycle.
+  localparam EV_FRAME_MAX = 65535 + N_SRC;
+  localparam EV_W = $clog2(EV_FRAME_MAX + 1);
   localparam N_EV = 7;
   localparam EV_GAP = 0;
   localparam EV_ORPHAN = 1;
@@ -136,8 +140,8 @@ module syw_tun_rx_state #(
   reg tc_out_reg;
   reg [7:0] tc_out_code_reg;
 
-  reg [EV_PEND_W-1:0] pend_reg[0:N_EV-1];
-  reg [EV_OUT_W-1:0] owed_reg[0:N_EV-1];
+  reg [EV_W-1:0] pend_reg[0:N_EV-1];
+  reg [EV_W-1:0] owed_reg[0:N_EV-1];
   reg [N_EV-1:0] pend_all;
   reg [N_EV-1:0] ev_out;
 
@@ -284,28 +288,28 @@ module syw_tun_rx_state #(
   // events held per frame and paid out one a cycle after the commit
   always @(*) begin
     for (i = 0; i < N_EV; i = i + 1) begin
-      ev_out[i] = owed_reg[i] != {EV_OUT_W{1'b0}};
+      ev_out[i] = owed_reg[i] != {EV_W{1'b0}};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       for (i = 0; i < N_EV; i = i + 1) begin
-        pend_reg[i] <= {EV_PEND_W{1'b0}};
-        owed_reg[i] <= {EV_OUT_W{1'b0}};
+        pend_reg[i] <= {EV_W{1'b0}};
+        owed_reg[i] <= {EV_W{1'b0}};
       end
     end else begin
       for (i = 0; i < N_EV; i = i + 1) begin
         if (commit) begin
-          pend_reg[i] <= {EV_PEND_W{1'b0}};
-          owed_reg[i] <= owed_reg[i] - {{(EV_OUT_W - 1) {1'b0}}, ev_out[i]} +
-              {{(EV_OUT_W - EV_PEND_W) {1'b0}}, pend_reg[i]} + {{(EV_OUT_W - 1) {1'b0}}, pend_all[i]};
+          pend_reg[i] <= {EV_W{1'b0}};
+          owed_reg[i] <= owed_reg[i] - {{(EV_W - 1) {1'b0}}, ev_out[i]} + pend_reg[i] +
+              {{(EV_W - 1) {1'b0}}, pend_all[i]};
         end else begin
-          owed_reg[i] <= owed_reg[i] - {{(EV_OUT_W - 1) {1'b0}}, ev_out[i]};
+          owed_reg[i] <= owed_reg[i] - {{(EV_W - 1) {1'b0}}, ev_out[i]};
           if (frame_rollback) begin
-            pend_reg[i] <= {EV_PEND_W{1'b0}};
+            pend_reg[i] <= {EV_W{1'b0}};
           end else begin
-            pend_reg[i] <= pend_reg[i] + {{(EV_PEND_W - 1) {1'b0}}, pend_all[i]};
+            pend_reg[i] <= pend_reg[i] + {{(EV_W - 1) {1'b0}}, pend_all[i]};
           end
         end
       end
