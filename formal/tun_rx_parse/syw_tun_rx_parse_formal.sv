@@ -141,6 +141,27 @@ module syw_tun_rx_parse_formal #(
   assert property (@(posedge clk) !rst_n || !m_route_valid || m_route_spill ||
       (m_route_queue >= 5'd1 && m_route_queue <= 5'(N_PORTS)));
 
+  // registers that judge a frame
+  // From the cycle in which a frame's first unit is taken until the parser
+  // waits for the next frame, they hold the configuration of that cycle.
+  localparam int SETTINGS_W = 1 + `SYW_VID_W + 16 + 16;
+  wire first_take = u_parse.take && u_parse.state_reg == 4'd0 && u_parse.eth_pos_reg == 2'd0;
+  wire waiting = u_parse.state_reg == 4'd0 && u_parse.eth_pos_reg == 2'd0;
+  wire [SETTINGS_W-1:0] settings = {cfg_vlan_en, cfg_vlan_vid, cfg_ethertype, cfg_sync_ethertype};
+  wire [SETTINGS_W-1:0] frame_settings = {
+    u_parse.frame_vlan_en_reg,
+    u_parse.frame_vlan_vid_reg,
+    u_parse.frame_ethertype_reg,
+    u_parse.frame_sync_ethertype_reg
+  };
+  logic [SETTINGS_W-1:0] taken_settings;
+  always_ff @(posedge clk) begin
+    if (first_take) taken_settings <= settings;
+  end
+
+  a_frame_settings :
+  assert property (@(posedge clk) !rst_n || waiting || frame_settings == taken_settings);
+
   // induction strengthening: pointers and counts agree, lookups in flight
   // are the pending count, and every queued route is spilled or in range
   a_item_pointers :

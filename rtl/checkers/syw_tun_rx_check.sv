@@ -297,6 +297,78 @@ module syw_tun_rx_check #(
   a_route_from_head :
   assert property (@(posedge clk) disable iff (!rst_n) !route_taken || head_written[route_cell]);
 
+  // Registers that judge a frame are those of the cycle in which the parser
+  // takes its first unit. The header fields are collected here from the
+  // parser's units and judged against those registers when the frame passes
+  // the filter.
+  localparam [3:0] P_ETH = 4'd0;
+  localparam [3:0] P_THDR0 = 4'd1;
+  localparam [15:0] VLAN_TPID = 16'h8100;
+
+  wire header_take = u_parse.take && u_parse.state_reg == P_ETH;
+  wire [15:0] unit_type = {u_parse.unit_data[23:16], u_parse.unit_data[31:24]};
+  wire first_take = header_take && u_parse.eth_pos_reg == 2'd0;
+
+  logic taken_valid;
+  logic taken_tunnel_en;
+  logic [47:0] taken_mac_local;
+  logic taken_vlan_en;
+  logic [11:0] taken_vlan_vid;
+  logic [15:0] taken_ethertype;
+  logic [15:0] taken_sync_ethertype;
+  logic [47:0] seen_dst;
+  logic [15:0] seen_type;
+  logic [11:0] seen_vid;
+  logic [15:0] seen_inner_type;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_valid <= 1'b0;
+    end else if (first_take) begin
+      taken_valid <= 1'b1;
+      taken_tunnel_en <= u_parse.cfg_tunnel_en;
+      taken_mac_local <= u_parse.cfg_mac_local;
+      taken_vlan_en <= u_parse.cfg_vlan_en;
+      taken_vlan_vid <= u_parse.cfg_vlan_vid;
+      taken_ethertype <= u_parse.cfg_ethertype;
+      taken_sync_ethertype <= u_parse.cfg_sync_ethertype;
+      seen_dst <= u_parse.dst;
+    end
+    if (header_take && u_parse.eth_pos_reg == 2'd2) begin
+      seen_type <= unit_type;
+    end
+    if (header_take && u_parse.eth_pos_reg == 2'd3) begin
+      seen_vid <= {u_parse.unit_data[3:0], u_parse.unit_data[15:8]};
+      seen_inner_type <= unit_type;
+    end
+  end
+
+  logic header_was_eth;
+  always_ff @(posedge clk) header_was_eth <= u_parse.state_reg == P_ETH;
+
+  wire frame_tagged = seen_type == VLAN_TPID;
+  wire filter_passed = u_parse.state_reg == P_THDR0 && header_was_eth;
+
+  a_filter_taken_values :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    filter_passed |-> taken_valid && taken_tunnel_en && seen_dst == taken_mac_local &&
+      seen_type != taken_sync_ethertype &&
+      (taken_vlan_en ? frame_tagged && seen_vid == taken_vlan_vid &&
+         seen_inner_type == taken_ethertype && seen_inner_type != taken_sync_ethertype
+       : !frame_tagged && seen_type == taken_ethertype));
+
+  a_sync_taken_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    header_take && u_parse.sync_next && !u_parse.sync_reg |-> unit_type == taken_sync_ethertype);
+
+  // every receive event a frame can carry is held without a wrap
+  localparam int EV_FRAME_MAX = 65535 + N_LINKS + 1;
+  for (genvar e = 0; e < 7; e++) begin : g_event_bound
+    a_event_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      32'(u_state.pend_reg[e]) <= EV_FRAME_MAX && 32'(u_state.owed_reg[e]) <= EV_FRAME_MAX);
+  end
+
   // cover points
   // A cell counts as reused when it is taken a second time.
   logic [1023:0] cell_taken;
@@ -335,6 +407,11 @@ module syw_tun_rx_check #(
   a_spill_table_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(u_write.pend_inc[6] && u_write.pend_inc[5]));
+  c_setting_in_header :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    header_take && u_parse.eth_pos_reg != 2'd0 &&
+      {u_parse.cfg_vlan_en, u_parse.cfg_vlan_vid, u_parse.cfg_ethertype, u_parse.cfg_sync_ethertype} !=
+      {taken_vlan_en, taken_vlan_vid, taken_ethertype, taken_sync_ethertype});
   c_every_cell_reused :
   cover property (@(posedge clk) disable iff (!rst_n) &cell_reused);
   // properties proved in formal/cells
