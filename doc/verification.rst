@@ -178,7 +178,12 @@ others find up to date.
        changes and the RESTART flag with rollback, session after the tunnel
        is turned on, one and two time-code records a frame, allowed mask,
        the Murphi counterexample (a restart whose first frame is lost),
-       every cell taken from the free list at least twice, and (in
+       every cell taken from the free list at least twice, ``VLAN``,
+       ``ETHERTYPE``, ``SYNC_ETHERTYPE``, ``MAC_LOCAL`` and
+       ``CTRL.TUNNEL_EN`` written while a frame's Ethernet header is parsed,
+       in the cycle of its first unit and after each later unit, more than
+       255 continuation records without a packet, packets ended by a later
+       first segment and queue-limit drops in one frame, and (in
        ``tb_tun_rx_parse``) the writer held for 200 cycles until the
        parser's item and route queues are full with a lookup pending, then
        released. ``tb_tun_rx_engine`` covers the read engine's review
@@ -834,6 +839,12 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
    * - full queue drops a whole packet
      - ``c_queue_full_drop``: the receiver's queue drop event
      - ``test_tunnel.py::test_queue_limit``
+   * - register written in a frame's header
+     - ``c_setting_in_header``: ``VLAN``, ``ETHERTYPE`` or
+       ``SYNC_ETHERTYPE`` differs from the values the tunnel receiver took
+       for the frame when it takes a later unit of the frame's Ethernet
+       header
+     - tun_rx unit ``settings_written_in_header``
    * - every receive cell reused
      - ``c_every_cell_reused``: each of the 1,024 cells has been taken from
        the free list twice
@@ -979,7 +990,10 @@ only through the ``KNOWN_FAILING`` list in ``formal/Makefile``, which
        queues equals the entry at the queue's read pointer in every cycle
        after reset, the item queue is pushed only with a free entry, a
        lookup response finds the route queue not full and a lookup pending,
-       and a route that is not spilled names queue 1 to ``N_LINKS`` + 2
+       a route that is not spilled names queue 1 to ``N_LINKS`` + 2, and
+       the parser's copies of ``VLAN``, ``ETHERTYPE`` and
+       ``SYNC_ETHERTYPE`` hold the configuration of the cycle that took a
+       frame's first unit until it waits for the next frame
      - ``syw_tun_rx_parse`` alone at ``N_LINKS`` = 4 and 24. MAC beats,
        configuration, lookup readiness, response contents and writer
        readiness are free. A response follows each accepted lookup two

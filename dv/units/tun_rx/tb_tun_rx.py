@@ -1,7 +1,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from scapy.layers.l2 import Dot1Q, Ether
 from scapy.packet import Raw
 
@@ -24,6 +24,7 @@ from tunrx_model import (
     EOP,
     EV_BAD,
     EV_EEP_END,
+    EV_FRAME,
     EV_GAP,
     EV_IGNORED,
     EV_NO_CELL,
@@ -912,3 +913,178 @@ async def sync_ethertype_edges(dut):
     bench.check()
     assert bench.events[EV_IGNORED] == 2 and bench.events[EV_GAP] == 0
     assert int(dut.rx_sequence.value) == 2
+
+
+# register writes inside a frame's Ethernet header
+P_ETH = 0
+OTHER_VID = 0x0A1
+FRAME_VID = 0x0B2
+OTHER_TYPE = 0x1234
+
+
+async def write_in_header(dut, units, writes):
+    """Apply `writes` once the parser has taken `units` header units of the
+    next frame, 0 for the cycle that takes the first one."""
+    parse = dut.u_parse
+    for _ in range(5000):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        waiting = int(parse.state_reg.value) == P_ETH
+        position = int(parse.eth_pos_reg.value)
+        if units == 0 and waiting and position == 0 and int(parse.take.value):
+            break
+        if units > 0 and waiting and position == units:
+            break
+    else:
+        assert False, f"the parser never took {units} header units"
+    await FallingEdge(dut.clk)
+    for name, value in writes.items():
+        getattr(dut, name).value = value
+
+
+def apply_settings(dut, settings):
+    for name, value in settings.items():
+        getattr(dut, name).value = value
+
+
+def model_settings(settings):
+    """RxModel arguments for the register values of `settings`."""
+    vlan = settings["cfg_vlan_vid"] if settings["cfg_vlan_en"] else None
+    return {"vlan": vlan, "mac_local": settings["cfg_mac_local"], "ethertype": settings["cfg_ethertype"]}
+
+
+@cocotb.test()
+async def settings_written_in_header(dut):
+    """VLAN, ETHERTYPE, SYNC_ETHERTYPE and MAC_LOCAL written while a frame's
+    header is parsed: the frame is judged by the values of the cycle that
+    takes its first unit, and a write in that very cycle applies to it."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    base = {
+        "cfg_mac_local": MAC_LOCAL,
+        "cfg_vlan_en": 0,
+        "cfg_vlan_vid": 0,
+        "cfg_ethertype": 0x88B5,
+        "cfg_sync_ethertype": SYNC_ETHERTYPE,
+    }
+    tag = lambda vid: {"cfg_vlan_en": 1, "cfg_vlan_vid": vid}
+    untagged = {"cfg_vlan_en": 0, "cfg_vlan_vid": 0}
+    # before, written, header units taken before the write, frame tag, frame EtherType
+    cases = [
+        (tag(OTHER_VID), {"cfg_vlan_en": 0, "cfg_vlan_vid": FRAME_VID}, 3, FRAME_VID, 0x88B5),
+        (tag(OTHER_VID), {"cfg_vlan_en": 0, "cfg_vlan_vid": FRAME_VID}, 1, FRAME_VID, 0x88B5),
+        ({"cfg_vlan_en": 0, "cfg_vlan_vid": FRAME_VID}, tag(OTHER_VID), 1, FRAME_VID, 0x88B5),
+        ({"cfg_vlan_en": 0, "cfg_vlan_vid": FRAME_VID}, tag(OTHER_VID), 2, FRAME_VID, 0x88B5),
+        (tag(FRAME_VID), untagged, 1, FRAME_VID, 0x88B5),
+        (tag(FRAME_VID), {"cfg_vlan_vid": OTHER_VID}, 2, FRAME_VID, 0x88B5),
+        (untagged, tag(FRAME_VID), 1, None, 0x88B5),
+        (untagged, tag(FRAME_VID), 0, FRAME_VID, 0x88B5),
+        (untagged, {"cfg_ethertype": OTHER_TYPE}, 1, None, 0x88B5),
+        (untagged, {"cfg_ethertype": OTHER_TYPE}, 0, None, 0x88B5),
+        (tag(FRAME_VID), {"cfg_ethertype": OTHER_TYPE}, 3, FRAME_VID, 0x88B5),
+        (untagged, {"cfg_mac_local": MAC_LOCAL + 1}, 1, None, 0x88B5),
+        (untagged, {"cfg_mac_local": MAC_LOCAL + 1}, 0, None, 0x88B5),
+        (untagged, {"cfg_sync_ethertype": 0x88B7}, 1, None, SYNC_ETHERTYPE),
+        (tag(FRAME_VID), {"cfg_sync_ethertype": 0x88B7}, 3, FRAME_VID, SYNC_ETHERTYPE),
+        (untagged, {"cfg_sync_ethertype": 0x88B5}, 1, None, 0x88B5),
+    ]
+    seq = 0
+    outcomes = []
+    wrong = []
+    for before, written, units, vid, ethertype in cases:
+        settings = {**base, **before}
+        apply_settings(dut, settings)
+        await ClockCycles(dut.clk, 5)
+        # a write in the cycle of the first unit belongs to the frame
+        judged = {**settings, **written} if units == 0 else settings
+        bench.model.sync_ethertype = judged["cfg_sync_ethertype"]
+        raw = frame(seq, [data_record(1 + seq % (N_LINKS + 1), True, True, payload(rng, 2, 24))], vid=vid,
+                    ethertype=ethertype)
+        writer = cocotb.start_soon(write_in_header(dut, units, written))
+        outcome = bench.send(raw, **model_settings(judged))
+        outcomes.append(outcome)
+        seq += outcome == "good"
+        await writer
+        await wait_quiet(bench)
+        seen = (bench.events[EV_FRAME], bench.events[EV_IGNORED])
+        expected = (bench.model.events[EV_FRAME], bench.model.events[EV_IGNORED])
+        if seen != expected:
+            wrong.append(f"case {len(outcomes) - 1} ({outcome}): frames and ignored {seen}, expected {expected}")
+            bench.events[EV_FRAME], bench.events[EV_IGNORED] = expected
+    assert not wrong, "; ".join(wrong)
+    bench.model.sync_ethertype = SYNC_ETHERTYPE
+    apply_settings(dut, base)
+    dut._log.info("outcomes %s", outcomes)
+    assert outcomes == [
+        "ignored", "ignored", "ignored", "ignored", "good", "good", "good", "good",
+        "good", "ignored", "good", "good", "ignored", "sync", "sync", "good",
+    ]
+    await bench.settle()
+    bench.check()
+
+
+@cocotb.test()
+async def tunnel_off_in_header(dut):
+    """The tunnel turned off after a frame's first unit: the frame is taken,
+    and its open packet is closed with an EEP after it. Turned off in the
+    cycle of the first unit, the frame is ignored."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = bench.rng
+    for seq, units in ((0, 1), (1, 0)):
+        dut.cfg_tunnel_en.value = 1
+        bench.model.tunnel_on = True
+        await ClockCycles(dut.clk, 5)
+        writer = cocotb.start_soon(write_in_header(dut, units, {"cfg_tunnel_en": 0}))
+        bench.model.tunnel_on = units != 0
+        bench.send(frame(seq, [data_record(1, True, False, payload(rng, 1, 40))]))
+        bench.model.tunnel_off()
+        await writer
+        await wait_quiet(bench)
+    assert bench.model.events[EV_EEP_END] == 1 and bench.model.events[EV_IGNORED] == 1
+    dut.cfg_tunnel_en.value = 1
+    bench.model.tunnel_on = True
+    bench.send(frame(5, [data_record(1, False, True, bytes(8)), data_record(2, True, True, payload(rng, 2, 9))]))
+    await bench.settle()
+    bench.check()
+
+
+# more than 255 receive events of one kind in a frame
+@cocotb.test()
+async def many_events_in_frame(dut):
+    """Two frames of 300 continuation records without a packet, one frame of
+    300 first segments of one source, and 300 first segments refused by the
+    queue limit: every event is counted."""
+    limits = [256] * N_Q
+    limits[0] = 2
+    bench = Bench(dut, limits=limits, hold=[1])
+    await bench.start()
+    rng = bench.rng
+
+    # both frames reach the MAC back to back
+    orphans = [data_record(1 + n % (N_LINKS + 1), False, True, b"") for n in range(300)]
+    assert len(frame(0, orphans)) == 1222
+    bench.burst = True
+    bench.send(frame(0, orphans))
+    bench.send(frame(1, orphans))
+    await bench.drain(1500)
+    seen = {"orphan": bench.events[EV_ORPHAN]}
+
+    # every first segment but the first ends the packet before it
+    ended = [data_record(2, True, False, bytes([2 + n % N_LINKS])) for n in range(300)]
+    bench.send(frame(2, ended))
+    await bench.drain(1500)
+    seen["eep"] = bench.events[EV_EEP_END]
+
+    # queue 1 holds its reserve and one packet at its limit of two cells
+    refused = [data_record(3, True, True, bytes([1, n % 256])) for n in range(301)]
+    bench.send(frame(3, refused))
+    await bench.drain(1500)
+    seen["queue drop"] = bench.events[EV_QUEUE_DROP]
+    assert seen == {"orphan": 2 * 300, "eep": 300 - 1, "queue drop": 300}
+
+    bench.send(frame(4, [data_record(2, False, True, bytes(4))]))
+    bench.hold.clear()
+    await bench.settle()
+    bench.check()

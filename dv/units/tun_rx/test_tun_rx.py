@@ -58,6 +58,13 @@ def test_tun_rx_sync_frames():
     run_unit("tb_tun_rx", 4, testcase=SYNC_CASES)
 
 
+FRAME_CASES = ["settings_written_in_header", "tunnel_off_in_header", "many_events_in_frame"]
+
+
+def test_tun_rx_frame_settings_and_events():
+    run_unit("tb_tun_rx", 4, testcase=FRAME_CASES)
+
+
 @pytest.mark.parametrize("n_links", [4])
 def test_tun_rx_parse(n_links):
     run_unit("tb_tun_rx_parse", n_links, extra_args=[str(HERE / "tb_tun_rx_parse.vlt")])
