@@ -716,6 +716,11 @@ dropped.
 
 ``syw_tun_rx`` takes ``cfg_sync_ethertype``. Its filter discards a sync
 frame as it ignores a foreign frame, but without the ignored-frame event.
+The parser copies ``cfg_vlan_en``, ``cfg_vlan_vid``, ``cfg_ethertype`` and
+``cfg_sync_ethertype`` in every cycle in which it waits for a frame's first
+unit, so the copies hold the values of the cycle that takes it, and judges
+the rest of the header by them. ``cfg_tunnel_en`` and ``cfg_mac_local`` are
+judged only in that cycle.
 
 Tunnel receive buffer
 ---------------------
