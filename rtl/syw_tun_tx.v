@@ -72,6 +72,8 @@ module syw_tun_tx #(
   reg [2:0] sweep_count_next;
   reg spill_reg;
   reg spill_next;
+  reg [7:0] late_spills_reg;
+  reg [7:0] late_spills_next;
 
   // lane signals
   wire [SOURCES-1:0] lane_wr_req;
@@ -88,6 +90,7 @@ module syw_tun_tx #(
   wire [SOURCES-1:0] lane_flush_busy;
   wire [SOURCES-1:0] lane_staged;
   wire [3*SOURCES-1:0] lane_spill_count;
+  wire [SOURCES-1:0] lane_cut;
 
   wire flush;
   wire release_valid;
@@ -124,7 +127,8 @@ module syw_tun_tx #(
           .committed(lane_committed[9*i+:9]),
           .flush_busy(lane_flush_busy[i]),
           .staged(lane_staged[i]),
-          .spill_count(lane_spill_count[3*i+:3])
+          .spill_count(lane_spill_count[3*i+:3]),
+          .cut(lane_cut[i])
       );
     end
   endgenerate
@@ -315,6 +319,16 @@ module syw_tun_tx #(
   // tunnel on and off
   wire [2:0] sweep_spills = lane_spill_count[3*sweep_source_reg+:3];
 
+  // packets cut before their first data character, counted between sweep pulses
+  reg [4:0] cut_sum;
+  integer c;
+  always @* begin
+    cut_sum = 5'd0;
+    for (c = 0; c < SOURCES; c = c + 1) begin
+      cut_sum = cut_sum + {4'd0, lane_cut[c]};
+    end
+  end
+
   always @* begin
     state_next = state_reg;
     running_next = running_reg;
@@ -367,6 +381,12 @@ module syw_tun_tx #(
       end
       default: state_next = ST_OFF;
     endcase
+
+    late_spills_next = late_spills_reg + {3'd0, cut_sum};
+    if (!spill_next && (late_spills_reg != 8'd0)) begin
+      spill_next = 1'b1;
+      late_spills_next = late_spills_next - 1'b1;
+    end
   end
 
   always @(posedge clk) begin
@@ -379,6 +399,7 @@ module syw_tun_tx #(
       sweep_source_reg <= 5'd0;
       sweep_count_reg <= 3'd0;
       spill_reg <= 1'b0;
+      late_spills_reg <= 8'd0;
     end else begin
       state_reg <= state_next;
       running_reg <= running_next;
@@ -388,6 +409,7 @@ module syw_tun_tx #(
       sweep_source_reg <= sweep_source_next;
       sweep_count_reg <= sweep_count_next;
       spill_reg <= spill_next;
+      late_spills_reg <= late_spills_next;
     end
   end
 

@@ -34,7 +34,8 @@ module syw_tun_tx_lane #(
     output wire [8:0] committed,
     output wire       flush_busy,
     output wire       staged,
-    output wire [2:0] spill_count
+    output wire [2:0] spill_count,
+    output wire       cut
 );
 
   localparam END_DEPTH = 1 << END_DEPTH_LOG2;
@@ -87,6 +88,7 @@ module syw_tun_tx_lane #(
   reg lost_next;
   reg flush_busy_reg;
   reg flush_busy_next;
+  reg cut_reg;
 
   reg end_push;
   reg [END_W-1:0] end_push_entry;
@@ -104,6 +106,10 @@ module syw_tun_tx_lane #(
   wire take = s_valid && s_ready;
   wire take_end = take && s_data[8];
   wire take_data = take && !s_data[8];
+
+  // no grant is made while the tunnel is off, so a packet whose first data
+  // character arrives then was cut with nothing staged and is counted here
+  wire cut_now = take_data && !running && !discard_reg && !in_packet_reg;
 
   // write port, the completed word goes first
   assign wr_req  = pend_valid_reg || ((dirty_reg != 8'd0) && (flush_busy_reg || end_wait_reg));
@@ -125,17 +131,21 @@ module syw_tun_tx_lane #(
   assign end_eep   = end_head_entry[1];
 
   // packets that lose data if the queue is dropped now
+  // the ring offset is kept to its own width, so an entry past the wrap counts
   reg [2:0] spill_sum;
+  reg [END_DEPTH_LOG2-1:0] entry_offset;
   integer e;
   always @* begin
     spill_sum = {2'b00, lost_reg} + {2'b00, end_wait_reg && end_wait_data_reg};
     for (e = 0; e < END_DEPTH; e = e + 1) begin
-      if (((e[END_DEPTH_LOG2-1:0] - end_head_reg) < end_count_reg) && end_entry_reg[e][0]) begin
+      entry_offset = e[END_DEPTH_LOG2-1:0] - end_head_reg;
+      if (({1'b0, entry_offset} < end_count_reg) && end_entry_reg[e][0]) begin
         spill_sum = spill_sum + 3'd1;
       end
     end
   end
   assign spill_count = spill_sum;
+  assign cut = cut_reg;
 
   reg [ 7:0] byte_bit;
   reg [63:0] gather_filled;
@@ -220,11 +230,13 @@ module syw_tun_tx_lane #(
       flush_busy_next = 1'b1;
     end
 
-    // a stop while a character is taken keeps the discard decision above
+    // a stop while a character is taken keeps the discard decision above, and
+    // a packet still discarded from an earlier stop stays discarded, so it is
+    // not counted again as cut
     if (stop) begin
       lost_next = in_packet_reg;
       if (!take) begin
-        discard_next = in_packet_reg;
+        discard_next = discard_reg || in_packet_reg;
       end
       in_packet_next = 1'b0;
     end
@@ -283,6 +295,7 @@ module syw_tun_tx_lane #(
       discard_reg <= 1'b0;
       lost_reg <= 1'b0;
       flush_busy_reg <= 1'b0;
+      cut_reg <= 1'b0;
     end else begin
       write_pos_reg <= write_pos_next;
       committed_reg <= committed_next;
@@ -299,6 +312,7 @@ module syw_tun_tx_lane #(
       discard_reg <= discard_next;
       lost_reg <= lost_next;
       flush_busy_reg <= flush_busy_next;
+      cut_reg <= cut_now;
     end
   end
 
