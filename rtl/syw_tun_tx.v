@@ -213,6 +213,8 @@ module syw_tun_tx #(
   wire plan_idle;
   wire pack_idle;
   wire frame_done;
+  wire frame_start;
+  wire frame_keep;
 
   syw_tun_tx_plan #(
       .SOURCES(SOURCES)
@@ -241,6 +243,8 @@ module syw_tun_tx #(
       .m_seg_data(seg_data),
       .m_seg_ready(seg_ready),
       .frame_done(frame_done),
+      .frame_start(frame_start),
+      .frame_keep(frame_keep),
       .cfg_vlan_en(cfg_vlan_en),
       .cfg_max_frame(cfg_max_frame),
       .cfg_flush_timeout(cfg_flush_timeout),
@@ -309,6 +313,8 @@ module syw_tun_tx #(
       .m_mac_tready(m_mac_tready),
       .m_mac_tlast(m_mac_tlast),
       .m_mac_tuser(m_mac_tuser),
+      .frame_start(frame_start),
+      .frame_keep(frame_keep),
       .cfg_mac_local(cfg_mac_local),
       .cfg_mac_remote(cfg_mac_remote),
       .cfg_vlan_tci(cfg_vlan_tci),

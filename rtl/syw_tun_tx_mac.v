@@ -20,6 +20,9 @@ module syw_tun_tx_mac (
     output wire                       m_mac_tlast,
     output wire                       m_mac_tuser,
 
+    // header fields taken when the builder starts a frame, kept once it has records
+    input wire                       frame_start,
+    input wire                       frame_keep,
     input wire [`SYW_MAC_ADDR_W-1:0] cfg_mac_local,
     input wire [`SYW_MAC_ADDR_W-1:0] cfg_mac_remote,
     input wire [               15:0] cfg_vlan_tci,
@@ -40,6 +43,7 @@ module syw_tun_tx_mac (
   localparam [FW-1:0] MIN_FRAME = 60;
   localparam BEAT_W = 64 + 8 + 1;
   localparam DESC_W = `SYW_TUN_DESC_W;
+  localparam SETTINGS_W = 48 + 48 + 16 + 16;
 
   reg [1:0] state_reg;
   reg [1:0] state_next;
@@ -58,14 +62,17 @@ module syw_tun_tx_mac (
   reg restart_next;
   reg [15:0] session_reg;
   reg [15:0] session_next;
-  reg [47:0] dst_reg;
-  reg [47:0] dst_next;
-  reg [47:0] src_reg;
-  reg [47:0] src_next;
-  reg [15:0] tci_reg;
-  reg [15:0] tci_next;
-  reg [15:0] ethertype_reg;
-  reg [15:0] ethertype_next;
+
+  // one entry a frame from its start to its header, at most four frames
+  // are outstanding in the builder
+  reg [SETTINGS_W-1:0] settings_reg[0:3];
+  reg [1:0] settings_write_reg;
+  reg [1:0] settings_read_reg;
+  wire [SETTINGS_W-1:0] settings = settings_reg[settings_read_reg];
+  wire [47:0] dst = settings[127:80];
+  wire [47:0] src = settings[79:32];
+  wire [15:0] tci = settings[31:16];
+  wire [15:0] ethertype = settings[15:0];
 
   reg [255:0] head_reg;
   reg [255:0] head_next;
@@ -154,11 +161,11 @@ module syw_tun_tx_mac (
   wire [FW-1:0] frame_last = frame_len - 1'b1;
   wire [FW-1:0] payload_round = payload_len_reg + 7;
   wire [207:0] tagged_header = {
-    dst_reg,
-    src_reg,
+    dst,
+    src,
     16'h8100,
-    tci_reg,
-    ethertype_reg,
+    tci,
+    ethertype,
     `SYW_TUN_VERSION,
     7'd0,
     restart_reg,
@@ -168,9 +175,9 @@ module syw_tun_tx_mac (
     session_reg
   };
   wire [175:0] plain_header = {
-    dst_reg,
-    src_reg,
-    ethertype_reg,
+    dst,
+    src,
+    ethertype,
     `SYW_TUN_VERSION,
     7'd0,
     restart_reg,
@@ -214,10 +221,6 @@ module syw_tun_tx_mac (
     seq_next = seq_reg;
     restart_next = restart_reg;
     session_next = session_reg;
-    dst_next = dst_reg;
-    src_next = src_reg;
-    tci_next = tci_reg;
-    ethertype_next = ethertype_reg;
     last_slot_next = last_slot_reg;
     payload_words_next = payload_words_reg;
     keep_last_next = keep_last_reg;
@@ -242,10 +245,6 @@ module syw_tun_tx_mac (
           seq_next = desc_out[15:0];
           restart_next = desc_out[37];
           session_next = desc_out[DESC_W-1:38];
-          dst_next = cfg_mac_remote;
-          src_next = cfg_mac_local;
-          tci_next = cfg_vlan_tci;
-          ethertype_next = cfg_ethertype;
           state_next = ST_PREP;
         end
       end
@@ -300,6 +299,8 @@ module syw_tun_tx_mac (
       read_pos_reg <= 9'd0;
       s1_valid_reg <= 1'b0;
       s2_valid_reg <= 1'b0;
+      settings_write_reg <= 2'd0;
+      settings_read_reg <= 2'd0;
     end else begin
       state_reg <= state_next;
       if (m_mac_tready) begin
@@ -309,6 +310,12 @@ module syw_tun_tx_mac (
       read_pos_reg <= read_pos_next;
       s1_valid_reg <= s1_valid_next;
       s2_valid_reg <= s1_valid_reg;
+      if (frame_keep) begin
+        settings_write_reg <= settings_write_reg + 1'b1;
+      end
+      if (state_reg == ST_PREP) begin
+        settings_read_reg <= settings_read_reg + 1'b1;
+      end
     end
   end
 
@@ -319,10 +326,9 @@ module syw_tun_tx_mac (
     seq_reg <= seq_next;
     restart_reg <= restart_next;
     session_reg <= session_next;
-    dst_reg <= dst_next;
-    src_reg <= src_next;
-    tci_reg <= tci_next;
-    ethertype_reg <= ethertype_next;
+    if (frame_start) begin
+      settings_reg[settings_write_reg] <= {cfg_mac_remote, cfg_mac_local, cfg_vlan_tci, cfg_ethertype};
+    end
     head_reg <= (state_reg == ST_PREP) ? head_next : head_reg;
     last_slot_reg <= last_slot_next;
     payload_words_reg <= payload_words_next;

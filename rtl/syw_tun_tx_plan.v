@@ -36,7 +36,9 @@ module syw_tun_tx_plan #(
     output wire [`SYW_TUN_SEG_W-1:0] m_seg_data,
     input  wire                      m_seg_ready,
 
-    input wire frame_done,
+    input  wire frame_done,
+    output reg  frame_start,
+    output reg  frame_keep,
 
     input wire                        cfg_vlan_en,
     input wire [`SYW_FRAME_LEN_W-1:0] cfg_max_frame,
@@ -88,6 +90,8 @@ module syw_tun_tx_plan #(
   reg [8:0] count_next;
   reg frame_vlan_reg;
   reg frame_vlan_next;
+  reg [FW-1:0] frame_max_reg;
+  reg [FW-1:0] frame_max_next;
   reg [15:0] sequence_reg;
   reg [15:0] sequence_next;
   reg restart_reg;
@@ -205,7 +209,7 @@ module syw_tun_tx_plan #(
   wire [8:0] take_read_pos = pick_read + take_len;
 
   wire [FW-1:0] header_bytes = frame_vlan_reg ? 26 : 22;
-  wire [FW-1:0] cap_for_frame = (cfg_max_frame - header_bytes) & ~{{(FW - 2) {1'b0}}, 2'b11};
+  wire [FW-1:0] cap_for_frame = (frame_max_reg - header_bytes) & ~{{(FW - 2) {1'b0}}, 2'b11};
   wire [FW-1:0] cfg_header_bytes = cfg_vlan_en ? 26 : 22;
 
   always @* begin
@@ -218,6 +222,7 @@ module syw_tun_tx_plan #(
     payload_cap_next = payload_cap_reg;
     count_next = count_reg;
     frame_vlan_next = frame_vlan_reg;
+    frame_max_next = frame_max_reg;
     sequence_next = sequence_reg;
     restart_next = restart_reg;
     session_next = session_reg;
@@ -235,6 +240,8 @@ module syw_tun_tx_plan #(
     total_next = total_reg + {{(TOTAL_W - 6) {1'b0}}, staged_sum_reg};
     end_pop = {SOURCES{1'b0}};
     flush = 1'b0;
+    frame_start = 1'b0;
+    frame_keep = 1'b0;
     seg_push = 1'b0;
     seg_push_data = {SEG_W{1'b0}};
 
@@ -257,8 +264,10 @@ module syw_tun_tx_plan #(
       ST_IDLE: begin
         if (running && trigger_reg && (outstanding_reg != FRAMES)) begin
           flush = 1'b1;
+          frame_start = 1'b1;
           outstanding_next = outstanding_next + 1'b1;
           frame_vlan_next = cfg_vlan_en;
+          frame_max_next = cfg_max_frame;
           state_next = ST_FLUSH;
         end
       end
@@ -333,6 +342,7 @@ module syw_tun_tx_plan #(
           state_next = ST_IDLE;
         end else if (seg_can_push) begin
           seg_push = 1'b1;
+          frame_keep = 1'b1;
           seg_push_data = {
             frame_session_reg,
             SEG_END,
@@ -412,6 +422,7 @@ module syw_tun_tx_plan #(
       payload_cap_reg <= {FW{1'b0}};
       count_reg <= 9'd0;
       frame_vlan_reg <= 1'b0;
+      frame_max_reg <= {FW{1'b0}};
       sequence_reg <= 16'd0;
       restart_reg <= 1'b1;
       session_reg <= 16'd0;
@@ -444,6 +455,7 @@ module syw_tun_tx_plan #(
       payload_cap_reg <= payload_cap_next;
       count_reg <= count_next;
       frame_vlan_reg <= frame_vlan_next;
+      frame_max_reg <= frame_max_next;
       sequence_reg <= sequence_next;
       restart_reg <= restart_next;
       session_reg <= session_next;
