@@ -164,11 +164,15 @@ others find up to date.
    * - ``dv/units/tun_tx/test_tun_tx.py``
      - single packets of 1 to 17 characters, empty packets and late end
        markers, interleaved sources with MAC backpressure, maximum frame
-       sizes, time-code records, VLAN, tunnel off mid-packet, reset
-       mid-frame, RESTART flag and session numbers over turn-ons, session
-       register writes while off, while running and in the start cycle,
-       frames of the old session waiting for the MAC when a new one starts,
-       1, 4 and 24 saturated lanes
+       sizes, time-code records, VLAN, tunnel off mid-packet, packets cut
+       before their first data character (around the turn-off, after the
+       sweep, and held back by a full end queue), random turn-offs with
+       every packet delivered or counted, frame registers written while
+       frames are built and wait for the MAC, reset mid-frame, RESTART flag
+       and session numbers over turn-ons, session register writes while
+       off, while running and in the start cycle, frames of the old session
+       waiting for the MAC when a new one starts, 1, 4 and 24 saturated
+       lanes
    * - ``dv/units/tun_rx/test_tun_rx.py``
      - good, bad, malformed and ignored frames, VLAN, gaps and wrap, tunnel
        off and on, queue limit, buffer full, cell reuse over a long random

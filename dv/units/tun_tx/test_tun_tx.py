@@ -34,6 +34,9 @@ SMALL_CASES = [
     "restart_flag",
     "session_register",
     "session_of_waiting_frames",
+    "tunnel_off_before_first_data",
+    "random_turn_offs",
+    "frame_registers_during_build",
 ]
 
 

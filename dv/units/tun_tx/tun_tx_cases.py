@@ -611,7 +611,8 @@ async def tunnel_off_mid_packet(dut):
     await bench.cycles(3)
     assert int(dut.tunnel_running.value) == 0
 
-    # the rest of the open packet is read and dropped
+    # the rest of the open packet is read and dropped, and a packet that
+    # reaches its lane only after the turn-off is dropped and counted too
     tail = random_bytes(rng, 30)
     bench.lanes[1].send(tail)
     bench.lanes[4].send(random_bytes(rng, 12))
@@ -620,7 +621,7 @@ async def tunnel_off_mid_packet(dut):
     await bench.wait_frames(frames_before + 1, 3000)
     await bench.cycles(400)
     assert len(bench.frames) == frames_before + 1, "frames sent after the tunnel was turned off"
-    assert bench.events[EV_SPILL] == 4, f"{bench.events[EV_SPILL]} spills"
+    assert bench.events[EV_SPILL] == 5, f"{bench.events[EV_SPILL]} spills"
     assert int(dut.tunnel_running.value) == 0
     reassembly = bench.check_frames()
     for lane in on_wire:
@@ -645,7 +646,205 @@ async def tunnel_off_mid_packet(dut):
     late.apply(frame)
     for port, data in fresh.items():
         assert late.packets.get(port) == [(data, EOP)], (port, late.packets.get(port))
-    assert bench.events[EV_SPILL] == 4
+    assert bench.events[EV_SPILL] == 5
+
+
+async def wait_turned_off(bench, limit=2000):
+    """Wait until the turn-off has swept every lane, seen as the spill events
+    stopping for 100 cycles with the tunnel not running."""
+    quiet = 0
+    for _ in range(limit):
+        await RisingEdge(bench.dut.clk)
+        spilling = bench.spill_events and bench.spill_events[-1] >= bench.cycle - 1
+        quiet = 0 if spilling or int(bench.dut.tunnel_running.value) else quiet + 1
+        if quiet >= 100:
+            return
+    raise AssertionError("spill events still coming")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def tunnel_off_before_first_data(dut):
+    """A packet cut by the turn-off before any of its data was staged is counted
+    once as spilled: its first data character offered around the turn-off, after
+    the lanes were swept, or held back by a lane whose end queue is full. A packet
+    without data characters that is discarded is not counted."""
+    bench = Bench(dut)
+    await bench.start(tunnel_en=1, flush=2600)
+    await bench.cycles(10)
+    rng = random.Random(61)
+    lane = bench.lanes[1]
+    expected = 0
+
+    # first data character offered from three cycles before to five after the write
+    for offset in range(-3, 6):
+        bench.configure(tunnel_en=1)
+        await bench.cycles(20)
+        data = random_bytes(rng, 31)
+        if offset < 0:
+            lane.send(data)
+            await bench.cycles(-offset)
+            bench.configure(tunnel_en=0)
+        else:
+            bench.configure(tunnel_en=0)
+            await bench.cycles(offset)
+            lane.send(data)
+        await bench.wait_idle(200)
+        await wait_turned_off(bench)
+        expected += 1
+        assert bench.events[EV_SPILL] == expected, f"offset {offset}: {bench.events[EV_SPILL]} of {expected} spills"
+
+    # after the sweep: a packet with data is counted, an empty one is not
+    bench.lanes[3].send(random_bytes(rng, 5))
+    bench.lanes[4 % bench.sources].send(b"")
+    bench.lanes[0].send(b"")
+    bench.lanes[0].send(random_bytes(rng, 2), EEP)
+    await bench.wait_idle(200)
+    await wait_turned_off(bench)
+    expected += 2
+    assert bench.events[EV_SPILL] == expected, f"after the sweep: {bench.events[EV_SPILL]} of {expected} spills"
+
+    # four time-code frames wait for a stalled MAC, so nothing leaves staging and
+    # the end queue of lane 0 fills; the first data character of the fifth packet
+    # is held back when the tunnel turns off
+    bench.configure(tunnel_en=1)
+    await bench.cycles(20)
+    bench.mac_mode = "stalled"
+    for value in range(4):
+        bench.timecode(value, 0)
+        await bench.cycles(60)
+    held = bench.lanes[0]
+    before = len(held.sent_packets)
+    for number in range(5):
+        held.send(random_bytes(rng, 1 + number))
+    await bench.cycles(100)
+    assert held.offer is not None and held.offer < 0x100, "no data character offered"
+    assert not (int(dut.s_lane_ready.value) >> held.index) & 1, "lane 0 does not hold its input"
+    assert len(held.sent_packets) == before + 4
+    bench.configure(tunnel_en=0)
+    await bench.wait_idle(200)
+    bench.mac_mode = "always"
+    await bench.wait_frames(4, 2000)
+    await wait_turned_off(bench)
+    expected += 5
+    assert bench.events[EV_SPILL] == expected, f"held input: {bench.events[EV_SPILL]} of {expected} spills"
+    assert all(record.kind == REC_TCODE for frame in bench.frames for record in frame.records)
+    assert not bench.frame_errors, bench.frame_errors[:3]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def random_turn_offs(dut):
+    """Random traffic with gaps while the tunnel is turned off and on at random.
+    Every packet that a lane accepted is delivered whole or, when it has data
+    characters, counted once as spilled."""
+    bench = Bench(dut)
+    await bench.start(tunnel_en=1, flush=300)
+    bench.mac_mode = "random"
+    bench.mac_probability = 0.6
+    rng = random.Random(67)
+    for lane in bench.lanes:
+        for _ in range(40):
+            length = rng.choice([0, 1, 2, 7, rng.randint(1, 300)])
+            lane.send(random_bytes(rng, length), EEP if rng.random() < 0.1 else EOP)
+        lane.gap = rng.choice([0.0, 0.5, 0.9])
+    turn_offs = 0
+    while any(not lane.idle() for lane in bench.lanes):
+        await bench.cycles(rng.randint(100, 1500))
+        bench.configure(tunnel_en=0)
+        turn_offs += 1
+        await bench.cycles(rng.randint(1, 200))
+        bench.configure(tunnel_en=1)
+        assert turn_offs < 200, "lanes still busy"
+    await bench.cycles(3000)
+    bench.mac_mode = "always"
+    await bench.cycles(2000)
+    assert not bench.frame_errors, bench.frame_errors[:3]
+
+    # rebuild the packets, a new session drops the packets left open by the last
+    reassembly = Reassembly()
+    for frame in bench.frames:
+        if frame.restart:
+            reassembly.reset()
+        reassembly.apply(frame)
+    spilled = 0
+    for lane in bench.lanes:
+        delivered = deque(reassembly.packets.get(lane.index + 1, []))
+        for packet in lane.sent_packets:
+            if delivered and delivered[0] == packet:
+                delivered.popleft()
+            elif packet[0]:
+                spilled += 1
+        assert not delivered, f"lane {lane.index + 1}: {len(delivered)} packets delivered that were not sent"
+    dut._log.info(f"{turn_offs} turn-offs, {len(bench.frames)} frames, {spilled} packets spilled")
+    assert spilled > 0
+    assert bench.events[EV_SPILL] == spilled, f"{bench.events[EV_SPILL]} spill events for {spilled} packets"
+
+
+def frame_settings(frame):
+    return (frame.dst, frame.src, frame.tci, frame.ethertype)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def frame_registers_during_build(dut):
+    """The registers that shape a frame are taken when the builder starts it: a
+    frame written across matches one whole setting, and is no longer than that
+    setting's MAX_FRAME."""
+    old = dict(mac_local=0x020000000011, mac_remote=0x020000000022, vlan_en=1, vlan_tci=0x0CA1, ethertype=0x88B5, max_frame=300)
+    new = dict(mac_local=0x0A0000000033, mac_remote=0x0A0000000044, vlan_en=0, vlan_tci=0x035E, ethertype=0x88B6, max_frame=1500)
+
+    def settings(config):
+        tci = config["vlan_tci"] if config["vlan_en"] else None
+        return (mac_text(config["mac_remote"]), mac_text(config["mac_local"]), tci, config["ethertype"])
+
+    bench = Bench(dut)
+    await bench.start(tunnel_en=1, flush=256, **old)
+    await bench.cycles(10)
+    rng = random.Random(71)
+    lanes = bench.lanes[:5]
+
+    # four frames built for a stalled MAC, the rest staged behind them
+    bench.mac_mode = "stalled"
+    for lane in lanes:
+        for _ in range(4):
+            lane.send(random_bytes(rng, 100))
+    await bench.wait_idle(6000, 300)
+    assert not bench.frames
+
+    # the write lands in the cycle after the builder starts the fifth frame
+    bench.mac_mode = "always"
+    while int(dut.u_plan.state_reg.value) == 0:
+        await RisingEdge(dut.clk)
+    bench.configure(**new)
+    for lane in lanes:
+        lane.send(random_bytes(rng, 100))
+    await bench.wait_idle(2000, 800)
+    settled = len(bench.frames)
+
+    # then writes every 37 cycles under load, alternating the two settings
+    for step in range(60):
+        bench.configure(**(old if step % 2 else new))
+        for lane in lanes:
+            if lane.idle() and rng.random() < 0.5:
+                lane.send(random_bytes(rng, rng.randint(1, 200)))
+        await bench.cycles(37)
+    await bench.wait_idle(4000, 800)
+
+    assert not bench.frame_errors, bench.frame_errors[:5]
+    for frame in bench.frames:
+        seen = frame_settings(frame)
+        assert seen in (settings(old), settings(new)), f"frame {frame.sequence} mixes the settings: {seen}"
+        limit = old["max_frame"] if seen == settings(old) else new["max_frame"]
+        assert len(frame.raw) <= limit, f"frame {frame.sequence} of {len(frame.raw)} bytes above {limit}"
+    before = [frame_settings(frame) for frame in bench.frames[:5]]
+    assert before == [settings(old)] * 5, f"frames started before the write: {before}"
+    after = {frame_settings(frame) for frame in bench.frames[5:settled]}
+    assert after == {settings(new)}, f"frames started after the write: {after}"
+    mixed = {frame_settings(frame) for frame in bench.frames[settled:]}
+    assert mixed == {settings(old), settings(new)}, mixed
+    reassembly = Reassembly()
+    for sequence, frame in enumerate(bench.frames):
+        assert frame.sequence == sequence
+        reassembly.apply(frame)
+    bench.check_packets(reassembly, lanes)
 
 
 def stop_after_packet(lane):
