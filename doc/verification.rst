@@ -883,6 +883,15 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
        ``c_timeout_after_end``: a timeout of a packet whose end is already
        in the lane
      - tun_rx unit ``timeout_edges``
+   * - tunnel transmit packet cut before its first data character
+     - ``c_cut_nothing_staged``: a lane counts a packet whose first data
+       character arrives while the tunnel is off; ``c_cut_after_sweep``: the
+       same once the turn-off has swept the lanes
+     - tun_tx unit ``tunnel_off_before_first_data``, ``random_turn_offs``
+   * - tunnel transmit frame registers written during a build
+     - ``c_register_write_in_build``: a frame register changes while the
+       builder is not idle
+     - tun_tx unit ``frame_registers_during_build``
 
 Formal and model checking
 -------------------------

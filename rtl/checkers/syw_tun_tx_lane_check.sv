@@ -8,7 +8,11 @@ module syw_tun_tx_lane_check (
     input logic       end_push,
     input logic       end_pop,
     input logic       end_full,
-    input logic       end_valid
+    input logic       end_valid,
+    input logic       running,
+    input logic       cut,
+    input logic       discard,
+    input logic       in_packet
 );
 
   `include "syw_check_reset.svh"
@@ -27,6 +31,13 @@ module syw_tun_tx_lane_check (
   a_end_pop :
   assert property (@(posedge clk) disable iff (!rst_n) end_pop |-> end_valid);
 
+  // a packet counted as cut starts while the tunnel is off, outside any other
+  a_cut_while_off :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> !running && !discard && !in_packet);
+
+  a_cut_discards :
+  assert property (@(posedge clk) disable iff (!rst_n) cut |=> discard);
+
 endmodule
 
 bind syw_tun_tx_lane syw_tun_tx_lane_check u_lane_check (
@@ -38,5 +49,9 @@ bind syw_tun_tx_lane syw_tun_tx_lane_check u_lane_check (
     .end_push(end_push),
     .end_pop(end_pop),
     .end_full(end_full),
-    .end_valid(end_valid)
+    .end_valid(end_valid),
+    .running(running),
+    .cut(cut_now),
+    .discard(discard_reg),
+    .in_packet(in_packet_reg)
 );
