@@ -108,7 +108,10 @@ module syw_tun_tx_check #(
   assert property (@(posedge clk) disable iff (!rst_n)
       9'(buffer_write_pos - buffer_read_pos) <= 9'd256);
 
-  // spills of cut packets wait for free cycles and are never lost
+  // spills of cut packets wait for free cycles and are never lost. The bound
+  // rests on the crossbar, which grants port 26 only while the tunnel runs, so
+  // a lane is cut at most once a turn-off while every turn-off frees at least
+  // two sweep cycles a lane
   a_late_spills_room :
   assert property (@(posedge clk) disable iff (!rst_n) 9'(late_spills) + 9'(cut_sum) <= 9'd255);
 
