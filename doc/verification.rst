@@ -166,11 +166,15 @@ others find up to date.
    * - ``dv/units/tun_tx/test_tun_tx.py``
      - single packets of 1 to 17 characters, empty packets and late end
        markers, interleaved sources with MAC backpressure, maximum frame
-       sizes, time-code records, VLAN, tunnel off mid-packet, reset
-       mid-frame, RESTART flag and session numbers over turn-ons, session
-       register writes while off, while running and in the start cycle,
-       frames of the old session waiting for the MAC when a new one starts,
-       1, 4 and 24 saturated lanes
+       sizes, time-code records, VLAN, tunnel off mid-packet, packets cut
+       before their first data character (around the turn-off, after the
+       sweep, and held back by a full end queue), random turn-offs with
+       every packet delivered or counted, frame registers written while
+       frames are built and wait for the MAC, reset mid-frame, RESTART flag
+       and session numbers over turn-ons, session register writes while
+       off, while running and in the start cycle, frames of the old session
+       waiting for the MAC when a new one starts, 1, 4 and 24 saturated
+       lanes
    * - ``dv/units/tun_rx/test_tun_rx.py``
      - good, bad, malformed and ignored frames, VLAN, gaps and wrap, tunnel
        off and on, queue limit, buffer full, cell reuse over a long random
@@ -895,6 +899,15 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
        ``c_timeout_after_end``: a timeout of a packet whose end is already
        in the lane
      - tun_rx unit ``timeout_edges``
+   * - tunnel transmit packet cut before its first data character
+     - ``c_cut_nothing_staged``: a lane counts a packet whose first data
+       character arrives while the tunnel is off; ``c_cut_after_sweep``: the
+       same once the turn-off has swept the lanes
+     - tun_tx unit ``tunnel_off_before_first_data``, ``random_turn_offs``
+   * - tunnel transmit frame registers written during a build
+     - ``c_register_write_in_build``: a frame register changes while the
+       builder is not idle
+     - tun_tx unit ``frame_registers_during_build``
 
 Formal and model checking
 -------------------------

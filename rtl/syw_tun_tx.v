@@ -72,6 +72,8 @@ module syw_tun_tx #(
   reg [2:0] sweep_count_next;
   reg spill_reg;
   reg spill_next;
+  reg [7:0] late_spills_reg;
+  reg [7:0] late_spills_next;
 
   // lane signals
   wire [SOURCES-1:0] lane_wr_req;
@@ -88,6 +90,7 @@ module syw_tun_tx #(
   wire [SOURCES-1:0] lane_flush_busy;
   wire [SOURCES-1:0] lane_staged;
   wire [3*SOURCES-1:0] lane_spill_count;
+  wire [SOURCES-1:0] lane_cut;
 
   wire flush;
   wire release_valid;
@@ -124,7 +127,8 @@ module syw_tun_tx #(
           .committed(lane_committed[9*i+:9]),
           .flush_busy(lane_flush_busy[i]),
           .staged(lane_staged[i]),
-          .spill_count(lane_spill_count[3*i+:3])
+          .spill_count(lane_spill_count[3*i+:3]),
+          .cut(lane_cut[i])
       );
     end
   endgenerate
@@ -209,6 +213,8 @@ module syw_tun_tx #(
   wire plan_idle;
   wire pack_idle;
   wire frame_done;
+  wire frame_start;
+  wire frame_keep;
 
   syw_tun_tx_plan #(
       .SOURCES(SOURCES)
@@ -237,6 +243,8 @@ module syw_tun_tx #(
       .m_seg_data(seg_data),
       .m_seg_ready(seg_ready),
       .frame_done(frame_done),
+      .frame_start(frame_start),
+      .frame_keep(frame_keep),
       .cfg_vlan_en(cfg_vlan_en),
       .cfg_max_frame(cfg_max_frame),
       .cfg_flush_timeout(cfg_flush_timeout),
@@ -305,6 +313,8 @@ module syw_tun_tx #(
       .m_mac_tready(m_mac_tready),
       .m_mac_tlast(m_mac_tlast),
       .m_mac_tuser(m_mac_tuser),
+      .frame_start(frame_start),
+      .frame_keep(frame_keep),
       .cfg_mac_local(cfg_mac_local),
       .cfg_mac_remote(cfg_mac_remote),
       .cfg_vlan_tci(cfg_vlan_tci),
@@ -314,6 +324,16 @@ module syw_tun_tx #(
 
   // tunnel on and off
   wire [2:0] sweep_spills = lane_spill_count[3*sweep_source_reg+:3];
+
+  // packets cut before their first data character, counted between sweep pulses
+  reg [4:0] cut_sum;
+  integer c;
+  always @* begin
+    cut_sum = 5'd0;
+    for (c = 0; c < SOURCES; c = c + 1) begin
+      cut_sum = cut_sum + {4'd0, lane_cut[c]};
+    end
+  end
 
   always @* begin
     state_next = state_reg;
@@ -367,6 +387,12 @@ module syw_tun_tx #(
       end
       default: state_next = ST_OFF;
     endcase
+
+    late_spills_next = late_spills_reg + {3'd0, cut_sum};
+    if (!spill_next && (late_spills_reg != 8'd0)) begin
+      spill_next = 1'b1;
+      late_spills_next = late_spills_next - 1'b1;
+    end
   end
 
   always @(posedge clk) begin
@@ -379,6 +405,7 @@ module syw_tun_tx #(
       sweep_source_reg <= 5'd0;
       sweep_count_reg <= 3'd0;
       spill_reg <= 1'b0;
+      late_spills_reg <= 8'd0;
     end else begin
       state_reg <= state_next;
       running_reg <= running_next;
@@ -388,6 +415,7 @@ module syw_tun_tx #(
       sweep_source_reg <= sweep_source_next;
       sweep_count_reg <= sweep_count_next;
       spill_reg <= spill_next;
+      late_spills_reg <= late_spills_next;
     end
   end
 
