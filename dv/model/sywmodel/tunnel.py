@@ -1,5 +1,5 @@
 import struct
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from scapy.layers.l2 import Dot1Q, Ether
 from scapy.packet import Raw
@@ -216,7 +216,12 @@ class TunnelTxChecker:
 
     `session_base` follows TUN_SESSION.SESSION: a session takes the next
     number when it starts and writes it back. Call `restart` when the tunnel
-    is turned on again and `reset` after a reset of the block."""
+    is turned on again and `reset` after a reset of the block.
+
+    A test that writes the registers that shape a frame while frames are
+    built calls `written` after each write. Every frame must then match one
+    setting whole, never an earlier one than the frame before it used, and
+    never one written after its own first beat."""
 
     def __init__(self, config, n_links, session_base=0):
         self.config = config
@@ -230,6 +235,15 @@ class TunnelTxChecker:
         self.errors = []
         self.session_base = session_base & 0xFFFF
         self.session = None
+        self.settings = None
+        self.setting = 0
+
+    def written(self, config, cycle=None):
+        """A setting in force from `cycle` on, the cycle in which its write
+        started, or from now when no cycles are given."""
+        if self.settings is None:
+            self.settings = [(replace(self.config), None)]
+        self.settings.append((replace(config), cycle))
 
     def restart(self):
         self.sequence = 0
@@ -253,17 +267,11 @@ class TunnelTxChecker:
         except FrameError as error:
             self._error(str(error))
             return None
-        config = self.config
-        if frame.dst != config.remote or frame.src != config.local:
-            self._error(f"addresses {frame.dst:012x} {frame.src:012x}")
-        if frame.ethertype != config.ethertype:
-            self._error(f"ethertype {frame.ethertype:#06x}")
-        if (frame.vlan is not None) != config.vlan_en or (
-            config.vlan_en and frame.vlan != config.tci
-        ):
-            self._error(f"tag {frame.vlan}")
-        if len(data) > config.max_frame:
-            self._error(f"{len(data)} bytes above the maximum {config.max_frame}")
+        if self.settings is None:
+            for error in shape_errors(frame, len(data), self.config):
+                self._error(error)
+        else:
+            self._match_setting(frame, len(data), cycle)
         if frame.sequence != self.sequence:
             self._error(f"sequence {frame.sequence}, expected {self.sequence}")
         if frame.restart != self.first:
@@ -298,6 +306,39 @@ class TunnelTxChecker:
                     self._error("EEP flag on a segment that is not the last")
                 self.open[record.source] = chars
         return frame
+
+    def _match_setting(self, frame, length, cycle):
+        last = len(self.settings) - 1
+        if cycle is not None:
+            while last > self.setting and self.settings[last][1] is not None \
+                    and self.settings[last][1] >= cycle:
+                last -= 1
+        for index in range(self.setting, last + 1):
+            if not shape_errors(frame, length, self.settings[index][0]):
+                self.setting = index
+                return
+        tag = "untagged" if frame.vlan is None else f"tag {frame.vlan:#06x}"
+        self._error(
+            f"addresses {frame.dst:012x} {frame.src:012x}, ethertype {frame.ethertype:#06x}, "
+            f"{tag}, {length} bytes: no setting {self.setting} to {last} of "
+            f"{len(self.settings)} written matches"
+        )
+
+
+def shape_errors(frame, length, config):
+    """Where a frame's header and size differ from one setting."""
+    errors = []
+    if frame.dst != config.remote or frame.src != config.local:
+        errors.append(f"addresses {frame.dst:012x} {frame.src:012x}")
+    if frame.ethertype != config.ethertype:
+        errors.append(f"ethertype {frame.ethertype:#06x}")
+    if (frame.vlan is not None) != config.vlan_en or (
+        config.vlan_en and frame.vlan != config.tci
+    ):
+        errors.append(f"tag {frame.vlan}")
+    if length > config.max_frame:
+        errors.append(f"{length} bytes above the maximum {config.max_frame}")
+    return errors
 
 
 @dataclass

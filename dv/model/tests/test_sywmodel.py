@@ -138,6 +138,48 @@ def test_frame_round_trip():
     assert checker.packets[0][:3] == (3, list(range(13)), EEP)
 
 
+
+def test_transmit_settings_taken_whole():
+    start = TunnelConfig(vlan_en=True, tci=0x0CA1)
+    later = TunnelConfig(vlan_en=False, tci=0x035E, ethertype=0x88B7, max_frame=128)
+    records = [DataRecord(2, bytes([3, 1]))]
+
+    def frames(*configs):
+        return [build_frame(config, n, records, restart=n == 0, session=1)
+                for n, config in enumerate(configs)]
+
+    # each frame from one setting, in the order written
+    checker = TunnelTxChecker(start, 4)
+    checker.written(later, cycle=100)
+    for data, cycle in zip(frames(start, start, later, later), (50, 120, 130, 140)):
+        checker.frame(data, cycle)
+    assert not checker.errors
+
+    # the old EN with the new TCI matches neither
+    mixed = TunnelConfig(vlan_en=True, tci=0x035E)
+    checker = TunnelTxChecker(start, 4)
+    checker.written(later)
+    for data in frames(start, mixed):
+        checker.frame(data)
+    assert len(checker.errors) == 1 and "tag 0x035e" in checker.errors[0]
+
+    # no going back to an earlier setting, and none written after the first beat
+    checker = TunnelTxChecker(start, 4)
+    checker.written(later, cycle=100)
+    for data, cycle in zip(frames(later, start), (150, 160)):
+        checker.frame(data, cycle)
+    assert len(checker.errors) == 1
+    checker = TunnelTxChecker(start, 4)
+    checker.written(later, cycle=100)
+    checker.frame(frames(later)[0], 90)
+    assert len(checker.errors) == 1
+
+    # the size limit is the matched setting's
+    checker = TunnelTxChecker(start, 4)
+    checker.written(later)
+    checker.frame(build_frame(later, 0, [DataRecord(2, bytes(120))], restart=True, session=1))
+    assert len(checker.errors) == 1 and "146 bytes" in checker.errors[0]
+
 def test_two_time_code_records():
     config = TunnelConfig()
     records = [TimeCodeRecord(1), DataRecord(2, bytes([3, 1])), TimeCodeRecord(2)]
