@@ -112,3 +112,33 @@ def test_time_code_records():
 # slot engine resynchronization through an out-of-sequence code
 def test_resync_after_lost_code():
     run_tunnel("tunnel_sync", 4, "test_resync_after_lost_code")
+
+
+# registers written while frames are built or parsed
+def test_transmit_vlan_written():
+    run_tunnel("tunnel_registers", 4, "test_transmit_vlan_written")
+
+
+def test_transmit_header_registers_written():
+    run_tunnel("tunnel_registers", 4, "test_transmit_header_registers_written")
+
+
+def test_receive_vlan_written():
+    run_tunnel("tunnel_registers", 4, "test_receive_vlan_written")
+
+
+def test_receive_address_ethertype_written():
+    run_tunnel("tunnel_registers", 4, "test_receive_address_ethertype_written")
+
+
+# more than 255 receive events of one kind in a frame
+def test_orphan_count():
+    run_tunnel("tunnel_events", 4, "test_orphan_count")
+
+
+def test_eep_end_count():
+    run_tunnel("tunnel_events", 4, "test_eep_end_count")
+
+
+def test_queue_drop_count():
+    run_tunnel("tunnel_events", 4, "test_queue_drop_count")
