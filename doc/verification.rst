@@ -377,7 +377,21 @@ others find up to date.
        stopped links; remote restart; first frame of a new session lost,
        with the losses ending at the expected number; the session register;
        a frame with two time-code records; resynchronization after a lost
-       time-code
+       time-code;
+       VLAN switched between tagged with TCI 0x0CA1 and untagged while
+       frames are built, each frame one or the other;
+       every header register and MAX_FRAME written toward random settings
+       while frames are built, each frame matching one setting whole;
+       VLAN written every 5 to 8 cycles while frames that each setting
+       rejects arrive back to back, all ignored;
+       MAC_LOCAL and ETHERTYPE written the same way while such frames
+       arrive at a slow beat rate, all ignored;
+       300 continuation records without an open packet in one frame and in
+       two back to back, all counted;
+       299 packets ended with EEP by a later first segment in one frame and
+       in two back to back, all counted;
+       300 first segments refused at the queue limit in one frame and in
+       two back to back, all counted
 
 Full-size random traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~
