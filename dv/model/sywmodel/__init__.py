@@ -11,6 +11,7 @@ from .backbone import (
 from .ecc import TableProtection, WordKey
 from .guard import Guard, GuardConfig
 from .lnode import ProtocolMap, TransportScheduler, pack_beats
+from .port import LinkInput
 from .regs import REGS, RegisterMap
 from .routing import EEP, EOP, RouteEntry, RouteResult, Router
 from .slot import SlotConfig, SlotEngine

@@ -8,6 +8,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
 from sywmodel import (  # noqa: E402
     REGS,
     DataRecord,
+    LinkInput,
     ProtocolMap,
     Router,
     SlotConfig,
@@ -21,7 +22,7 @@ from sywmodel import (  # noqa: E402
 )
 from sywmodel.routing import EEP, EOP  # noqa: E402
 from sywmodel.slot import FRACTION, SlotEngine, run  # noqa: E402
-from sywmodel.tunnel import FrameError  # noqa: E402
+from sywmodel.tunnel import FrameError, turn_off_fates  # noqa: E402
 
 
 def test_register_header():
@@ -572,3 +573,66 @@ def test_protocol_map_discards():
     stream, beats = pid_map.deliver([40, 9, 1, 2, 3], EEP)
     assert stream == 0 and beats == [(0x0201_0928, 0xF, False, False), (0x03, 0x1, True, True)]
     assert pid_map.discards == 2
+
+
+def link_input(steps):
+    """Runs a LinkInput over (char, running, error) steps, one a cycle."""
+    port = LinkInput()
+    for char, running, error in steps:
+        port.cycle(char, running, error)
+    return port
+
+
+def test_link_stop_open_packet():
+    # the stop closes [40 1], the 40 accepted while stopped opens the next
+    steps = [(40, True, False), (1, True, False), (None, False, False), (40, False, False)]
+    steps += [(c, True, False) for c in (5, 6, 7, 8, EOP)]
+    port = link_input(steps)
+    assert port.packets == [([40, 1], EEP), ([40, 5, 6, 7, 8], EOP)]
+    assert port.eeps == 1
+
+
+def test_link_stop_between_packets():
+    steps = [(40, True, False), (1, True, False), (EOP, True, False), (None, False, False)]
+    steps += [(c, False, False) for c in (40, 5, 6, 7, 8, EOP)]
+    steps += [(None, True, False)]
+    port = link_input(steps)
+    assert port.packets == [([40, 1], EOP), ([40, 5, 6, 7, 8], EOP)]
+    assert port.eeps == 0
+
+
+def test_link_stop_character_in_the_same_cycle():
+    # a character accepted in the cycle of the fall or of the pulse comes
+    # after the EEP, and an end marker there is an empty packet
+    port = link_input([(40, True, False), (1, True, False), (40, False, False), (5, False, False),
+                       (EOP, True, False)])
+    assert port.packets == [([40, 1], EEP), ([40, 5], EOP)] and port.eeps == 1
+    port = link_input([(40, True, False), (2, True, False), (40, True, True), (6, True, False),
+                       (EOP, True, False)])
+    assert port.packets == [([40, 2], EEP), ([40, 6], EOP)] and port.eeps == 1
+    port = link_input([(40, True, False), (3, True, False), (EOP, True, True), (40, True, False),
+                       (EOP, True, False)])
+    assert port.packets == [([40, 3], EEP), ([40], EOP)] and port.eeps == 1
+
+
+def test_link_error_owed_once():
+    # a pulse in the cycle of the fall, a pulse between packets, and a pulse
+    # while the link does not run
+    port = link_input([(40, True, False), (1, True, False), (None, False, True),
+                       (None, False, True), (None, True, True)])
+    assert port.packets == [([40, 1], EEP)] and port.eeps == 1
+    port = link_input([(None, False, False), (40, False, False), (7, False, False),
+                       (None, False, True), (8, False, False), (EOP, True, False)])
+    assert port.packets == [([40, 7], EEP), ([8], EOP)] and port.eeps == 1
+
+
+def test_turn_off_fates():
+    config = TunnelConfig(flush=2600)
+    assert turn_off_fates(100, 98, 31, config) == {"sent"}
+    assert turn_off_fates(100, 99, 31, config) == {"sent"}
+    assert turn_off_fates(100, 103, 31, config) == {"sent", "spilled"}
+    assert turn_off_fates(100, 109, 31, config) == {"spilled"}
+    assert turn_off_fates(100, 140, 31, config) == {"spilled"}
+    assert turn_off_fates(100, 2700, 31, config) == {"sent", "spilled"}
+    with pytest.raises(ValueError):
+        turn_off_fates(100, 140, 129, config)
