@@ -20,6 +20,23 @@ def test_distribution_member_disconnect():
     run_top("top_routing", 4, testcase="test_distribution_disconnect")
 
 
+# errors at the input, from a codec that offers characters while its link is stopped
+def test_link_stop_open_packet():
+    run_top("top_link_stop", 4, testcase="test_stop_open_packet")
+
+
+def test_link_stop_between_packets():
+    run_top("top_link_stop", 4, testcase="test_stop_between_packets")
+
+
+def test_link_stop_character_at_fall():
+    run_top("top_link_stop", 4, testcase="test_stop_character_at_fall")
+
+
+def test_link_error_mid_packet():
+    run_top("top_link_stop", 4, testcase="test_error_mid_packet")
+
+
 def test_random_traffic():
     run_top("top_random", 4, seed=1)
 
