@@ -96,6 +96,19 @@ def test_stopped_link():
     run_tunnel("tunnel_corner", 4, "test_stopped_link")
 
 
+# packets caught by turning the tunnel off
+def test_turn_off_offsets():
+    run_tunnel("tunnel_stop", 4, "test_turn_off_offsets")
+
+
+def test_turn_off_held_lane():
+    run_tunnel("tunnel_stop", 4, "test_turn_off_held_lane")
+
+
+def test_turn_off_random():
+    run_tunnel("tunnel_stop", 4, "test_turn_off_random")
+
+
 # sessions and time-code records
 def test_restart_first_frame_lost():
     run_tunnel("tunnel_session", 4, "test_restart_first_frame_lost")

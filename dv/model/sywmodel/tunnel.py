@@ -18,6 +18,8 @@ REC_TCODE = 0b10
 FLAG_RESTART = 0x01
 CELL_BYTES = 64
 CELLS = 1024
+STAGE_FRAME = 128
+LATENCY = 10
 
 
 def mac_text(value):
@@ -298,6 +300,30 @@ class TunnelTxChecker:
                     self._error("EEP flag on a segment that is not the last")
                 self.open[record.source] = chars
         return frame
+
+
+def turn_off_fates(lead, off, data, config):
+    """What the transmitter may do with a lone packet for port 26 when the
+    tunnel is turned off and later on again: sent whole in a frame, or
+    spilled and counted once.
+
+    `lead` is the cycle in which the packet's address was accepted, `off`
+    the cycle in which the write that clears TUNNEL_EN completes (the tunnel
+    is off from the next cycle) and `data` the number of its data
+    characters. The packet is the only traffic of the tunnel, and the tunnel
+    is on again before its head-of-line timeout."""
+    if data > STAGE_FRAME or data + HEADER_BYTES + ETHER_HEADER + TAG_BYTES > config.max_frame:
+        raise ValueError("only a packet that a flush alone sends is modelled")
+    # granted only from a request of a cycle in which the tunnel runs, which
+    # comes no earlier than the address and before the latency bound
+    if off < lead:
+        return frozenset({"sent"})
+    # no frame starts before the oldest staged byte has waited FLUSH cycles
+    if off >= lead + config.flush:
+        return frozenset({"sent", "spilled"})
+    if off >= lead + LATENCY - 1:
+        return frozenset({"spilled"})
+    return frozenset({"sent", "spilled"})
 
 
 @dataclass
