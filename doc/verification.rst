@@ -26,8 +26,9 @@ Environment
    * - Part
      - Contents
    * - ``dv/model/sywmodel``
-     - routing, time-codes, slot engine, guards, local node, tunnel frames,
-       records and reassembly, table protection (the code words as the bits
+     - routing, the EEP rule of a link input, time-codes, slot engine,
+       guards, local node, tunnel frames, records and reassembly, the fates
+       of a packet caught by turning the tunnel off, table protection (the code words as the bits
        flipped in each word, injection, copy selection, counters, log and
        scrubber); register map parsed from ``sw/syw_regs.h``
    * - ``dv/tb/sywtb``
@@ -247,6 +248,21 @@ others find up to date.
        local node one stream each way, and packets cut by a link error to
        one data character on their way to the local node, after a kept
        address and after a deleted one; tunnel one packet per frame each way
+   * - ``dv/top/test_top.py::test_link_stop_open_packet``
+     - a link stops after two characters of a packet and its codec offers
+       the next packet while the link does not run: one EEP, counted, and
+       the next packet whole at its output
+   * - ``dv/top/test_top.py::test_link_stop_between_packets``
+     - a whole packet delivered while the link does not run leaves whole,
+       and no EEP is counted
+   * - ``dv/top/test_top.py::test_link_stop_character_at_fall``
+     - a leading character accepted in the cycle in which ``link_running``
+       falls starts the next packet, and an end marker accepted there is an
+       empty packet
+   * - ``dv/top/test_top.py::test_link_error_mid_packet``
+     - error pulses in mid packet, with a leading character in the pulse
+       cycle, in the cycle of a stop, inside a packet started while the link
+       does not run and between packets, each EEP owed once
    * - ``dv/top/test_top.py::test_ecc_*``
      - table protection against the model: single and double errors planted
        through ECC_INJECT in every routing copy (all four at 24 links) and in
@@ -378,6 +394,20 @@ others find up to date.
        with the losses ending at the expected number; the session register;
        a frame with two time-code records; resynchronization after a lost
        time-code
+   * - ``dv/top/test_tunnel.py::test_turn_off_offsets``
+     - the write that turns the tunnel off completes 2 cycles before to 40
+       cycles after the address of a 31-character packet at one character a
+       cycle: the packet sent whole or spilled as the model allows at each
+       offset, counted once in TX_SPILL and port 26's SPILL, and the fate
+       changing once from sent to spilled
+   * - ``dv/top/test_tunnel.py::test_turn_off_held_lane``
+     - the tunnel turned off while the MAC holds tready low and a lane holds
+       its input for want of staging space, at eight packet phases: every
+       packet sent whole or counted once
+   * - ``dv/top/test_tunnel.py::test_turn_off_random``
+     - random traffic from every link to the tunnel and the other links
+       while the tunnel is turned off and on 30 times: every packet leaves
+       each destination once or is counted in TX_SPILL
 
 Full-size random traffic
 ~~~~~~~~~~~~~~~~~~~~~~~~
