@@ -112,8 +112,10 @@ class GuardStandIn:
 
     def reset(self, running_at_reset):
         # the port discards up to the first end marker when its link ran in
-        # the first cycle out of reset, which the environment does not step
+        # the first cycle out of reset, which the environment does not step.
+        # an error pulse or the stop ends the discard
         self.discarding = bool(running_at_reset)
+        self.was_running = False
         self.open = None
         self.queue = []
 
@@ -135,10 +137,12 @@ class GuardStandIn:
     def observe(self, cycle, accepted, char, running, error, stamp, outputs):
         """Frame one cycle and compare with the port's outputs, a dict of
         char_valid, char_data, char_close, lead_valid, res_pop, res_valid."""
-        close = self.open is not None and (error or not running)
+        stopping = self.was_running and not running
+        close = self.open is not None and (error or stopping)
         open_now = self.open is not None and not close
         marker = bool(char & 0x100)
-        keep = accepted and not self.discarding and (open_now or not marker)
+        discard = self.discarding and running and not error
+        keep = accepted and not discard and (open_now or not marker)
         lead = keep and not open_now
         where = f"slot {self.slot}, cycle {cycle}"
         assert outputs["char_close"] == int(close), f"{where}: char_close {outputs['char_close']}, expected {int(close)}"
@@ -170,7 +174,8 @@ class GuardStandIn:
             self.open["chars"].append(char)
         if keep and marker:
             self.open = None
-        self.discarding = self.discarding and running and not (accepted and marker)
+        self.discarding = discard and not (accepted and marker)
+        self.was_running = bool(running)
 
 
 class Env:

@@ -395,6 +395,60 @@ async def link_error_next_packet(dut):
     assert sum(env.event_counts(0)[:6]) == 0
 
 
+async def run_until_accepted(env, slot, count, limit=50):
+    """Step until `slot` has accepted `count` characters in all."""
+    for _ in range(limit):
+        if len(env.accepted[slot]) >= count:
+            return
+        await env.step()
+    raise AssertionError(f"slot {slot}: {len(env.accepted[slot])} characters accepted, expected {count}")
+
+
+@cocotb.test()
+async def packet_while_stopped(dut):
+    """A packet started while the link does not run is kept whole, and only the stop closes the open one."""
+    env = Env(dut, seed=19)
+    await env.start()
+    await env.write_table({40: Entry(0b000001)})
+    slot = 1
+    expected = []
+    eeps = 0
+
+    # the codec drops the rest of a packet at the stop and offers the next
+    # packet's address while stopped, either in the stop cycle or two later
+    for delay in (0, 2):
+        env.send(slot, [40, 1, 2, 3, 4, EOP])
+        await run_until_accepted(env, slot, len(env.accepted[slot]) + 2)
+        env.queue[slot].clear()
+        env.link_running[slot] = 0
+        await env.run(delay)
+        env.send(slot, [40])
+        await env.run(6)
+        assert not env.queue[slot], "address not accepted while the link was stopped"
+        env.link_running[slot] = 1
+        env.send(slot, [5, 6, 7, 8, EOP])
+        await env.run_until_idle()
+        expected += [[40, 1, EEP], [40, 5, 6, 7, 8, EOP]]
+        eeps += 1
+        assert [p["chars"] for p in env.packets[slot]] == expected, env.packets[slot]
+        assert env.event_counts(slot)[EV_EEP] == eeps
+
+    # a whole packet delivered while stopped, between packets
+    env.link_running[slot] = 0
+    await env.run(3)
+    env.send(slot, [40, 5, 6, 7, 8, EOP])
+    await env.run_until_idle()
+    expected.append([40, 5, 6, 7, 8, EOP])
+    assert [p["chars"] for p in env.packets[slot]] == expected, env.packets[slot]
+    assert env.event_counts(slot)[EV_EEP] == eeps
+    env.link_running[slot] = 1
+    await env.run(10)
+
+    assert all(p["mask"] == 0b000001 and not p["multi"] for p in env.packets[slot]), env.packets[slot]
+    assert sum(env.event_counts(slot)) == eeps, env.event_counts(slot)
+    assert env.event_counts(0) == [0] * EV_W
+
+
 @cocotb.test()
 async def reset_discard(dut):
     """A link running in the first cycle after reset drops up to its first end marker."""
@@ -424,6 +478,48 @@ async def reset_discard(dut):
     env3.send(0, [3, 1, EOP])
     await env3.run_until_idle()
     assert [p["chars"] for p in env3.packets[0]] == [[1, EOP]]
+
+
+@cocotb.test()
+async def reset_discard_ended(dut):
+    """An error pulse or the link stopping ends the reset discard, and the character accepted then starts a packet."""
+    env = Env(dut)
+    pulses = []
+
+    def pulse_at(count, signal):
+        # the link event falls in the cycle the tail's next character is offered
+        def hook(e):
+            due = len(e.accepted[0]) == count and not pulses
+            if signal == "error":
+                e.link_error[0] = int(due)
+            elif due:
+                e.link_running[0] = 0
+            if due:
+                pulses.append(e.cycle)
+        return hook
+
+    cases = [
+        # event, characters after reset, expected packets at port 1
+        ("error", [0x55, 0x66, 40, 1, 2, EOP, 40, 3, EOP], [[40, 1, 2, EOP], [40, 3, EOP]]),
+        ("stop", [0x55, 0x66, 40, 5, 6, EOP, 40, 7, EOP], [[40, 5, 6, EOP], [40, 7, EOP]]),
+        ("error", [0x55, 0x66, EOP, 40, 8, EOP], [[40, 8, EOP]]),
+    ]
+    for number, (signal, chars, expected) in enumerate(cases):
+        if number == 0:
+            await env.start(running_at_reset=True)
+        else:
+            env = Env(dut, seed=20 + number)
+            await env.reset(running_at_reset=True)
+        await env.write_table({40: Entry(0b000001)})
+        pulses.clear()
+        env.hooks.append(pulse_at(2, signal))
+        env.send(0, chars)
+        await env.run_until_idle()
+        assert len(pulses) == 1, pulses
+        assert env.accepted[0][2] == (pulses[0], chars[2]), (env.accepted[0][:3], pulses)
+        assert [p["chars"] for p in env.packets[0]] == expected, (signal, env.packets[0])
+        assert all(p["mask"] == 0b000001 for p in env.packets[0]), env.packets[0]
+        assert env.event_counts(0) == [0] * EV_W, env.event_counts(0)
 
 
 @cocotb.test()
