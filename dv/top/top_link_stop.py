@@ -12,6 +12,7 @@ from tunnel_common import link_packets
 SOURCE = 2
 ADDRESS = 40
 TARGET = 1
+GAP = 150
 
 
 @dataclass
@@ -31,6 +32,12 @@ def down(*chars):
 
 def pulse(char=None, running=True):
     return [Step(char, running, error=True)]
+
+
+def gap():
+    """Idle cycles that let the output drain at the link rate, so that the
+    input has room for the next character planned in a given cycle."""
+    return run(*[None] * GAP)
 
 
 class ScriptedCodec:
@@ -106,7 +113,7 @@ class ScriptedCodec:
         error = bool(bank._written["link_error"] & self.bit)
         self.driven = (running, error, char)
 
-    async def finished(self, limit=2000):
+    async def finished(self, limit=5000):
         for _ in range(limit):
             if not self.busy:
                 return []
@@ -224,7 +231,7 @@ async def test_stop_character_at_fall(dut):
     starts the new packet, and an end marker accepted there is an empty
     packet."""
     steps = run(40, 1) + down(40, 5, 6) + run(7, 8, EOP)
-    steps += run(None, None, 40, 2) + down(EOP, None, None) + run(None, 40, 3, EOP)
+    steps += gap() + run(40, 2) + down(EOP, None, None) + run(None, 40, 3, EOP)
     want = [([40, 1], EEP), ([40, 5, 6, 7, 8], EOP), ([40, 2], EEP), ([40, 3], EOP)]
     await play_case(dut, 153, steps, want, 2, [
         ("the 40 in the cycle of the fall", 40, "fall"),
@@ -238,10 +245,10 @@ async def test_error_mid_packet(dut):
     accepted in the cycle of the pulse, in the cycle of a stop, inside a
     packet started while the link does not run, and between packets."""
     steps = run(40, 1, 2) + pulse() + run(None, 40, 5, EOP)
-    steps += run(None, 40, 3) + pulse(40) + run(6, 7, EOP)
-    steps += run(None, 40, 4) + pulse(running=False) + down(None) + run(None, 40, 8, EOP)
-    steps += down(None, 40, 9) + pulse(running=False) + down(None) + run(None, 40, 10, EOP)
-    steps += run(None, 40, 11, EOP) + pulse() + run(40, 12, EOP)
+    steps += gap() + run(40, 3) + pulse(40) + run(6, 7, EOP)
+    steps += gap() + run(40, 4) + pulse(running=False) + down(None) + run(None, 40, 8, EOP)
+    steps += gap() + down(None, 40, 9) + pulse(running=False) + down(None) + run(None, 40, 10, EOP)
+    steps += gap() + run(40, 11, EOP) + pulse() + run(40, 12, EOP)
     want = [
         ([40, 1, 2], EEP), ([40, 5], EOP),
         ([40, 3], EEP), ([40, 6, 7], EOP),
@@ -249,4 +256,7 @@ async def test_error_mid_packet(dut):
         ([40, 9], EEP), ([40, 10], EOP),
         ([40, 11], EOP), ([40, 12], EOP),
     ]
-    await play_case(dut, 154, steps, want, 4, [("the 40 in the cycle of a pulse", 40, "pulse")])
+    await play_case(dut, 154, steps, want, 4, [
+        ("the 40 in the cycle of a pulse", 40, "pulse"),
+        ("the 9 while stopped", 9, "down"),
+    ])
