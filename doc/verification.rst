@@ -1583,6 +1583,17 @@ weakness found by probing or reasoning, with its reason.
 
    * - Issue
      - Reason
+   * - With ``FLUSH`` = 2,600, a link that sends back-to-back packets of 31
+       data characters to the tunnel at 400 Mbit/s is held back to 53% of
+       its line rate (150 packets in 38 frames of four). Its lane holds the
+       input once four such packets are staged, which is 124 bytes, so no
+       source passes the 128 staged bytes that start a frame, and frames
+       start only at the flush. Packets of 63 data characters run at the
+       full rate.
+     - Found by a probe at the ports, not by a test. The specification sets
+       no rate for packets shorter than the 64 characters of the transmit
+       target, and at a ``FLUSH`` below about 1,360 cycles (four such
+       packets at 400 Mbit/s) the flush comes first.
    * - Three points of the review of the tunnel receiver's head registers
        remain open (design review rows T5 to T7). The writer's equivalence
        proof is not kept as a target. The parser pushes every lookup response
