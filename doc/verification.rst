@@ -1635,6 +1635,23 @@ weakness found by probing or reasoning, with its reason.
        no rate for packets shorter than the 64 characters of the transmit
        target, and at a ``FLUSH`` below about 1,360 cycles (four such
        packets at 400 Mbit/s) the flush comes first.
+   * - The testbench's MAC receive model gives every send that follows an
+       idle source a fresh allowance of 8 beats, so two sends less than
+       about 22 cycles apart can break the MAC delivery rule. A good frame
+       of 2,422 bytes sent that way right after a 60-byte frame was counted
+       as bad.
+     - Found while writing the tests of receive events. The register and
+       event tests space their frames to keep the rule, but the
+       ``tunnel_corner`` tests send frames one after another this way and
+       have not been checked against it.
+   * - The tests of registers written while tunnel frames are built or
+       parsed check that each frame matches one written setting as a
+       whole, not the cycle in which the setting was taken. A mixed frame
+       whose header happens to equal another setting in the allowed range
+       would pass, and on receive only a mix across two writes is seen.
+     - The builder's and the parser's start cycles are not visible at the
+       ports. The bound checkers of the transmitter and of the receiver
+       compare each frame with the registers of its start cycle.
    * - Three points of the review of the tunnel receiver's head registers
        remain open (design review rows T5 to T7). The writer's equivalence
        proof is not kept as a target. The parser pushes every lookup response
