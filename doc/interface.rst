@@ -482,9 +482,11 @@ engine.
 
 A new D_TS applies from the epoch that the code starts, and the division uses
 the C_TS of that epoch. Writes of D_TS, C_TS and K apply from the next epoch
-start. A correction replaces a D_TS written before the epoch start that the
-code caused, and if the correction is rejected the written value stays in
-force. ``DTS_CUR`` shows the configured D_TS until the first code.
+start. The engine takes a C_TS or K write in the third cycle after the APB
+write completes, and an epoch start before that keeps the old value. A
+correction replaces a D_TS written before the epoch start that the code
+caused, and if the correction is rejected the written value stays in force.
+``DTS_CUR`` shows the configured D_TS until the first code.
 
 While unsynchronized, the timer is stopped, and no slot or epoch start happens
 until the next epoch code. After the third irrelevant code the engine stays in

@@ -14,6 +14,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'ln_pkt_win'*"
 // slot_start is published for the checkers and the testbench
 lint_off -rule UNUSEDSIGNAL -file "*/syw_top.v" -match "*'slot_start'*"
 
+// the value of a code that divides is kept whole for the slot checker, which
+// asserts that every value the engine takes is in range
+lint_off -rule UNUSEDSIGNAL -file "*/syw_slot_timer.v" -match "*'cand_reg'*"
+
 // RAM accesses and dropped write-backs of the routing table are read by the
 // route checker only
 lint_off -rule UNUSEDSIGNAL -file "*/syw_route.v" -match "*'copy_ram_*'*"

@@ -45,6 +45,7 @@ module syw_slot_timer #(
   localparam CTS_W = `SYW_CTS_W;
   localparam SLOT_W = `SYW_SLOT_W;
   localparam MUL_W = DTS_W + CTS_W;
+  localparam PROD_W = DTS_W + CTS_W;
   localparam CAND_W = FIX_W + 2;
 
   localparam [TIME_W-1:0] TIME_MAX = {TIME_W{1'b1}};
@@ -52,6 +53,8 @@ module syw_slot_timer #(
   localparam [CTS_W-1:0] CTS_MIN = 7'd2;
   localparam [CTS_W-1:0] CTS_MAX = 7'd64;
   localparam [CTS_W-1:0] KHALF_MIN = 7'd1;
+  localparam [DTS_W-1:0] RESYNC_MIN = `SYW_DTS_CALC_MIN >> FRAC_W;
+  localparam [DTS_W-1:0] RESYNC_LIM = `SYW_DTS_CALC_MAX + 1'b1;
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_RUN = 2'd1;
@@ -65,8 +68,6 @@ module syw_slot_timer #(
   // state
   reg [1:0] state_reg;
   reg [1:0] state_next;
-  reg resync_reg;
-  reg resync_next;
   reg synced_reg;
   reg synced_next;
   reg master_reg;
@@ -100,6 +101,22 @@ module syw_slot_timer #(
   reg [CTS_W-1:0] khalf_reg;
   reg [CTS_W-1:0] early_from_reg;
 
+  // C_TS and K, two cycles after the ports
+  reg [CTS_W-1:0] cts_d1_reg;
+  reg [CTS_W-1:0] cts_d2_reg;
+  reg [CTS_W-1:0] k_d1_reg;
+  reg [CTS_W-1:0] k_d2_reg;
+
+  // range bounds of a code that divides
+  reg [DTS_W-1:0] lim_early_reg;
+  reg [DTS_W-1:0] lim_late_reg;
+  reg [PROD_W-1:0] prod_early_reg;
+  reg [PROD_W-1:0] prod_late_reg;
+  reg [PROD_W-1:0] prod_resync_reg;
+  reg [16:0] resync_min_reg;
+  reg [TIME_W-1:0] to_end_reg;
+  reg [1:0] dts_loaded_reg;
+
   // epoch length
   reg mul_busy_reg;
   reg [MUL_W-1:0] mul_acc_reg;
@@ -112,7 +129,6 @@ module syw_slot_timer #(
   reg div_live_next;
   reg [1:0] div_kind_reg;
   reg [DTS_W-1:0] div_base_reg;
-  reg [1:0] irr_saved_reg;
   reg cand_valid_reg;
   reg [CAND_W-1:0] cand_reg;
 
@@ -124,13 +140,12 @@ module syw_slot_timer #(
   reg early_next;
   reg late_reg;
   reg late_next;
-  reg irr_defer_reg;
-  reg irr_defer_next;
   reg [`SYW_EV_SLOT_W-1:0] evt_reg;
   reg [`SYW_EV_SLOT_W-1:0] evt_next;
 
   // configured values made safe
   wire [DTS_W-1:0] dts_cfg;
+  wire [CTS_W-1:0] cts_port;
   wire [CTS_W-1:0] cts_cfg;
   wire [CTS_W-1:0] k_limited;
   wire [CTS_W-2:0] khalf_raw;
@@ -138,8 +153,9 @@ module syw_slot_timer #(
 
   assign dts_cfg = (cfg_dts < `SYW_DTS_CFG_MIN) ? `SYW_DTS_CFG_MIN :
       (cfg_dts > `SYW_DTS_CFG_MAX) ? `SYW_DTS_CFG_MAX : cfg_dts;
-  assign cts_cfg = (cfg_cts < CTS_MIN) ? CTS_MIN : (cfg_cts > CTS_MAX) ? CTS_MAX : cfg_cts;
-  assign k_limited = (cfg_k > cts_cfg) ? cts_cfg : cfg_k;
+  assign cts_port = (cfg_cts < CTS_MIN) ? CTS_MIN : (cfg_cts > CTS_MAX) ? CTS_MAX : cfg_cts;
+  assign cts_cfg = cts_d2_reg;
+  assign k_limited = (k_d2_reg > cts_cfg) ? cts_cfg : k_d2_reg;
   assign khalf_raw = k_limited[CTS_W-1:1];
   assign khalf_cfg = (khalf_raw == 0) ? KHALF_MIN : {1'b0, khalf_raw};
 
@@ -159,7 +175,8 @@ module syw_slot_timer #(
   wire code_first = code & in_idle;
   wire code_resync = code & in_wait;
   wire code_ontime = code & in_run & timer_epoch_reg;
-  wire code_early = code & in_run & ~timer_epoch_reg & ({1'b0, slot_reg} >= early_from_reg);
+  wire early_slot = {1'b0, slot_reg} >= early_from_reg;
+  wire code_early = code & in_run & ~timer_epoch_reg & early_slot;
   wire code_late = code & in_run & ~timer_epoch_reg & by_timer_reg & ({1'b0, slot_reg} < khalf_reg);
   wire code_irrelevant = code & in_run & ~code_ontime & ~code_early & ~code_late;
   wire code_third = code_irrelevant & (irr_run_reg == 2'd2);
@@ -172,69 +189,65 @@ module syw_slot_timer #(
   wire divide_now = code_resync | code_early | code_late;
 
   wire [TIME_W-1:0] early_dt = epoch_len_reg - t_reg;
-  wire [DTS_W-1:0] dts_epoch = (code_first | master_entry | dts_pend_reg) ? dts_cfg : dts_reg;
 
-  // correction result, a cycle after the divider
-  // It lands about 45 cycles after the code, still inside slot 0 of the epoch
-  // that the code started, so only the first boundary has to move.
-  wire result_valid = cand_valid_reg & div_live_reg & ~force_epoch & ~master_exit;
-  wire cand_in_range = ~cand_reg[CAND_W-1] &
-      (cand_reg >= {{(CAND_W - DTS_W) {1'b0}}, `SYW_DTS_CALC_MIN}) &
-      (cand_reg <= {{(CAND_W - DTS_W) {1'b0}}, `SYW_DTS_CALC_MAX});
-  wire accept = result_valid & cand_in_range;
-  wire reject = result_valid & ~cand_in_range;
-  wire reject_resync = reject & (div_kind_reg == DIV_RESYNC);
-  wire reject_correction = reject & (div_kind_reg != DIV_RESYNC);
+  // range of the computed D_TS, decided in the code's own cycle
+  // floor(dt x 256 / C_TS) <= L exactly when dt x 256 < (L + 1) x C_TS, and the lower limit of
+  // a resynchronization is a whole number of cycles, so no quotient is needed. Every later code
+  // then finds the engine in its final state, and the divider only delivers the value. The
+  // products are registered, so only compares of flops remain here.
+  // D_TS changes at an epoch start, when a value lands and while idle, and the products follow
+  // it two cycles later. Only after a timer epoch start can a correction come sooner, a late
+  // code at t = 1 or 2. If that start took a written D_TS, such a code is accepted, as every
+  // late code at t <= 2 is with a configured D_TS, which lies 425,000 cycles below the limit.
+  wire resync_ok = (t_reg >= {{(TIME_W - 17) {1'b0}}, resync_min_reg}) &
+      ({1'b0, t_reg, {FRAC_W{1'b0}}} < prod_resync_reg);
+  wire early_ok = {1'b0, to_end_reg, {FRAC_W{1'b0}}} < prod_early_reg;
+  wire late_ok = (|dts_loaded_reg) | ({1'b0, t_reg, {FRAC_W{1'b0}}} < prod_late_reg);
+  wire range_ok = in_wait ? resync_ok : early_slot ? early_ok : late_ok;
 
-  // irrelevant run, counting a rejected correction after the codes before it
+  wire reject = divide_now & ~range_ok;
+  wire reject_correction = reject & ~code_resync;
+  wire reject_third = reject_correction & (irr_run_reg == 2'd2);
+
+  // value of an accepted code, a cycle after the divider
+  // It lands 42 cycles after the code, in slot 0 of the epoch that the code started or with the
+  // timer stopped, so only the first boundary has to move. An epoch start in between keeps it
+  // unless that start took a written D_TS, which then stays in force.
+  wire value_valid = cand_valid_reg & div_live_reg;
+  wire result_valid = value_valid & ~master_entry & ~master_exit;
+  wire [DTS_W-1:0] dts_base = value_valid ? cand_reg[DTS_W-1:0] : dts_reg;
+  wire [DTS_W-1:0] dts_epoch = (code_first | master_entry | dts_pend_reg) ? dts_cfg : dts_base;
+
+  // irrelevant run, a rejected correction counting in the run it would have ended
   reg [1:0] irr_code;
-  reg [2:0] irr_sum;
-  wire reject_third = reject_correction & (irr_sum >= 3'd3);
 
   always @* begin
-    if (code_third) irr_code = 2'd0;
-    else if (code_irrelevant) irr_code = irr_run_reg + 2'd1;
+    if (code_third | reject_third) irr_code = 2'd0;
+    else if (code_irrelevant | reject_correction) irr_code = irr_run_reg + 2'd1;
     else if (code_relevant) irr_code = 2'd0;
     else irr_code = irr_run_reg;
-    irr_sum = {1'b0, irr_code} + {1'b0, irr_saved_reg} + 3'd1;
   end
 
   // next state
   always @* begin
     state_next   = state_reg;
-    resync_next  = resync_reg;
     irr_run_next = irr_code;
 
     if (master_entry) begin
       state_next   = ST_MASTER;
-      resync_next  = 1'b0;
       irr_run_next = 2'd0;
     end else if (master_exit) begin
       state_next   = ST_IDLE;
-      resync_next  = 1'b0;
       irr_run_next = 2'd0;
     end else if (code_first) begin
       state_next = ST_RUN;
     end else if (code_resync) begin
-      state_next  = ST_RUN;
-      resync_next = 1'b1;
-    end else if (code_third) begin
-      state_next  = ST_WAIT;
-      resync_next = 1'b0;
-    end else if (reject_resync) begin
-      state_next   = ST_WAIT;
-      resync_next  = 1'b0;
-      irr_run_next = 2'd0;
-    end else if (reject_third) begin
-      state_next   = ST_WAIT;
-      irr_run_next = 2'd0;
-    end else if (reject_correction) begin
-      irr_run_next = irr_sum[1:0];
-    end else if (accept) begin
-      resync_next = 1'b0;
+      state_next = range_ok ? ST_RUN : ST_WAIT;
+    end else if (code_third | reject_third) begin
+      state_next = ST_WAIT;
     end
 
-    synced_next = (state_next == ST_MASTER) | ((state_next == ST_RUN) & ~resync_next);
+    synced_next = (state_next == ST_MASTER) | (state_next == ST_RUN);
   end
 
   // slot timer
@@ -272,9 +285,9 @@ module syw_slot_timer #(
       dts_next   = dts_epoch;
       bound_next = {{(FIX_W - DTS_W) {1'b0}}, dts_epoch};
       bound_load = 1'b1;
-    end else if (accept) begin
-      dts_next   = cand_reg[DTS_W-1:0];
-      bound_next = {{(FIX_W - DTS_W) {1'b0}}, cand_reg[DTS_W-1:0]};
+    end else if (result_valid) begin
+      dts_next   = dts_base;
+      bound_next = {{(FIX_W - DTS_W) {1'b0}}, dts_base};
       bound_load = 1'b1;
     end else if (timer_start_reg) begin
       bound_next = bound_reg + {{(FIX_W - DTS_W) {1'b0}}, dts_reg};
@@ -283,19 +296,23 @@ module syw_slot_timer #(
   end
 
   // divider request
-  assign div_start = divide_now;
+  // Only an accepted code's value is kept. A code that would divide while a
+  // value is pending is always rejected, because an accepted one needs dt of at
+  // least 1,014 x C_TS cycles, so it leaves the divider alone.
+  wire div_go = divide_now & ~div_live_reg;
+  assign div_start = div_go;
   assign div_dividend = code_early ? {early_dt, {FRAC_W{1'b0}}} : {t_reg, {FRAC_W{1'b0}}};
   assign div_divisor = cts_cfg;
 
   always @* begin
-    if (divide_now) div_live_next = 1'b1;
-    else if (force_epoch | master_exit | result_valid) div_live_next = 1'b0;
+    if (div_go & range_ok) div_live_next = 1'b1;
+    else if (result_valid | master_entry | master_exit | (epoch_now & dts_pend_reg)) div_live_next = 1'b0;
     else div_live_next = div_live_reg;
   end
 
   // watchdog flags
   wire wd_over = wd_valid_reg & (wd_dt_reg > {{(TIME_W - `SYW_TOL_W) {1'b0}}, cfg_tol});
-  wire window_missed = timer_start_reg & ~timer_epoch_reg & in_run & ~resync_reg & by_timer_reg &
+  wire window_missed = timer_start_reg & ~timer_epoch_reg & in_run & by_timer_reg &
       ~ontime_reg & ({1'b0, slot_reg} == khalf_reg) & ~master_exit;
 
   always @* begin
@@ -313,10 +330,7 @@ module syw_slot_timer #(
   // events
   always @* begin
     evt_next = {`SYW_EV_SLOT_W{1'b0}};
-    irr_defer_next = 1'b0;
-    if (code_irrelevant | reject | irr_defer_reg) evt_next[`SYW_EV_SLOT_IRRELEVANT] = 1'b1;
-    if ((code_irrelevant & reject) | (irr_defer_reg & (code_irrelevant | reject)))
-      irr_defer_next = 1'b1;
+    evt_next[`SYW_EV_SLOT_IRRELEVANT] = code_irrelevant | reject;
     evt_next[`SYW_EV_SLOT_SYNC_LOST] = synced_reg & ~synced_next;
     evt_next[`SYW_EV_SLOT_SYNC_GAINED] = ~synced_reg & synced_next;
     evt_next[`SYW_EV_SLOT_EARLY] = wd_over & wd_early_reg;
@@ -327,7 +341,6 @@ module syw_slot_timer #(
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= ST_IDLE;
-      resync_reg <= 1'b0;
       synced_reg <= 1'b0;
       master_reg <= 1'b0;
       backbone_reg <= 1'b0;
@@ -347,10 +360,21 @@ module syw_slot_timer #(
       cts_last_reg <= 6'd1;
       khalf_reg <= 7'd1;
       early_from_reg <= 7'd1;
+      cts_d1_reg <= CTS_MIN;
+      cts_d2_reg <= CTS_MIN;
+      k_d1_reg <= {CTS_W{1'b0}};
+      k_d2_reg <= {CTS_W{1'b0}};
+      lim_early_reg <= {DTS_W{1'b0}};
+      lim_late_reg <= {DTS_W{1'b0}};
+      prod_early_reg <= {PROD_W{1'b0}};
+      prod_late_reg <= {PROD_W{1'b0}};
+      prod_resync_reg <= {PROD_W{1'b0}};
+      resync_min_reg <= 17'd0;
+      to_end_reg <= {TIME_W{1'b0}};
+      dts_loaded_reg <= 2'd0;
       div_live_reg <= 1'b0;
       div_kind_reg <= DIV_LATE;
       div_base_reg <= {DTS_W{1'b0}};
-      irr_saved_reg <= 2'd0;
       cand_valid_reg <= 1'b0;
       cand_reg <= {CAND_W{1'b0}};
       wd_valid_reg <= 1'b0;
@@ -358,11 +382,9 @@ module syw_slot_timer #(
       wd_dt_reg <= {TIME_W{1'b0}};
       early_reg <= 1'b0;
       late_reg <= 1'b0;
-      irr_defer_reg <= 1'b0;
       evt_reg <= {`SYW_EV_SLOT_W{1'b0}};
     end else begin
       state_reg <= state_next;
-      resync_reg <= resync_next;
       synced_reg <= synced_next;
       master_reg <= master_mode;
       backbone_reg <= cfg_backbone;
@@ -384,11 +406,22 @@ module syw_slot_timer #(
         khalf_reg <= khalf_cfg;
         early_from_reg <= cts_cfg - khalf_cfg;
       end
+      cts_d1_reg <= cts_port;
+      cts_d2_reg <= cts_d1_reg;
+      k_d1_reg <= cfg_k;
+      k_d2_reg <= k_d1_reg;
+      lim_early_reg <= dts_reg - `SYW_DTS_CALC_MIN + 1'b1;
+      lim_late_reg <= `SYW_DTS_CALC_MAX - dts_reg + 1'b1;
+      prod_early_reg <= lim_early_reg * cts_d1_reg;
+      prod_late_reg <= lim_late_reg * cts_d1_reg;
+      prod_resync_reg <= RESYNC_LIM * cts_d1_reg;
+      resync_min_reg <= RESYNC_MIN[16:0] * cts_d1_reg;
+      to_end_reg <= epoch_len_reg + ~t_reg;
+      dts_loaded_reg <= {dts_loaded_reg[0], timer_epoch_reg & dts_pend_reg};
       div_live_reg <= div_live_next;
-      if (divide_now) begin
-        div_kind_reg  <= code_resync ? DIV_RESYNC : code_early ? DIV_EARLY : DIV_LATE;
-        div_base_reg  <= dts_reg;
-        irr_saved_reg <= irr_run_reg;
+      if (div_go) begin
+        div_kind_reg <= code_resync ? DIV_RESYNC : code_early ? DIV_EARLY : DIV_LATE;
+        div_base_reg <= dts_reg;
       end
       cand_valid_reg <= div_done & div_live_next;
       if (div_done) begin
@@ -403,13 +436,12 @@ module syw_slot_timer #(
       wd_dt_reg <= code_early ? early_dt : code_late ? t_reg : {TIME_W{1'b0}};
       early_reg <= early_next;
       late_reg <= late_next;
-      irr_defer_reg <= irr_defer_next;
       evt_reg <= evt_next;
     end
   end
 
   // epoch length floor(C_TS x D_TS), shift and add, restarted whenever either changes
-  wire mul_start = epoch_now | accept;
+  wire mul_start = epoch_now | result_valid;
   wire [MUL_W-1:0] mul_sum = mul_acc_reg + (mul_bits_reg[0] ? mul_add_reg : {MUL_W{1'b0}});
 
   always @(posedge clk) begin

@@ -135,6 +135,64 @@ module syw_slot_check #(
   cover property (@(posedge clk) disable iff (!rst_n) u_timer.code_resync);
   c_range_reject :
   cover property (@(posedge clk) disable iff (!rst_n) u_timer.reject);
+
+  // the range decided at the code agrees with the value the divider computes
+  logic started_ok;
+  always_ff @(posedge clk) begin
+    if (!rst_n) started_ok <= 1'b0;
+    else if (u_timer.div_go) started_ok <= u_timer.range_ok;
+  end
+  wire [41:0] quotient = {2'b00, u_div.quotient};
+  wire [41:0] base = {8'd0, u_timer.div_base_reg};
+  wire [41:0] computed = u_timer.div_kind_reg == 2'd2 ? quotient :
+      u_timer.div_kind_reg == 2'd1 ? base - quotient : base + quotient;
+  wire computed_ok = !computed[41] && computed >= 42'(`SYW_DTS_CALC_MIN) &&
+      computed <= 42'(`SYW_DTS_CALC_MAX);
+  a_range_at_code :
+  assert property (@(posedge clk) disable iff (!rst_n) u_div.done_reg |-> computed_ok == started_ok);
+
+  // so the value that lands later is in range, and a code that would divide
+  // while a value is pending is rejected
+  a_value_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_timer.result_valid |-> u_timer.cand_reg <= 42'(`SYW_DTS_CALC_MAX) &&
+      u_timer.cand_reg >= 42'(`SYW_DTS_CALC_MIN));
+  a_pending_value_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_timer.divide_now && u_timer.div_live_reg |-> !u_timer.range_ok);
+
+  // codes handled while the divider runs
+  wire dividing = u_div.busy_reg || u_div.done_reg || u_timer.cand_valid_reg;
+  wire pending = u_timer.div_live_reg;
+  wire resync_kind = u_timer.div_kind_reg == 2'd2;
+  c_div_irrelevant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    pending && resync_kind && u_timer.code_irrelevant && !u_timer.code_third);
+  c_div_third :
+  cover property (@(posedge clk) disable iff (!rst_n) pending && u_timer.code_third);
+  c_div_resync_after_loss :
+  cover property (@(posedge clk) disable iff (!rst_n) pending && u_timer.code_resync);
+  c_div_resync_after_reject :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    dividing && !pending && resync_kind && u_timer.code_resync);
+  c_div_code_after_correction :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    dividing && !resync_kind && u_timer.code && u_timer.in_run);
+  c_div_resync_after_rejected_correction :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    dividing && !pending && !resync_kind && u_timer.code_resync);
+  c_div_jump_restart :
+  cover property (@(posedge clk) disable iff (!rst_n) dividing && u_timer.jump_restart);
+  c_div_jump_synced :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    pending && u_timer.tc_jump && !u_timer.tc_seq && u_timer.in_run);
+  c_value_with_epoch_code :
+  cover property (@(posedge clk) disable iff (!rst_n) u_timer.result_valid && u_timer.code_epoch);
+  c_value_with_code :
+  cover property (@(posedge clk) disable iff (!rst_n) u_timer.result_valid && u_timer.code);
+  c_value_after_written_dts :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    pending && u_timer.epoch_now && u_timer.dts_pend_reg && !u_timer.divide_now);
   // entering backbone mode leaves the engine unsynchronized, whatever arrives
   a_backbone_entry_unsynced :
   assert property (@(posedge clk) disable iff (!rst_n)
