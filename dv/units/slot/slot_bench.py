@@ -421,8 +421,10 @@ async def irrelevant_resync_and_jump(dut):
     r = j + 4500
     await b.code(r)
     d_new = (4500 * FRAC) // cts
+    await b.goto(r + LEAD - 1)
+    assert b.sig("synced") == 0, "synchronized before the code's epoch start was published"
     await b.goto(r + LEAD)
-    assert b.sig("epoch_start") == 1 and b.sig("synced") == 0
+    assert b.sig("epoch_start") == 1
     rise = None
     for n in range(r + LEAD, r + 70):
         await b.goto(n)
@@ -430,11 +432,49 @@ async def irrelevant_resync_and_jump(dut):
             rise = n
             break
     assert rise is not None and rise - r <= 64, f"synced rose {rise} after code {r}"
+    await b.goto(r + 64)
     assert b.sig("dts_current") == d_new, f"equation 5: {b.sig('dts_current')} expected {d_new}"
     await b.goto(r + 4500 + 10)
     b.check_schedule(schedule(r, d_new, cts), "epoch after resynchronization")
     assert b.count(EV_SYNC_GAINED) == 2
     dut._log.info("resync: dt 4500 from the jump, D_TS %d/256, synced %d cycles after the code", d_new, rise - r)
+
+
+@cocotb.test()
+async def resync_codes_while_dividing(dut):
+    """Codes 40 and 20 cycles apart after a loss of synchronization: each is
+    a resynchronizing code whose D_TS is rejected."""
+    b = Bench(dut)
+    cts = 2
+    await b.setup(cts=cts, k=2, dts=fix(1024))
+    x = await b.first_code()
+    for step in (10, 512, 1014):
+        await b.code(x + step)
+    lost = x + 1014
+    await b.goto(lost + 30)
+    assert b.sig("synced") == 0 and b.count(EV_IRRELEVANT) == 3 and b.count(EV_SYNC_LOST) == 1
+
+    # 40 cycles give 20 and 20 give 10, both below 1,014
+    first = lost + 40
+    second = first + 20
+    await b.code(first)
+    await b.code(second)
+    await b.goto(second + 100)
+    epochs = [s[0] for s in b.starts if s[2] and s[0] > lost + LEAD]
+    assert epochs == [first + LEAD, second + LEAD], f"epoch starts {epochs}"
+    assert b.count(EV_RANGE) == 2 and b.count(EV_IRRELEVANT) == 5, "two range rejections"
+    assert b.sig("synced") == 0 and b.sig("dts_current") == fix(1024)
+
+    # dt from the second rejected code
+    r = second + 3000
+    await b.code(r)
+    await b.goto(r + 64)
+    want = (3000 * FRAC) // cts
+    assert b.sig("synced") == 1 and b.sig("dts_current") == want, \
+        f"D_TS {b.sig('dts_current') / FRAC} expected {want / FRAC}"
+    await b.goto(r + 3000 + 10)
+    b.check_schedule(schedule(r, want, cts), "epoch after the resynchronization")
+    assert b.count(EV_RANGE) == 2 and b.count(EV_SYNC_GAINED) == 2
 
 
 async def codes_with_closing(b, table, offsets, end):
@@ -691,7 +731,7 @@ async def slot_count_and_window_limits(dut):
     await b.goto(y + b32 + LEAD - 1)
     assert b.sig("epoch_start") == 0
     await b.goto(y + b32 + LEAD)
-    assert b.count(EV_IRRELEVANT) == 1, "slot 31 of an epoch started by a code is irrelevant"
+    assert b.count(EV_IRRELEVANT, last=y + b32) == 1, "slot 31 of an epoch started by a code is irrelevant"
     assert b.sig("epoch_start") == 1, "code in slot 32 must be early"
     dt = e1 - b32
     d2 = d1 - (dt * FRAC) // 64

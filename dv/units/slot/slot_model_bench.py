@@ -32,6 +32,9 @@ EVENTS = ["irrelevant", "sync_lost", "sync_gained", "early", "late", "range"]
 # resynchronization is visible up to this many cycles after its code
 SETTLE = DIVIDE_CYCLES + 4
 
+# C_TS and K reach the engine this many cycles after its ports
+CONFIG_DELAY = 2
+
 
 def fix(cycles):
     return int(round(cycles * FRACTION))
@@ -188,7 +191,9 @@ class SlotUnit:
         the model in the same cycle."""
         d = self.dut
         pulses = []
-        for cycle, kind, value in sorted(steps, key=lambda s: s[0]):
+        # the engine takes a delayed write ahead of a code in the same cycle
+        delayed = [(c + CONFIG_DELAY, "model_" + k, v) for c, k, v in steps if k in ("cts", "k")]
+        for cycle, kind, value in sorted(steps + delayed, key=lambda s: (s[0], not s[1].startswith("model_"))):
             if pulses and cycle > pulses_cycle:
                 await self.goto(pulses_cycle + 1)
                 for name in pulses:
@@ -211,9 +216,11 @@ class SlotUnit:
                 model.write_config(cycle, dts=value)
             elif kind == "cts":
                 d.cfg_cts.value = value
-                model.write_config(cycle, cts=value)
             elif kind == "k":
                 d.cfg_k.value = value
+            elif kind == "model_cts":
+                model.write_config(cycle, cts=value)
+            elif kind == "model_k":
                 model.write_config(cycle, k=value)
             elif kind == "tol":
                 d.cfg_tol.value = value
@@ -303,8 +310,11 @@ class Case:
         if epochs != seen_epochs:
             errors.append(f"{self.name}: epoch starts {seen_epochs[:8]}, expected {epochs[:8]}")
 
-        # closing: two cycles ahead of every start, with the new row
-        expected_closing = [(c - 2, r) for c, _, r in want]
+        # closing: two cycles ahead of every start, with the new row, rising
+        # only where no start one or two cycles earlier holds it high already
+        start_cycles = {c for c, _, _ in want}
+        expected_closing = [(c - 2, r) for c, _, r in want
+                            if c - 1 not in start_cycles and c - 2 not in start_cycles]
         seen_closing = [x for x in unit.closings if x[0] <= end - 2]
         if expected_closing != seen_closing:
             extra = [x for x in seen_closing if x not in expected_closing]
@@ -616,4 +626,124 @@ async def test_master_and_tables(dut):
     for s in case.model.swaps:
         if not any(s <= f <= s + 1 for f in unit.swap_falls):
             errors.append(f"swap at internal epoch start {s}: swap_pending fell at {unit.swap_falls}")
+    finish(unit, errors)
+
+
+async def division_case(unit, name, config, items, probes, until):
+    """Codes (kind, cycle), D_TS writes ("dts", cycle, value) and D_TS probes,
+    all relative, with every result compared with the model."""
+    case = Case(unit, name, config)
+    probe = dts_probe(case)
+
+    def build(base):
+        steps = []
+        for item in items:
+            value = item[2] if len(item) > 2 else None
+            steps.append((base + item[1], item[0], value))
+        steps += [(base + cycle, "probe", probe) for cycle in probes]
+        return steps
+
+    await case.run(build, until)
+    return case.errors
+
+
+def lost_at_1014():
+    """A first code and three irrelevant codes 502 cycles apart at C_TS 2 and
+    1,024-cycle slots: the engine is unsynchronized from cycle 1,014."""
+    return [("seq", 0), ("seq", 10), ("seq", 512), ("seq", 1014)]
+
+
+@cocotb.test()
+async def test_codes_during_division(dut):
+    """Codes that reach the engine while the division of an earlier code runs."""
+    unit = await new_unit(dut)
+    errors = []
+    slots = cfg(1024, cts=2, k=2, tol=16)
+    longer = cfg(1100, cts=2, k=2, tol=16)
+
+    # rejected resynchronizations 40 and 20 cycles apart, then one 3,000 later
+    items = lost_at_1014() + [("seq", 1054), ("seq", 1074), ("seq", 4074)]
+    errors += await division_case(unit, "two rejected resynchronizations", slots, items,
+                                  [1200, 4074 + SETTLE], 4074 + 3 * 3000)
+
+    # a jump while a rejected resynchronization divides restarts dt
+    items = lost_at_1014() + [("seq", 1054), ("jump", 1064), ("seq", 4064)]
+    errors += await division_case(unit, "jump after a rejected resynchronization", slots, items,
+                                  [4064 + SETTLE], 4064 + 3 * 3000)
+
+    # a jump while an accepted resynchronization divides changes nothing
+    items = lost_at_1014() + [("seq", 4014), ("jump", 4024)]
+    errors += await division_case(unit, "jump after an accepted resynchronization", slots, items,
+                                  [4014 + SETTLE], 4014 + 3 * 3000)
+
+    # irrelevant codes while an accepted resynchronization divides, the third
+    # loses synchronization, the next is a rejected resynchronization
+    items = lost_at_1014() + [("seq", 4014), ("seq", 4024), ("seq", 4034), ("seq", 4044),
+                              ("seq", 4054), ("seq", 6554)]
+    errors += await division_case(unit, "loss and resynchronization while dividing", slots, items,
+                                  [4014 + SETTLE + 10, 6554 + SETTLE], 6554 + 3 * 2500)
+
+    # the third irrelevant code in each cycle around the one in which the value lands
+    for offset in range(38, 47):
+        third = 4014 + offset
+        items = lost_at_1014() + [("seq", 4014), ("seq", third - 2), ("seq", third - 1),
+                                  ("seq", third), ("seq", third + 2500)]
+        errors += await division_case(unit, f"third irrelevant code {offset} after a resynchronization",
+                                      slots, items, [4014 + SETTLE + 10, third + 2500 + SETTLE],
+                                      third + 2500 + 3 * 2500)
+
+    # a D_TS written before the third takes over at its epoch start
+    for third in (4035, 4056):
+        items = lost_at_1014() + [("seq", 4014), ("dts", 4020, fix(1300)), ("seq", third - 10),
+                                  ("seq", third - 5), ("seq", third)]
+        errors += await division_case(unit, f"D_TS written, third irrelevant code at {third}", slots,
+                                      items, [4014 + SETTLE + 10], third + 3 * 2048)
+
+    # an irrelevant code while an accepted early correction divides
+    items = [("seq", 0), ("seq", 2150), ("seq", 2160)]
+    errors += await division_case(unit, "irrelevant code after an early correction", longer, items,
+                                  [2150 + SETTLE], 2150 + 3 * 2150)
+
+    # an irrelevant code while an accepted late correction divides
+    items = [("seq", 0), ("seq", 2048 + 40), ("seq", 2048 + 50)]
+    errors += await division_case(unit, "irrelevant code after a late correction", slots, items,
+                                  [2088 + SETTLE], 2088 + 3 * 2100)
+
+    # three irrelevant codes while an accepted early correction divides
+    items = [("seq", 0), ("seq", 2150), ("seq", 2155), ("seq", 2160), ("seq", 2165), ("seq", 4565)]
+    errors += await division_case(unit, "loss while an early correction divides", longer, items,
+                                  [2150 + SETTLE, 4565 + SETTLE], 4565 + 3 * 2400)
+
+    # a rejected early correction as the third of a run, then a code 20 cycles later
+    items = [("seq", 0), ("seq", 100), ("seq", 200), ("seq", 1348), ("seq", 1368), ("seq", 3868)]
+    errors += await division_case(unit, "rejected correction as the third", slots, items,
+                                  [1348 + SETTLE, 3868 + SETTLE], 3868 + 3 * 2500)
+
+    # a rejected early correction as the second of a run, the next code is the third
+    items = [("seq", 0), ("seq", 100), ("seq", 1348), ("seq", 1368), ("seq", 3868)]
+    errors += await division_case(unit, "code after a rejected correction", slots, items,
+                                  [1348 + SETTLE, 3868 + SETTLE], 3868 + 3 * 2500)
+    finish(unit, errors)
+
+
+@cocotb.test()
+async def test_writes_next_to_codes(dut):
+    """Late codes just after a timer epoch start that took a written D_TS, and
+    C_TS written in the cycles around a code that divides."""
+    unit = await new_unit(dut)
+    errors = []
+    slots = cfg(1024, cts=2, k=2, tol=16)
+    for t in (1, 2, 3):
+        items = [("seq", 0), ("dts", 500, fix(1100.25)), ("seq", 2048 + t)]
+        errors += await division_case(unit, f"late code at t = {t} after a D_TS write", slots, items,
+                                      [2048 + t + SETTLE], 2048 + t + 3 * 2200)
+    for lead in range(-1, 4):
+        items = lost_at_1014() + [("cts", 4014 - lead, 5), ("seq", 4014)]
+        errors += await division_case(unit, f"C_TS written {lead} cycles before a resynchronization",
+                                      slots, items, [4014 + SETTLE], 4014 + 3 * 5 * 600)
+    for lead in range(-1, 4):
+        code = 2048 - 10
+        items = [("seq", 0), ("cts", code - lead, 3), ("seq", code)]
+        errors += await division_case(unit, f"C_TS written {lead} cycles before an early code",
+                                      slots, items, [code + SETTLE], code + 3 * 3 * 1024)
     finish(unit, errors)
