@@ -101,10 +101,12 @@ others find up to date.
    * - ``dv/units/slot/test_slot.py``
      - every time-code case with hand-computed boundaries, range limits,
        200 ppm steps at 1,024-cycle slots, master mode, C_TS and K limits,
-       swap rules, divider results, closing at irrelevant codes
+       swap rules, divider results, closing at irrelevant codes, codes
+       during a rejected resynchronization
    * - ``dv/units/slot/test_slot_model.py``
      - the slot engine against the reference model: slot starts, rows,
-       closing, synced, events, D_TS and watchdog flags
+       closing, synced, events, D_TS and watchdog flags, codes and
+       out-of-sequence codes while a division runs, writes next to codes
    * - ``dv/units/slot/test_slot_ecc.py``
      - protected schedule banks against the reference model's SECDED code
        (4 and 24 links): stored code words bit for bit, sweep with rows
@@ -796,6 +798,20 @@ to ``syw_top`` only. Verilator counts their hits in the coverage data, and
        ``c_code_third_irrelevant``, ``c_code_resync``, ``c_range_reject``:
        the slot timer's time-code cases and a rejected correction
      - slot unit and ``test_slot_model.py``
+   * - codes while a division runs
+     - ``c_div_irrelevant``, ``c_div_third``: an irrelevant and a third
+       irrelevant code while an accepted value is pending;
+       ``c_div_resync_after_loss``, ``c_div_resync_after_reject``,
+       ``c_div_resync_after_rejected_correction``: a resynchronizing code
+       during the division of an accepted code, a rejected resynchronization
+       and a rejected correction; ``c_div_code_after_correction``: a code in
+       a running epoch during a correction's division; ``c_div_jump_restart``,
+       ``c_div_jump_synced``: an out-of-sequence code unsynchronized and
+       synchronized; ``c_value_with_code``, ``c_value_with_epoch_code``: a
+       value landing with a code and with a code that starts an epoch;
+       ``c_value_after_written_dts``: an epoch start that takes a written
+       D_TS while a value is pending
+     - ``test_slot_model.py``, slot unit
    * - sync frame verdicts
      - ``c_mark``: a mark waiting; ``c_rejected``: a sync frame rejected;
        ``c_late``, ``c_late_corr``: a late frame, also with its correction
