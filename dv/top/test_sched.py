@@ -57,3 +57,40 @@ def test_scheduling_on_unsynchronized():
 
 def test_swap_in_last_slot():
     run_sched("sched_codes", testcase="test_swap_in_last_slot")
+
+
+# codes that reach the slot engine while the division for an earlier code runs
+def test_rejected_resync_pair():
+    run_sched("sched_division", testcase="test_rejected_pair")
+
+
+def test_rejected_resync_gaps_short():
+    run_sched("sched_division", testcase="test_rejected_pair_gaps_short")
+
+
+def test_rejected_resync_gaps_long():
+    run_sched("sched_division", testcase="test_rejected_pair_gaps_long")
+
+
+def test_code_in_resync_division():
+    run_sched("sched_division", testcase="test_code_in_resync_division")
+
+
+def test_code_in_early_division():
+    run_sched("sched_division", testcase="test_code_in_early_division")
+
+
+def test_code_in_late_division():
+    run_sched("sched_division", testcase="test_code_in_late_division")
+
+
+def test_jump_in_rejected_division():
+    run_sched("sched_division", testcase="test_jump_in_rejected_division")
+
+
+def test_code_in_rejected_correction_division():
+    run_sched("sched_division", testcase="test_code_in_rejected_correction_division")
+
+
+def test_jump_in_rejected_correction_division():
+    run_sched("sched_division", testcase="test_jump_in_rejected_correction_division")

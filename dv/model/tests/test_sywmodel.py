@@ -418,6 +418,72 @@ def test_slot_out_of_sequence_restarts_measure():
     assert engine.epochs[-1].dts == 10000 * FRACTION // 4
 
 
+@pytest.mark.parametrize("jump", [False, True])
+def test_slot_code_after_rejected_resync(jump):
+    # A's D_TS of 20 cycles is rejected, and B comes 1 to 80 cycles later
+    config = SlotConfig(dts=1024 * FRACTION, cts=2, k=2, tol=16)
+    for gap in range(1, 81):
+        engine = SlotEngine(config)
+        for cycle in (100, 110, 612, 1114):
+            engine.code(cycle)
+        a = 1154
+        assert engine.code(a) == "range"
+        if jump:
+            engine.jump(a + gap)
+        else:
+            assert engine.code(a + gap) == "range"
+        assert not engine.synced and engine.measure_from == a + gap
+        assert engine.code(a + gap + 3000) == "resync"
+        assert engine.dts == 1500 * FRACTION
+        starts = [e.start for e in engine.epochs if e.start >= a]
+        assert starts == ([a] if jump else [a, a + gap]) + [a + gap + 3000]
+        counts = engine.counts()
+        assert counts["range"] == (1 if jump else 2)
+        assert counts["irrelevant"] == 3 + counts["range"]
+
+
+@pytest.mark.parametrize("jump", [False, True])
+def test_slot_code_after_rejected_third_correction(jump):
+    # early by 48 cycles: 1024 - 48 / 2 = 1000 cycles is rejected, third of the run
+    config = SlotConfig(dts=1024 * FRACTION, cts=2, k=2, tol=16)
+    for gap in range(1, 81):
+        engine = SlotEngine(config)
+        for cycle in (100, 110, 612):
+            engine.code(cycle)
+        early = 100 + 2048 - 48
+        assert engine.code(early) == "range"
+        assert not engine.synced and engine.measure_from == early
+        if jump:
+            engine.jump(early + gap)
+        else:
+            assert engine.code(early + gap) == "range"
+        assert engine.code(early + gap + 3000) == "resync"
+        assert engine.dts == 1500 * FRACTION
+        assert engine.counts()["early"] == 1
+
+
+@pytest.mark.parametrize("lead", ["resync", "early", "late"])
+def test_slot_code_after_forced_epoch(lead):
+    # a code 1 to 80 cycles after an epoch that a code started is irrelevant
+    config = SlotConfig(dts=2000 * FRACTION, cts=2, k=2, tol=16)
+    for gap in range(1, 81):
+        engine = SlotEngine(config)
+        engine.code(100)
+        if lead == "resync":
+            for cycle in (110, 612, 1114):
+                engine.code(cycle)
+            first = 4114
+        elif lead == "early":
+            first = 100 + 4000 - 40
+        else:
+            first = 100 + 4000 + 40
+        assert engine.code(first) == lead
+        dts, epochs, counts = engine.dts, len(engine.epochs), engine.counts()
+        assert engine.code(first + gap) == "irrelevant"
+        assert engine.synced and engine.dts == dts and len(engine.epochs) == epochs
+        assert engine.counts()["irrelevant"] == counts.get("irrelevant", 0) + 1
+
+
 def test_slot_watchdog_flags():
     config = SlotConfig(dts=2000 * FRACTION, cts=4, k=2, tol=16)
     engine = SlotEngine(config)
