@@ -364,6 +364,32 @@ others find up to date.
        at the crossbar entry (the grant pulse) for waiting requests released
        4 cycles before to 4 cycles after synchronization is gained on
        fail-open ports, scheduling is turned on and a guard is turned on
+   * - ``dv/top/test_sched.py::test_rejected_resync_pair``
+     - after three irrelevant codes, codes A and B 20 cycles apart each
+       start an epoch and count a range rejection, and C 3,000 cycles after
+       B gives D_TS = 1,500 cycles. Counters, DTS_CUR, STATUS, published
+       slot starts and synced are compared with the slave model
+   * - ``dv/top/test_sched.py::test_rejected_resync_gaps_short``
+     - the same with B 1 to 40 cycles after A, from reset at each gap
+   * - ``dv/top/test_sched.py::test_rejected_resync_gaps_long``
+     - the same with B 41 to 80 cycles after A
+   * - ``dv/top/test_sched.py::test_jump_in_rejected_division``
+     - an out-of-sequence code 1 to 80 cycles after A, from which the dt of
+       C is measured
+   * - ``dv/top/test_sched.py::test_code_in_rejected_correction_division``
+     - an epoch code 1 to 80 cycles after a rejected early correction that
+       is the third irrelevant code, itself a rejected resynchronization
+   * - ``dv/top/test_sched.py::test_jump_in_rejected_correction_division``
+     - an out-of-sequence code 1 to 80 cycles after that correction, from
+       which dt is measured
+   * - ``dv/top/test_sched.py::test_code_in_resync_division``
+     - an epoch code, counted as irrelevant, and an out-of-sequence code,
+       without effect, at twelve gaps of 1 to 80 cycles after an accepted
+       resynchronization
+   * - ``dv/top/test_sched.py::test_code_in_early_division``
+     - the same after an early correction
+   * - ``dv/top/test_sched.py::test_code_in_late_division``
+     - the same after a late correction
    * - ``dv/top/test_tunnel.py``
      - transmit target with 24, 4 and 1 links; receive target; minimum
        records at the worst burst; 24 interleaved 4,096-character packets;
