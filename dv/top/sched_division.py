@@ -147,16 +147,15 @@ class DivisionBench:
         `end`, against the model."""
         errors = compare_with_model(self.tb, self.watch, self.model, start, end, name)
 
-        # a rise, or a fall by a rejected correction, waits for the division
-        ranges = {c for c, event in self.model.events if event == "range"}
-        want = [(c + SLOT_LEAD, v, DIVIDE_CYCLES if v or c in ranges else 0)
-                for c, v in self.model.sync_changes if start <= c + SLOT_LEAD <= end]
+        # only a rise may wait for the division
+        want = [(c + SLOT_LEAD, v) for c, v in self.model.sync_changes if start <= c + SLOT_LEAD <= end]
         seen = self.watch.synced.changes(start, end)
         paired = len(want) == len(seen) and all(
-            value == bool(s[1]) and 0 <= s[0] - cycle <= late for (cycle, value, late), s in zip(want, seen))
+            value == bool(s[1]) and 0 <= s[0] - cycle <= (DIVIDE_CYCLES if value else 0)
+            for (cycle, value), s in zip(want, seen))
         if not paired:
-            errors.append(f"{name}: synced changes {seen}, model {[w[:2] for w in want]} (up to "
-                          f"{DIVIDE_CYCLES} cycles later after a division)")
+            errors.append(f"{name}: synced changes {seen}, model {want} (a rise may be up to "
+                          f"{DIVIDE_CYCLES} cycles late)")
         return errors
 
 
