@@ -481,9 +481,11 @@ These limits lie about 1% outside the configured range, so that a slave keeps
 its 1,024-cycle or 100 ms slots when its master drifts by 200 ppm. The code
 then counts as irrelevant (and as a range rejection), but an epoch that it
 already ended or restarted stays so. After an irrelevant run, such a code
-restarts the measurement of dt. Because the division takes up to 64 cycles,
-``synced`` rises at most 64 cycles after the code that synchronizes the
-engine.
+restarts the measurement of dt. The division takes up to 64 cycles, and a
+code that arrives before it ends is handled by the table against the state
+that every earlier code left, its range included. ``synced`` falls in the
+cycle of the code that makes the engine unsynchronized and rises at most 64
+cycles after the code that synchronizes it.
 
 A new D_TS applies from the epoch that the code starts, and the division uses
 the C_TS of that epoch. Writes of D_TS, C_TS and K apply from the next epoch
