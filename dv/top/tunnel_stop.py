@@ -154,6 +154,19 @@ class TimedTurnOff:
         return self.packet.lead_cycle, self.completed
 
 
+async def flush_session(dut, seed):
+    """Bench with link 1 at the full rate, FLUSH set and a session started."""
+    tb, sb, rng = await setup(dut, seed=seed)
+    errors = []
+    full_rate(tb, SOURCE)
+    await tb.write(REGS.FLUSH, FLUSH)
+    tb.tunnel.flush = FLUSH
+    sessions = Sessions(tb, sb.tunnel_checker)
+    if not await sessions.turn_on():
+        errors.append("STATUS.TUNNEL_RUNNING not set")
+    return tb, sb, rng, sessions, errors
+
+
 async def turn_off_round(tb, sb, rng, sessions, offset):
     """One packet of 31 data characters from link 1 to port 26 with the
     tunnel turned off at `offset`. Returns the fate seen, the model's fates
@@ -212,14 +225,7 @@ async def test_turn_off_offsets(dut):
     port 26's SPILL counter, as the model allows for that offset. A later
     write finds the packet no less far along, so the fates must change from
     sent to spilled once."""
-    tb, sb, rng = await setup(dut, seed=171)
-    errors = []
-    full_rate(tb, SOURCE)
-    await tb.write(REGS.FLUSH, FLUSH)
-    tb.tunnel.flush = FLUSH
-    sessions = Sessions(tb, sb.tunnel_checker)
-    if not await sessions.turn_on():
-        errors.append("STATUS.TUNNEL_RUNNING not set")
+    tb, sb, rng, sessions, errors = await flush_session(dut, seed=171)
     fates = {}
     for offset in OFFSETS:
         fates[offset], round_errors = await turn_off_round(tb, sb, rng, sessions, offset)
@@ -316,14 +322,7 @@ async def test_turn_off_held_lane(dut):
     the first packet moves the packet boundaries against the staging space,
     so that some rounds find a granted packet with none of its data staged.
     Every packet must leave whole in a frame or be counted once."""
-    tb, sb, rng = await setup(dut, seed=172)
-    errors = []
-    full_rate(tb, SOURCE)
-    await tb.write(REGS.FLUSH, FLUSH)
-    tb.tunnel.flush = FLUSH
-    sessions = Sessions(tb, sb.tunnel_checker)
-    if not await sessions.turn_on():
-        errors.append("STATUS.TUNNEL_RUNNING not set")
+    tb, sb, rng, sessions, errors = await flush_session(dut, seed=172)
     for first in FIRST_LENGTHS:
         errors += await held_lane_round(tb, sb, rng, sessions, first)
     sb.check()
