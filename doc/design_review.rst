@@ -31,7 +31,13 @@ Q1 to Q3 come from the review of the change that lets the read engine move
 two chunks a visit for queues 25 and 26. Rows B1 to B5 come from the review of the
 plan for backbone time, and rows A1 to A6 from the review of that mode as
 built, which worked its cases through the specification, the RTL of the
-sync frame unit, the time-code unit and the slot timer, and the model.
+sync frame unit, the time-code unit and the slot timer, and the model. Rows
+K1 to K8 come from the review of the changes that mend five faults seen at
+the top-level ports: the input port's close at a stopped link, packets cut
+by a tunnel turn-off before any data was staged, tunnel registers taken once
+per frame, codes that reach the slot engine while a division runs, and the
+width of the receiver's per-frame event counts. Rows K7 and K8 record cases
+that were worked and found no fault.
 
 .. list-table::
    :header-rows: 1
@@ -1011,3 +1017,81 @@ sync frame unit, the time-code unit and the slot timer, and the model.
        ``backbone_entry_from_master``, the checker's
        ``a_backbone_entry_unsynced`` and the cover point
        ``c_backbone_entry_synced``
+   * - K1
+     - The plan for the slot engine decided the range of a dividing code in
+       the code's own cycle with a product of the bound and C_TS and a
+       41-bit compare. From the ``cfg_cts`` port that path holds the clamp,
+       the multiply, two carry chains and the state decode, about 3.5 ns
+       against 2.353 ns, and the early distance added a 32-bit subtract.
+     - high
+     - The products and the early distance are registered a cycle ahead, so
+       only a compare of flops is left in the code's cycle. The engine takes
+       C_TS and K two cycles after the ports, and the specification states
+       that a C_TS or K write is taken in the third cycle after it completes.
+     - ``make pnr UNIT=syw_slot``, ``make synth``, slot unit benches and
+       ``dv/top/sched_division.py``
+   * - K2
+     - SLOT_MODEL_BENCH_ROW
+   * - K3
+     - The transmitter plan's case of a lane that holds the next packet's
+       first character after 200 staged bytes cannot happen, because 200
+       bytes do not fill the lane. The lane holds its input only when its
+       staging or its end queue is full.
+     - low
+     - The held-lane cases fill the end queue behind a stalled MAC.
+     - tun_tx unit ``tunnel_off_before_first_data``,
+       ``test_tunnel.py::test_turn_off_held_lane``
+   * - K4
+     - The 8-bit count of cut packets still to be counted is safe only
+       because the crossbar grants port 26 nothing while the tunnel is off,
+       so a lane is cut at most once a turn-off. A unit bench that feeds the
+       lanes while the tunnel is off is not bound by that.
+     - low
+     - None in the RTL. The assertion that the count never wraps names its
+       premise.
+     - tun_tx checker ``a_late_spills_room``, tun_tx unit
+       ``random_turn_offs``
+   * - K5
+     - A packet counted at one turn-off, whose tail is still being
+       discarded when the tunnel is turned on and off again, lost its
+       discard at the second stop, so its next data character was counted
+       as a second cut packet, or its tail was sent as a new packet.
+     - high
+     - A stop keeps the discard of a packet that is already being
+       discarded.
+     - tun_tx unit ``random_turn_offs``,
+       ``test_tunnel.py::test_turn_off_random``
+   * - K6
+     - The turn-off sweep missed end-queue entries past the wrap of the
+       lane's four-entry queue, because the offset from the head was
+       computed one bit wider than the queue index, so those lost packets
+       went uncounted. This was a fault of the released RTL.
+     - high
+     - The offset is kept to the width of the queue index.
+     - tun_tx unit ``random_turn_offs``,
+       ``test_tunnel.py::test_turn_off_held_lane``
+   * - K7
+     - None found. The receiver's plan was worked through the alternating
+       VLAN writes of the fault, a write in the cycle the parser takes a
+       frame's first unit, a first unit held back by a full item queue or a
+       pending turn-off item, TUNNEL_EN falling in and after that cycle, the
+       sync EtherType, a reset in mid frame, 300 events of one kind, the
+       largest frame (65,535 records and a gap sweep of every context, 17
+       bits) and the count left over across back-to-back frames.
+     - none
+     - None needed.
+     - tun_rx unit ``settings_written_in_header`` and
+       ``many_events_in_frame``, ``test_tunnel.py`` register and event
+       tests, receive checker
+   * - K8
+     - None found beyond K1. The slot engine's plan was worked through the
+       fault's sequence, a rejected correction as the second and as the
+       third irrelevant code, a third irrelevant code in every cycle around
+       the landing of a value, a D_TS written before and during a division,
+       an out-of-sequence code after a rejected and after an accepted
+       resynchronization, a code in the cycle of the result, master and
+       backbone entry during a division, and the exactness of the three
+       range rules against the divider's formula.
+     - none
+     - None needed.
+     - slot unit benches, ``dv/top/sched_division.py``

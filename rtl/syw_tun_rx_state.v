@@ -286,9 +286,21 @@ module syw_tun_rx_state #(
   end
 
   // events held per frame and paid out one a cycle after the commit
+  // The sums are formed from flops alone, and the commit and the event of
+  // the cycle, which arrive late from the parser's item head through the
+  // writer, only select among them.
+  reg [EV_W-1:0] owed_paid[0:N_EV-1];
+  reg [EV_W-1:0] owed_moved[0:N_EV-1];
+  reg [EV_W-1:0] owed_moved_one[0:N_EV-1];
+  reg [EV_W-1:0] pend_one[0:N_EV-1];
+
   always @(*) begin
     for (i = 0; i < N_EV; i = i + 1) begin
       ev_out[i] = owed_reg[i] != {EV_W{1'b0}};
+      owed_paid[i] = owed_reg[i] - {{(EV_W - 1) {1'b0}}, ev_out[i]};
+      owed_moved[i] = owed_paid[i] + pend_reg[i];
+      owed_moved_one[i] = owed_moved[i] + {{(EV_W - 1) {1'b0}}, 1'b1};
+      pend_one[i] = pend_reg[i] + {{(EV_W - 1) {1'b0}}, 1'b1};
     end
   end
 
@@ -302,14 +314,13 @@ module syw_tun_rx_state #(
       for (i = 0; i < N_EV; i = i + 1) begin
         if (commit) begin
           pend_reg[i] <= {EV_W{1'b0}};
-          owed_reg[i] <= owed_reg[i] - {{(EV_W - 1) {1'b0}}, ev_out[i]} + pend_reg[i] +
-              {{(EV_W - 1) {1'b0}}, pend_all[i]};
+          owed_reg[i] <= pend_all[i] ? owed_moved_one[i] : owed_moved[i];
         end else begin
-          owed_reg[i] <= owed_reg[i] - {{(EV_W - 1) {1'b0}}, ev_out[i]};
+          owed_reg[i] <= owed_paid[i];
           if (frame_rollback) begin
             pend_reg[i] <= {EV_W{1'b0}};
-          end else begin
-            pend_reg[i] <= pend_reg[i] + {{(EV_W - 1) {1'b0}}, pend_all[i]};
+          end else if (pend_all[i]) begin
+            pend_reg[i] <= pend_one[i];
           end
         end
       end
