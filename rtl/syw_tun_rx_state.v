@@ -327,6 +327,24 @@ module syw_tun_rx_state #(
     end
   end
 
+  // queue counts with the cells the writer adds
+  // The writer's count arrives late, so it is added to the low three bits
+  // alone and the carry selects between the upper bits and their successor,
+  // both formed from flops.
+  reg [LW-1:0] q_count_base[0:N_Q-1];
+  reg [LW-4:0] q_count_upper_next[0:N_Q-1];
+  reg [3:0] q_count_low[0:N_Q-1];
+  reg [LW-1:0] q_count_added[0:N_Q-1];
+
+  always @(*) begin
+    for (i = 0; i < N_Q; i = i + 1) begin
+      q_count_base[i] = q_count_w_reg[i] - {{(LW - 1) {1'b0}}, release_valid && release_queue == i[4:0]};
+      q_count_upper_next[i] = q_count_base[i][LW-1:3] + {{(LW - 4) {1'b0}}, 1'b1};
+      q_count_low[i] = {1'b0, q_count_base[i][2:0]} + {1'b0, (q_add_we && q_add_idx == i[4:0]) ? q_add : 3'd0};
+      q_count_added[i] = {q_count_low[i][3] ? q_count_upper_next[i] : q_count_base[i][LW-1:3], q_count_low[i][2:0]};
+    end
+  end
+
   // contexts and queues
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -387,8 +405,7 @@ module syw_tun_rx_state #(
           if (frame_rollback) begin
             q_count_w_reg[i] <= q_count_c_reg[i] - {{(LW - 1) {1'b0}}, release_valid && release_queue == i[4:0]};
           end else begin
-            q_count_w_reg[i] <= q_count_w_reg[i] + {{(LW - 3) {1'b0}}, (q_add_we && q_add_idx == i[4:0]) ? q_add : 3'd0} -
-                {{(LW - 1) {1'b0}}, release_valid && release_queue == i[4:0]};
+            q_count_w_reg[i] <= q_count_added[i];
           end
           if (commit) begin
             q_count_c_reg[i] <= q_count_w_reg[i] - {{(LW - 1) {1'b0}}, release_valid && release_queue == i[4:0]};

@@ -336,11 +336,13 @@ The insertion delays of `7_unit_report.txt` are taken like those of
 Each row was produced by `make pnr UNIT=<unit>` with the reference pin of
 `syn/pnr/clock_reference.txt` (found by `make -C syn/pnr latency
 UNIT=<unit>` on the same RTL) and printed by `syn/pnr/table.py`. The rows of
-`syw_guard`, `syw_port_in`, `syw_classifier` and `syw_slot` are of the RTL
-with per-protocol guarding, and the rows of `syw_csr`, `syw_tcode`,
-`syw_tun_sync` and the tunnel receiver's sub-units are of the RTL with
-backbone time. The other rows are of the RTL with the table protection,
-which the later features leave unchanged in those units. Slack and TNS are
+`syw_port_in`, `syw_slot`, `syw_tun_tx` and the tunnel receiver's parser and
+state unit are of the current RTL, and every layout is a new run from
+synthesis, with no ECO or metal change. The rows of `syw_guard` and
+`syw_classifier` are of the RTL with per-protocol guarding, and the rows of
+`syw_csr`, `syw_tcode`, `syw_tun_sync` and the tunnel receiver's other
+sub-units are of the RTL with backbone time. The other rows are of the RTL
+with the table protection. Each of these units is unchanged since. Slack and TNS are
 in ps. Area includes the RAM
 macros, and utilization is that area over the core area. The port clock is
 the late arrival at the reference pin in the routed unit at each corner,
@@ -349,17 +351,17 @@ and the insertion delays are those of the routed unit at WC.
 | Unit | `N_LINKS` | Cells | Macros | Area (um2) | Utilization | WC setup WNS / TNS | WC hold WNS / TNS | BC setup WNS / TNS | BC hold WNS / TNS | Port clock WC / BC (ps) | Insertion min / median / max (ps) | Router violations | Unrouted nets |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `syw_guard` (link 1) | 24 | 1,264 | 0 | 163 | 43.8 % | 356.2 / 0 | 27.6 / 0 | 672.3 / 0 | 25.4 / 0 | 125.1 / 59.2 | 124.4 / 125.6 / 126.8 | 0 | 0 |
-| `syw_port_in` (link 1) | 24 | 1,576 | 0 | 213 | 42.2 % | 580.8 / 0 | 33.9 / 0 | 775.8 / 0 | 27.6 / 0 | 122.3 / 63.4 | 117.2 / 120.2 / 124.2 | 0 | 0 |
+| `syw_port_in` (link 1) | 24 | 1,567 | 0 | 209 | 42.4 % | 625.1 / 0 | 40.9 / 0 | 793.9 / 0 | 27.7 / 0 | 121.1 / 62.4 | 118.7 / 120.6 / 122.1 | 0 | 0 |
 | `syw_classifier` | 24 | 10,496 | 0 | 1,234 | 40.1 % | 119.2 / 0 | 70.3 / 0 | 510.6 / 0 | 41.4 / 0 | 140.2 / 80.5 | 130.4 / 139.7 / 143.4 | 0 | 0 |
 | `syw_tcode` | 24 | 2,690 | 0 | 329 | 43.9 % | 383.7 / 0 | 31.8 / 0 | 693.7 / 0 | 26.3 / 0 | 130.7 / 67.3 | 127.9 / 130.1 / 132.0 | 0 | 0 |
 | `syw_tun_sync` | 24 | 9,938 | 0 | 1,388 | 41.1 % | 782.0 / 0 | 34.6 / 0 | 866.7 / 0 | 25.9 / 0 | 156.3 / 89.4 | 147.8 / 156.7 / 167.1 | 0 | 0 |
 | `syw_route` | 24 | 7,567 | 8 | 3,735 | 41.5 % | 310.0 / 0 | 80.6 / 0 | 640.6 / 0 | 33.7 / 0 | 193.2 / 115.3 | 148.6 / 190.4 / 207.6 | 0 | 0 |
-| `syw_slot` | 24 | 17,432 | 5 | 3,500 | 41.5 % | 55.2 / 0 | 71.7 / 0 | 543.7 / 0 | 39.1 / 0 | 225.7 / 133.5 | 163.2 / 228.6 / 243.1 | 0 | 0 |
+| `syw_slot` | 24 | 20,744 | 5 | 3,950 | 41.3 % | 37.8 / 0 | 81.6 / 0 | 528.5 / 0 | 40.1 / 0 | 224.0 / 133.3 | 161.8 / 221.5 / 230.4 | 0 | 0 |
 | `syw_lnode` | 24 | 7,737 | 0 | 958 | 41.3 % | 190.8 / 0 | 72.6 / 0 | 575.3 / 0 | 42.6 / 0 | 134.5 / 74.2 | 129.3 / 133.6 / 137.8 | 0 | 0 |
-| `syw_tun_tx` | 4 | 20,787 | 10 | 5,767 | 41.0 % | 640.5 / 0 | 77.0 / 0 | 797.7 / 0 | 38.1 / 0 | 238.4 / 140.1 | 177.2 / 235.6 / 250.1 | 0 | 0 |
+| `syw_tun_tx` | 4 | 23,112 | 10 | 6,109 | 41.1 % | 565.2 / 0 | 63.4 / 0 | 733.6 / 0 | 36.9 / 0 | 268.0 / 155.8 | 228.1 / 267.0 / 277.3 | 0 | 0 |
 | `syw_xbar` | 24 | 38,732 | 0 | 5,047 | 31.4 % | 294.6 / 0 | 63.6 / 0 | 972.9 / 0 | 38.8 / 0 | 247.7 / 151.0 | 240.3 / 248.9 / 263.8 | 0 | 0 |
 | `syw_csr` | 24 | 46,538 | 1 | 6,332 | 21.7 % | 179.7 / 0 | 56.5 / 0 | 670.3 / 0 | 15.8 / 0 | 334.6 / 200.7 | 304.8 / 332.8 / 352.5 | 0 | 0 |
-| `syw_tun_rx_parse` | 24 | 5,063 | 2 | 1,173 | 42.1 % | 830.4 / 0 | 20.9 / 0 | 895.0 / 0 | 16.7 / 0 | 154.9 / 85.7 | 138.0 / 155.2 / 161.9 | 0 | 0 |
+| `syw_tun_rx_parse` | 24 | 5,154 | 2 | 1,198 | 42.1 % | 846.2 / 0 | 20.8 / 0 | 903.1 / 0 | 15.2 / 0 | 155.1 / 82.0 | 136.5 / 157.2 / 163.1 | 0 | 0 |
 | `syw_tun_rx_write` (missed) | 24 | 9,737 | 0 | 1,054 | 50.5 % | -215.7 / -29,556.4 | 79.2 / 0 | 384.1 / 0 | 45.0 / 0 | 112.0 / 62.2 | 110.0 / 112.8 / 115.3 | 0 | 0 |
 | `syw_tun_rx_state` | 24 | 14,986 | 0 | 2,126 | 40.5 % | 579.5 / 0 | 77.0 / 0 | 770.9 / 0 | 38.0 / 0 | 174.7 / 101.7 | 165.0 / 173.3 / 180.4 | 0 | 0 |
 | `syw_tun_rx_cells` | 24 | 1,214 | 2 | 702 | 41.0 % | 1,089.5 / 0 | 73.2 / 0 | 1,393.0 / 0 | 19.3 / 0 | 111.8 / 58.6 | 110.7 / 112.1 / 114.3 | 0 | 0 |
@@ -373,24 +375,25 @@ unit, although they were chosen after clock tree synthesis, because the
 pin follows the routed tree. At BC the port clock is between 0.47 and 0.60
 of the WC figure. Hold buffers in the final netlists number none in `syw_guard`,
 `syw_port_in`, `syw_tcode`, `syw_tun_sync`, the receiver's writer, state
-unit and lanes, 266 in `syw_route`, 25 in `syw_slot`, 5 in `syw_lnode`, 210
-in the receiver's parser, 41 in its cell list and 160 in its read engine
-(under the virtual-clock model of the earlier layouts of the first six
-units 17, 137, 85, 1,064, 706 and 434, most of them on outputs). The counts
-of the later units come from the instances named `hold` in their final
-netlists. The worst BC hold path of
-`syw_guard`, `syw_port_in` and `syw_tcode` runs from an input to a flop, of
-`syw_route` and `syw_slot` from a flop to an input of a table macro, and
-of `syw_lnode` from a flop to an output.
+unit and lanes, 266 in `syw_route`, 772 in `syw_slot`, 944 in `syw_tun_tx`,
+5 in `syw_lnode`, 220 in the receiver's parser, 41 in its cell list and 160
+in its read engine (under the virtual-clock model of the earlier layouts of
+the first six units 17, 137, 85, 1,064, 706 and 434, most of them on
+outputs). The counts of the later units come from the instances named
+`hold` in their final netlists. Most of those of `syw_slot` sit on inputs
+that now load flops directly, such as the copies of C_TS and K. The worst
+BC hold path of `syw_guard` and `syw_tcode` runs from an input to a flop,
+of `syw_port_in` from an input to an output (`s_data` to `char_data`), of
+`syw_route` from a flop to an input of a table macro, and of `syw_slot` and
+`syw_lnode` from a flop to an output.
 
-The worst WC setup path of `syw_slot` (55.2 ps) runs from the input
-`cfg_master` through the row-use error decode of the held rows to the output
-`ecc_uncorrectable`, the error report to the CSR. Such a path through the
+The worst WC setup path of `syw_slot` (37.8 ps) runs from the input
+`cfg_backbone` through the row-use error decode of the held rows to the
+output `ecc_uncorrectable`, the error report to the CSR. Such a path through the
 unit gets only 941 ps, the period less both port budgets. In the block it
 runs from a CSR register through the slot engine back to a CSR register, and
 the full-size synthesis, which times it whole, finds no path of `u_slot`
-under 513.6 ps of slack or of `u_csr` under 877.5 ps. The layout of the
-slot engine took 1 h 33 min on three cores, with a peak of 6.7 GB.
+under SLOT_SYNTH ps of slack or of `u_csr` under CSR_SYNTH ps.
 
 The worst WC setup paths of `syw_classifier` (119.2 ps) and `syw_guard`
 (356.2 ps) run from an input to an output through the unit: the guard
@@ -401,13 +404,6 @@ runs from a CSR register to a CSR register and the verdict from a CSR
 register into the FIFO of the input port, and the full-size synthesis,
 which times them whole, finds no path of `u_classifier` under 1,151.6 ps
 of slack and none of `u_guard` under 915.6 ps.
-
-`syw_tun_tx` at `N_LINKS` = 4 was laid out with its reference at 308.3 ps
-after clock tree synthesis (`u_plan.dist_record_reg[4]`). Its detailed
-routing left 5,642 violations after the first pass, 593 after the second
-and 350 after the third, and ended with none. The run took 1 h 48 min on
-two cores beside other layouts, with a peak of 8.6 GB. Under the earlier
-virtual-clock model it had missed BC hold by 10.3 ps at the output `evt[0]`.
 
 `syw_port_in` is laid out for link 1 only, so the local node's input port
 (`u_port_in_ln`, 735 cells) has no layout of its own.
@@ -472,14 +468,26 @@ on four threads. Wall times and peaks were taken with `/usr/bin/time`.
 | --- | --- | --- | --- | --- |
 | `syw_tcode` | `pending_code_reg[62]`, 136.5 ps | 1 min 32 s, 0.4 GB | 4 min 30 s, 2.1 GB | 690, 70, 21, 0 |
 | `syw_tun_sync` | `bytes24[34]`, 185.0 ps | 2 min 47 s, 0.6 GB | 12 min 22 s, 4.0 GB | 1,670, 136, 55, 3, 3, 0 |
-| `syw_tun_rx_parse` | `route_head_reg[10]`, 177.9 ps | 1 min 50 s, 0.5 GB | 10 min 50 s, 3.9 GB | 1,317, 157, 139, 4, 1, 1, 0 |
 | `syw_tun_rx_write` | `word_reg[196]`, 117.3 ps | 8 min 16 s, 0.6 GB | 22 min 24 s, 3.7 GB | 3,091, 477, 287, 4, 0 |
-| `syw_tun_rx_state` | `ctx_queue_c_reg[0][53]`, 212.3 ps | 3 min 19 s, 0.7 GB | 22 min 46 s, 5.7 GB | 4,502, 815, 569, 21, 0 |
 | `syw_tun_rx_cells` | `prefetch_reg[3][4]`, 124.4 ps | 1 min 24 s, 0.4 GB | 3 min 38 s, 1.8 GB | 221, 20, 3, 0 |
 | `syw_tun_rx_engine` | `fill_data[48]`, 209.8 ps | 3 min 4 s, 0.5 GB | 19 min 15 s, 3.9 GB | 2,358, 269, 213, 3, 1, 1, 0 |
 | `syw_tun_rx_lane` (link) | `ring_reg[113]`, 134.3 ps | 1 min 19 s, 0.4 GB | 2 min 54 s, 1.6 GB | 206, 26, 2, 0 |
 | `syw_tun_rx_lane` (queue 25) | `ring_reg[75]`, 130.9 ps | 1 min 54 s, 0.4 GB | 4 min 25 s, 2.0 GB | 508, 41, 27, 0 |
 | `syw_tun_rx_lane` (queue 26) | `ring_reg[228]`, 139.2 ps | 1 min 23 s, 0.4 GB | 4 min 27 s, 2.4 GB | 592, 42, 10, 1, 1, 0 |
+
+The input port, the slot engine, the transmitter and the receiver's parser
+and state unit were laid out again on the current RTL, each with a
+reference found on that RTL. The runs went two to four at a time, beside
+unit and top-level simulations at `N_LINKS` = 4 and, for the state unit, the
+full-size synthesis.
+
+| Unit | Threads | Reference (after clock tree synthesis) | `make -C syn/pnr latency` | `make pnr` | Detailed routing violations by pass |
+| --- | --- | --- | --- | --- | --- |
+| `syw_port_in` | 2 | `g_fifo.u_fifo.storage_reg[3][5]`, 125.6 ps | 1 min 38 s, 0.4 GB | 4 min 15 s, 1.4 GB | 350, 51, 27, 0 |
+| `syw_slot` | 3 | `class_d2_reg[37]`, 289.4 ps | 7 min 29 s, 0.8 GB | 30 min 15 s, 7.9 GB | 5,061, 676, 447, 23, 0 |
+| `syw_tun_tx` (`N_LINKS` = 4) | 2 | `u_pack.desc_data[17]`, 342.3 ps | 8 min 16 s, 0.7 GB | 56 min 12 s, 9.1 GB | 5,864, 669, 338, 16, 1, 1, 0 |
+| `syw_tun_rx_parse` | 3 | `route_reg[0][24]`, 181.4 ps | 2 min 27 s, 0.6 GB | 12 min 27 s, 2.9 GB | 1,143, 89, 49, 4, 0 |
+STATE_ROW
 
 The earlier whole-unit layout of `syw_tun_rx` at `N_LINKS` = 4 placed and
 routed globally with no overflow, and its first detailed routing pass ended
