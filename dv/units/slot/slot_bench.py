@@ -629,6 +629,43 @@ async def range_high_and_long_slot(dut):
 
 
 @cocotb.test()
+async def late_limit_exact(dut):
+    """A late code whose corrected D_TS lands exactly one step above the upper
+    limit, and one a cycle earlier that lands below it, with the epoch counter
+    preloaded as in the long-slot test."""
+    b = Bench(dut)
+    cts = 2
+    # (limit - D_TS + 1) x C_TS is 850,001 x 256 here, so dt x 256 meets it exactly
+    dts = CALC_MAX - 108_800_127
+    epoch = (cts * dts) // FRAC
+    t_reg = dut.u_timer.t_reg
+    for late_dt in (850_001, 850_000):
+        want = dts + (late_dt * FRAC) // cts
+        ok = want <= CALC_MAX
+        await b.setup(cts=cts, k=2, dts=dts)
+        x = await b.first_code()
+        # skip to 1,000 cycles before boundary 1, then before the epoch end
+        await b.goto(x + 100)
+        t_reg.value = int(t_reg.value) + dts // FRAC - 1000
+        await b.goto(x + 1200)
+        assert [s[1] for s in b.starts if s[0] > x + LEAD] == [1], "boundary 1 after the skip"
+        await b.goto(x + 1300)
+        t_reg.value = int(t_reg.value) + epoch - dts // FRAC - 1000
+        await b.goto(x + 2400)
+        timer_epochs = [s[0] for s in b.starts if s[2] and s[0] > x + LEAD]
+        assert len(timer_epochs) == 1, f"timer epoch starts {timer_epochs}"
+        e_start = timer_epochs[0] - LEAD
+        y = b.cycle() + 50
+        t_reg.value = int(t_reg.value) + late_dt - (y - e_start)
+        await b.code(y)
+        await b.goto(y + 64)
+        assert b.count(EV_RANGE) == (0 if ok else 1), f"dt {late_dt}: range events {b.count(EV_RANGE)}"
+        assert b.sig("dts_current") == (want if ok else dts), f"dt {late_dt}: D_TS {b.sig('dts_current')}"
+        assert b.sig("synced") == 1
+        dut._log.info("late dt %d: %d/256 %s", late_dt, want, "applied" if ok else "rejected")
+
+
+@cocotb.test()
 async def ppm_step_near_limit(dut):
     """1,024-cycle slots, master period stepped by +200 ppm and then -200 ppm,
     codes jittered by up to 2 cycles either way."""

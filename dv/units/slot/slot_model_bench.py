@@ -747,3 +747,19 @@ async def test_writes_next_to_codes(dut):
         errors += await division_case(unit, f"C_TS written {lead} cycles before an early code",
                                       slots, items, [code + SETTLE], code + 3 * 3 * 1024)
     finish(unit, errors)
+
+
+@cocotb.test()
+async def test_early_limit_exact(dut):
+    """Early codes whose corrected D_TS lands exactly one step below the lower
+    limit and exactly on it."""
+    unit = await new_unit(dut)
+    errors = []
+    # (D_TS - limit + 1) x C_TS is 21 x 256 at C_TS 2, so dt = 21 meets it exactly
+    slots = SlotConfig(dts=1014 * FRACTION - 1 + 128 * 21, cts=2, k=2, tol=16)
+    end = 2 * slots.dts // FRACTION
+    for dt in (21, 20):
+        items = [("seq", 0), ("seq", end - dt)]
+        errors += await division_case(unit, f"early code {dt} cycles before the end", slots, items,
+                                      [end - dt + SETTLE], end - dt + 3 * end)
+    finish(unit, errors)
