@@ -130,18 +130,17 @@ class SlotUnit:
 
     async def _closing(self):
         d = self.dut
-        last = 0
         while True:
             await ValueChange(d.closing)
-            # read late in the cycle, as a user of the flags would
+            # read late in the cycle, as a user of the flags would, and record
+            # every cycle in which closing is high
             phase = int(get_sim_time(unit="ps")) % PERIOD_PS
             settle = (PERIOD_PS * 3) // 4
             if (settle - phase) % PERIOD_PS:
                 await Timer((settle - phase) % PERIOD_PS, unit="ps")
-            value = int(d.closing.value)
-            if value and not last:
+            while int(d.closing.value):
                 self.closings.append((self.output_cycle(), int(d.row_next.value)))
-            last = value
+                await Timer(PERIOD_PS, unit="ps")
 
     async def _synced(self):
         d = self.dut
@@ -310,17 +309,19 @@ class Case:
         if epochs != seen_epochs:
             errors.append(f"{self.name}: epoch starts {seen_epochs[:8]}, expected {epochs[:8]}")
 
-        # closing: two cycles ahead of every start, with the new row, rising
-        # only where no start one or two cycles earlier holds it high already
-        start_cycles = {c for c, _, _ in want}
-        expected_closing = [(c - 2, r) for c, _, r in want
-                            if c - 1 not in start_cycles and c - 2 not in start_cycles]
+        # closing: high in the two cycles before every start, and row_next the
+        # row in force two cycles later
+        def row_in_force(cycle):
+            return [r for c, _, r in want if c <= cycle][-1]
+
+        high = sorted({c - k for c, _, _ in want for k in (1, 2)})
+        expected_closing = [(x, row_in_force(x + 2)) for x in high if x <= end - 2]
         seen_closing = [x for x in unit.closings if x[0] <= end - 2]
         if expected_closing != seen_closing:
             extra = [x for x in seen_closing if x not in expected_closing]
             missing = [x for x in expected_closing if x not in seen_closing]
             errors.append(
-                f"{self.name}: closing rises (cycle, row_next) unexpected {extra[:4]}, "
+                f"{self.name}: closing cycles (cycle, row_next) unexpected {extra[:4]}, "
                 f"missing {missing[:4]}"
             )
 
@@ -665,6 +666,11 @@ async def test_codes_during_division(dut):
     items = lost_at_1014() + [("seq", 1054), ("seq", 1074), ("seq", 4074)]
     errors += await division_case(unit, "two rejected resynchronizations", slots, items,
                                   [1200, 4074 + SETTLE], 4074 + 3 * 3000)
+
+    # rejected resynchronizations in consecutive cycles, each starting an epoch
+    items = lost_at_1014() + [("seq", 1054), ("seq", 1055), ("seq", 1056), ("seq", 4056)]
+    errors += await division_case(unit, "rejected resynchronizations in consecutive cycles", slots,
+                                  items, [1200, 4056 + SETTLE], 4056 + 3 * 3000)
 
     # a jump while a rejected resynchronization divides restarts dt
     items = lost_at_1014() + [("seq", 1054), ("jump", 1064), ("seq", 4064)]
