@@ -1031,7 +1031,16 @@ that were worked and found no fault.
      - ``make pnr UNIT=syw_slot``, ``make synth``, slot unit benches and
        ``dv/top/sched_division.py``
    * - K2
-     - SLOT_MODEL_BENCH_ROW
+     - The slot model bench recorded only the rises of ``closing``, so it
+       skipped the closing check for an epoch start one or two cycles after
+       another. The change makes such starts possible: two rejected
+       resynchronizing codes from two ports in one cycle reach the engine a
+       cycle apart.
+     - low
+     - The bench checks ``closing`` and the next row in every cycle before
+       each start, with a case of three rejected resynchronizations in
+       consecutive cycles.
+     - slot unit ``slot_model_bench``
    * - K3
      - The transmitter plan's case of a lane that holds the next packet's
        first character after 200 staged bytes cannot happen, because 200
