@@ -1725,13 +1725,13 @@ weakness found by probing or reasoning, with its reason.
        proved. The parser proofs fail on both copies, because they let route
        pops happen apart from item pops. At ``N_LINKS`` = 4 the longest real
        writer idle is the 5-cycle sweep, which is why the case uses a force.
-   * - ``u_tun_rx`` (74,250 cells) and ``u_tun_tx`` (56,131 cells) are above the
+   * - ``u_tun_rx`` (75,182 cells) and ``u_tun_tx`` (59,045 cells) are above the
        45,000 cells that a unit may hold to be laid out on its own at
        ``N_LINKS`` = 24 (``make synth``).
      - Sharing the read control in time took the receiver from 84,680 to
        72,189 cells. Two chunks a visit for queues 25 and 26 then took it
        from 71,737 to 73,813 cells (``make synth`` on the RTL before and
-       after, 74,250 in the ``make synth`` of the RTL with backbone time), 1,411 of them in the engine (its 16-byte fill bus and the
+       after, 75,182 in the ``make synth`` of the current RTL), 1,411 of them in the engine (its 16-byte fill bus and the
        enables formed a stage early) and the rest in the lanes. The 26 lanes are 31,140 cells (1,130 for a
        link lane), most of it their rings of 16 or 32 bytes in flops with
        their write enables and output multiplexers, which the engine's one
@@ -1763,7 +1763,7 @@ weakness found by probing or reasoning, with its reason.
        and its RAM and queue outputs takes about 1,157 ps. In the block
        these paths start at the parser's registers and end at the RAMs and
        the state unit, and ``make synth`` times them whole with no path of
-       the receiver under 442.9 ps of slack before placement. The budgets
+       the receiver under 459.4 ps of slack before placement. The budgets
        are not relaxed for the writer, and the whole receiver does not fit
        one layout on this machine (its whole-unit run at ``N_LINKS`` = 4
        peaked at 21.9 GB with 11,826 violations after the first detailed
@@ -1811,13 +1811,14 @@ weakness found by probing or reasoning, with its reason.
      - Each layout row prints the spread of the routed insertion delays
        beside the reference's arrival. The routed reference lies within 3
        ps of the routed median in every unit laid out.
-   * - ``syw_slot`` has a combinational path from its input ``cfg_master``
-       through the row-use error decode of the held rows to its output
-       ``ecc_uncorrectable``. In its layout that path gets the period less
-       both port budgets (941 ps) and is the unit's worst WC setup path, with
-       55.2 ps of slack.
+   * - ``syw_slot`` has combinational paths from its mode inputs
+       (``cfg_master``, ``cfg_backbone``) through the row-use error decode of
+       the held rows to its output ``ecc_uncorrectable``. In its layout such a
+       path gets the period less both port budgets (941 ps), and the one from
+       ``cfg_backbone`` is the unit's worst WC setup path, with 37.8 ps of
+       slack.
      - It meets. In the block the path runs between CSR registers, and
-       the full-size synthesis times it whole with at least 513.6 ps of
+       the full-size synthesis times it whole with at least 501.1 ps of
        slack. A register on the error report would remove it, at one cycle
        more of error report latency, and has not been built.
    * - Each unit is timed in layout against its own port budgets, and one

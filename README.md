@@ -158,30 +158,32 @@ limits (see `syn/README.md`).
 | full-size random test with six links in per-protocol mode and random class masks | passes | seed 4 passes: 129 per-protocol packets delivered, 114 class and 32 unclassified discards, counters within the model's range | `make test` | `dv/top/test_full.py::test_full_random_per_protocol_seed4` |
 | class mask words, single and double errors, scrubbing and injection | corrected, or closing only the word's links' classes while released-mode ports and the local node keep the slot (C3) | 9 entries pass (3 also at 24 links); a schedule scrub pass is 832 steps at 4 links and 1,664 at 24 | `make test` | `dv/top/test_top.py::test_ecc_class_*`, `test_ecc_scrub_*` |
 | setup and hold at 425 MHz, slow corner, before placement, full size | no negative slack | met, worst hold slack 2.6 ps | `make synth` | `syn/README.md`, Results |
-| setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 442.9 ps (tunnel receiver), 1,017.3 ps for the sync frame unit | `make synth` | `syn/README.md`, Results |
-| cells per unit, full size | under about 45,000, to lay out a unit alone | 330,155 cells and 46 RAM macros in all (RTL of the backbone time mode), every unit under the limit but the tunnel receiver (74,250) and transmitter (56,131) (known issue) | `make synth` | `syn/README.md`, Results |
+| setup margin per unit before placement | at least 353 ps (15% of the period) | met, lowest 459.4 ps (tunnel receiver), 1,000.4 ps for the sync frame unit | `make synth` | `syn/README.md`, Results |
+| cells per unit, full size | under about 45,000, to lay out a unit alone | 339,174 cells and 46 RAM macros in all, every unit under the limit but the tunnel receiver (75,182) and transmitter (59,045) (known issue) | `make synth` | `syn/README.md`, Results |
 | layout of `syw_route`, `N_LINKS` = 24 | every net routed, no router violation, no negative setup or hold slack at WC and BC | 7,567 cells and 8 macros, WC setup / hold 310.0 / 80.6 ps, BC 640.6 / 33.7 ps, no violation or unrouted net, port clock 193.2 / 115.3 ps at WC / BC | `make pnr UNIT=syw_route` | `syn/README.md`, Layout results |
 | layout of `syw_tcode`, `N_LINKS` = 24 | as above | 2,690 cells, WC 383.7 / 31.8 ps, BC 693.7 / 26.3 ps, no violation or unrouted net (RTL of the backbone time mode) | `make pnr UNIT=syw_tcode` | `syn/README.md`, Layout results |
 | layout of `syw_tun_sync`, `N_LINKS` = 24 | as above | 9,938 cells, WC 782.0 / 34.6 ps, BC 866.7 / 25.9 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_sync` | `syn/README.md`, Layout results |
-| layout of `syw_slot`, `N_LINKS` = 24 | as above | 17,432 cells and 5 macros, WC 55.2 / 71.7 ps, BC 543.7 / 39.1 ps, no violation or unrouted net (per-protocol RTL) | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
+| layout of `syw_slot`, `N_LINKS` = 24 | as above | 20,744 cells and 5 macros, WC 37.8 / 81.6 ps, BC 528.5 / 40.1 ps, no violation or unrouted net | `make pnr UNIT=syw_slot` | `syn/README.md`, Layout results |
 | layout of `syw_lnode`, `N_LINKS` = 24 | as above | 7,737 cells, WC 190.8 / 72.6 ps, BC 575.3 / 42.6 ps, no violation or unrouted net | `make pnr UNIT=syw_lnode` | `syn/README.md`, Layout results |
-| layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,576 cells, WC 580.8 / 33.9 ps, BC 775.8 / 27.6 ps, no violation or unrouted net (per-protocol RTL) | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
+| layout of `syw_port_in` (link 1), `N_LINKS` = 24 | as above | 1,567 cells, WC 625.1 / 40.9 ps, BC 793.9 / 27.7 ps, no violation or unrouted net | `make pnr UNIT=syw_port_in` | `syn/README.md`, Layout results |
 | layout of `syw_guard` (link 1), `N_LINKS` = 24 | as above | 1,264 cells, WC 356.2 / 27.6 ps, BC 672.3 / 25.4 ps, no violation or unrouted net (per-protocol RTL) | `make pnr UNIT=syw_guard` | `syn/README.md`, Layout results |
 | layout of `syw_classifier`, `N_LINKS` = 24 | as above | 10,496 cells, WC 119.2 / 70.3 ps, BC 510.6 / 41.4 ps, no violation or unrouted net | `make pnr UNIT=syw_classifier` | `syn/README.md`, Layout results |
-| layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 20,787 cells and 10 macros, WC 640.5 / 77.0 ps, BC 797.7 / 38.1 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
+| layout of `syw_tun_tx`, `N_LINKS` = 4 | as above | 23,112 cells and 10 macros, WC 565.2 / 63.4 ps, BC 733.6 / 36.9 ps, no violation or unrouted net | `make pnr UNIT=syw_tun_tx N_LINKS=4` | `syn/README.md`, Layout results |
 | layout of `syw_csr`, `N_LINKS` = 24 | as above | 46,538 cells and 1 macro, WC setup / hold 179.7 / 56.5 ps, BC 670.3 / 15.8 ps, no violation or unrouted net (RTL of the backbone time mode) | `make pnr UNIT=syw_csr` | `syn/README.md`, Layout results |
 | layout of `syw_xbar`, `N_LINKS` = 24 | as above | 38,732 cells, WC 294.6 / 63.6 ps, BC 972.9 / 38.8 ps, no violation or unrouted net | `make pnr UNIT=syw_xbar` | `syn/README.md`, Layout results |
-| layout of the tunnel receiver's sub-units, `N_LINKS` = 24 | as above, each sub-unit a layout of its own | parser (5,063 cells), state unit (14,986), cell list (1,214), read engine (10,094) and a lane of each kind (1,333, 2,035 and 2,280) met every check, lowest WC setup 492.8 ps and BC hold 13.6 ps. The writer (9,737 cells) missed WC setup by 215.7 ps on 398 paths from input to output, which get 941 ps through a unit, with every path from or to a register met (known issue) | `make pnr UNIT=syw_tun_rx_<sub-unit>` | `syn/README.md`, Layout results |
+| layout of the tunnel receiver's sub-units, `N_LINKS` = 24 | as above, each sub-unit a layout of its own | parser (5,154 cells), state unit (16,291), cell list (1,214), read engine (10,094) and a lane of each kind (1,333, 2,035 and 2,280) met every check, lowest WC setup 492.8 ps and BC hold 13.6 ps. The writer (9,737 cells) missed WC setup by 215.7 ps on 398 paths from input to output, which get 941 ps through a unit, with every path from or to a register met (known issue) | `make pnr UNIT=syw_tun_rx_<sub-unit>` | `syn/README.md`, Layout results |
 | reduced-size netlist (`N_LINKS` = 4), one top-level test | passes | passes from a random start on the netlist with per-protocol guarding, 9 of 9 packets delivered, 6.28 us simulated | `make gate` | `dv/gate/test_gate.py` |
 | reduced-size netlist (`N_LINKS` = 4), reset from unknown state | every control output known | 21 control outputs (30 bits) known in each of the 200 cycles after reset, from the unknown state and from two random starts, on the netlist with per-protocol guarding. 8,858 flop checks and 174 checks of re-encoded flops per run, none failing, and no flop unknown from the unknown state alone | `make gate` | `dv/gate/syw_gate_reset_tb.v` |
 
 The unit layouts time every port from the clock at a reference flop of the
-unit, at each corner. The rows of the guard, the input port, the classifier
-and the slot engine are of the RTL with per-protocol guarding, the rows of
-the CSR, the time-code unit, the sync frame unit and the tunnel receiver's
-sub-units of the RTL with backbone time, and the other rows of the RTL with
-the table protection, which the later changes leave as it was in those
-units. The whole block is too large for one layout on this flow, so `make
+unit, at each corner. The rows of the input port, the slot engine, the
+transmitter and the receiver's parser and state unit are of the current
+RTL, each a new layout from synthesis with no ECO or metal change. The rows
+of the guard and the classifier are of the RTL with per-protocol guarding,
+the rows of the CSR, the time-code unit, the sync frame unit and the other
+sub-units of the tunnel receiver of the RTL with backbone time, and the
+other rows of the RTL with the table protection. Each of these units is
+unchanged since. The whole block is too large for one layout on this flow, so `make
 pnr` lays out each unit of `syw_top` on its own, at full size where the unit
 holds under about 45,000 cells. The tunnel receiver is laid out as its
 sub-units at full size, without the glue between them and its cell data and
@@ -192,13 +194,13 @@ gives the constraints, the floorplan and the full layout table.
 
 The release is marked 1.0 with every feature of the requirements built, but
 it does not yet pass every check of a release. The tunnel receiver holds
-74,250 cells and the tunnel transmitter 56,131, above the 45,000 that a unit
+75,182 cells and the tunnel transmitter 59,045, above the 45,000 that a unit
 layout at full size can take. The receiver is laid out as its sub-units at
 full size, and its writer misses WC setup by 215.7 ps on paths that run
 from its inputs to its outputs without a register. A path through a unit
 gets the period less both port budgets, and these paths run from the
 parser's registers through the writer to the receiver's RAMs and state
-unit, where the full-size synthesis times them whole with at least 442.9 ps
+unit, where the full-size synthesis times them whole with at least 459.4 ps
 of slack before placement. The transmitter is laid out at `N_LINKS` = 4.
 
 Three features beyond release 1.0 are built: the table protection, the

@@ -87,27 +87,43 @@ verification plan).
 
 ## Results
 
-Full size, `make synth`, on the RTL with backbone time: 330,155 cells and 46
-RAM macros, area 75,620 um2. Setup and hold are met (worst hold slack 2.6
-ps), and every unit keeps the 353 ps margin. The run took 13 min 1 s with a
-peak of 1.3 GB, beside two layouts of tunnel receiver sub-units.
+Full size, `make synth`, on the current RTL: 339,174 cells and 46 RAM
+macros, area 76,821 um2. Setup and hold are met (worst hold slack 2.6 ps),
+and every unit keeps the 353 ps margin. The run took 10 min 20 s with a peak
+of 1.3 GB, beside simulations at `N_LINKS` = 4.
 
 | Unit | Cells | Endpoints | Near critical | Worst setup slack (ps) | Worst path |
 | --- | --- | --- | --- | --- | --- |
-| `u_tun_rx` | 74,250 | 12,284 | 0 | 442.9 | `u_parse/item_head_reg` to a queue count register of `u_state` |
-| `u_tun_tx` | 56,131 | 10,340 | 0 | 1,043.3 | a lane's released count to `u_plan/staged_sum_reg` |
-| `u_csr` | 41,959 | 5,788 | 0 | 870.0 | the slot engine's swap flag to the error log |
-| `u_xbar` | 39,846 | 4,257 | 0 | 735.2 | `link_running` to an output's owner register |
-| `u_port_in` (24) | 37,577 | 5,448 | 0 | 589.5 | `s_apb_pwrite` to `hol_expired_reg` |
-| `u_guard` (24) | 26,232 | 3,768 | 0 | 905.5 | `link_running` to `tokens_reg` |
-| `u_slot` | 17,241 | 2,558 | 0 | 513.6 | the CSR's class window select to a held row register |
-| `u_classifier` | 10,860 | 828 | 0 | 1,181.0 | `s_apb_psel` to a map entry |
-| `u_tun_sync` | 9,783 | 1,160 | 0 | 1,017.3 | `s_mac_axis_tdata` to the frame's mark register |
-| `u_lnode` | 7,789 | 909 | 0 | 1,038.6 | `u_tx/index_reg` to `u_tx/cand_reg` |
-| `u_route` | 5,277 | 714 | 0 | 770.7 | `s_apb_pwrite` to a table copy's RAM enable |
+| `u_tun_rx` | 75,182 | 12,427 | 0 | 459.4 | `u_parse/item_head_reg` to a queue count register of `u_state` |
+| `u_tun_tx` | 59,045 | 10,773 | 0 | 1,019.3 | a lane's write position to `u_plan/staged_sum_reg` |
+| `u_csr` | 42,004 | 5,788 | 0 | 812.6 | the slot engine's active bank to the error log |
+| `u_xbar` | 39,861 | 4,257 | 0 | 736.1 | `link_running` to an output's owner register |
+| `u_port_in` (24) | 37,861 | 5,472 | 0 | 649.3 | `s_apb_pwrite` to `hol_count_reg` |
+| `u_guard` (24) | 27,030 | 3,768 | 0 | 780.1 | `link_running` to `tokens_reg` |
+| `u_slot` | 21,319 | 2,796 | 0 | 501.1 | the CSR's class window select to a held row register |
+| `u_classifier` | 10,824 | 828 | 0 | 1,181.0 | `s_apb_psel` to a map entry |
+| `u_tun_sync` | 9,696 | 1,160 | 0 | 1,000.4 | `s_mac_axis_tkeep` to the frame's mark register |
+| `u_lnode` | 7,830 | 909 | 0 | 1,059.8 | `u_tx/index_reg` to `u_tx/cand_reg` |
+| `u_route` | 5,324 | 714 | 0 | 772.8 | `s_apb_pwrite` to a table copy's RAM enable |
 | `u_tcode` | 2,473 | 305 | 0 | 1,491.8 | `tc_rx_tick` to `pending_reg` |
-| `u_port_in_ln` | 735 | 81 | 0 | 1,361.8 | the tunnel parser's first-beat flag to `hol_count_reg` |
-| `syw_top` (outputs) | 2 | 750 | 0 | 589.7 | `u_lnode/u_tx/index_reg` to `s_ln0_axis_tready` |
+| `u_port_in_ln` | 723 | 81 | 0 | 1,327.9 | the tunnel parser's beat phase flag to `hol_expired_reg` |
+| `syw_top` (outputs) | 2 | 750 | 0 | 604.3 | `link_running` to `s_apb_prdata` |
+
+Against the synthesis of the RTL with backbone time (330,155 cells, lowest
+unit slack 442.9 ps in `u_tun_rx`), the slot engine gains about 4,100 cells
+(the registered range bounds of a dividing code and the copies of C_TS and
+K), the transmitter about 2,900 (the header registers of four frames in
+flight and the count of cut packets), the receiver about 900 (the parser's
+copies of the filter registers and 17-bit event counts) and the 24 input
+ports about 300 (the stop edge). Widening the receiver's event counts first
+left `u_tun_rx` 66.6 ps of slack, on the path from the parser's item head
+through the writer to the pending event counts, and the state unit now
+forms those sums from flops and lets the late commit only select among
+them. The queue counts of the state unit were given the same treatment for
+the writer's cell count, which had left 324.2 ps. The RTL of the other units is
+unchanged, yet their figures moved between the two runs, most in `u_guard`
+(798 cells more and 125 ps less slack) and `u_csr` (57 ps less slack). The
+cause was not traced.
 
 Backbone time adds the sync frame unit (9,783 cells, 1,160 of them flops)
 with its pipelined conversion, and about 700 cells to the
@@ -363,7 +379,7 @@ and the insertion delays are those of the routed unit at WC.
 | `syw_csr` | 24 | 46,538 | 1 | 6,332 | 21.7 % | 179.7 / 0 | 56.5 / 0 | 670.3 / 0 | 15.8 / 0 | 334.6 / 200.7 | 304.8 / 332.8 / 352.5 | 0 | 0 |
 | `syw_tun_rx_parse` | 24 | 5,154 | 2 | 1,198 | 42.1 % | 846.2 / 0 | 20.8 / 0 | 903.1 / 0 | 15.2 / 0 | 155.1 / 82.0 | 136.5 / 157.2 / 163.1 | 0 | 0 |
 | `syw_tun_rx_write` (missed) | 24 | 9,737 | 0 | 1,054 | 50.5 % | -215.7 / -29,556.4 | 79.2 / 0 | 384.1 / 0 | 45.0 / 0 | 112.0 / 62.2 | 110.0 / 112.8 / 115.3 | 0 | 0 |
-| `syw_tun_rx_state` | 24 | 14,986 | 0 | 2,126 | 40.5 % | 579.5 / 0 | 77.0 / 0 | 770.9 / 0 | 38.0 / 0 | 174.7 / 101.7 | 165.0 / 173.3 / 180.4 | 0 | 0 |
+| `syw_tun_rx_state` | 24 | 16,291 | 0 | 2,283 | 40.6 % | 597.9 / 0 | 60.3 / 0 | 805.4 / 0 | 31.5 / 0 | 179.3 / 103.8 | 167.3 / 175.5 / 183.0 | 0 | 0 |
 | `syw_tun_rx_cells` | 24 | 1,214 | 2 | 702 | 41.0 % | 1,089.5 / 0 | 73.2 / 0 | 1,393.0 / 0 | 19.3 / 0 | 111.8 / 58.6 | 110.7 / 112.1 / 114.3 | 0 | 0 |
 | `syw_tun_rx_engine` | 24 | 10,094 | 2 | 1,411 | 44.2 % | 536.1 / 0 | 32.6 / 0 | 872.1 / 0 | 13.6 / 0 | 179.3 / 101.3 | 166.9 / 182.8 / 186.7 | 0 | 0 |
 | `syw_tun_rx_lane` (link) | 24 | 1,333 | 0 | 170 | 45.6 % | 492.8 / 0 | 58.4 / 0 | 735.3 / 0 | 38.8 / 0 | 128.3 / 60.9 | 127.1 / 128.3 / 129.2 | 0 | 0 |
@@ -393,7 +409,7 @@ output `ecc_uncorrectable`, the error report to the CSR. Such a path through the
 unit gets only 941 ps, the period less both port budgets. In the block it
 runs from a CSR register through the slot engine back to a CSR register, and
 the full-size synthesis, which times it whole, finds no path of `u_slot`
-under SLOT_SYNTH ps of slack or of `u_csr` under CSR_SYNTH ps.
+under 501.1 ps of slack or of `u_csr` under 812.6 ps.
 
 The worst WC setup paths of `syw_classifier` (119.2 ps) and `syw_guard`
 (356.2 ps) run from an input to an output through the unit: the guard
@@ -454,7 +470,7 @@ both port budgets. In the block these paths run from the parser's item
 registers through the writer's decode to the descriptor and cell data RAMs,
 the cell list and the state unit's queue registers, and the full-size
 synthesis, which times them whole before placement, finds no path of
-`u_tun_rx` under 442.9 ps of slack. The miss is a property of the cut
+`u_tun_rx` under 459.4 ps of slack. The miss is a property of the cut
 between the parser and the writer, so a second run under the same budgets
 would not close it, and it is listed. The budgets are not relaxed for the
 writer.
@@ -478,8 +494,8 @@ on four threads. Wall times and peaks were taken with `/usr/bin/time`.
 The input port, the slot engine, the transmitter and the receiver's parser
 and state unit were laid out again on the current RTL, each with a
 reference found on that RTL. The runs went two to four at a time, beside
-unit and top-level simulations at `N_LINKS` = 4 and, for the state unit, the
-full-size synthesis.
+unit and top-level simulations at `N_LINKS` = 4, and the state unit ran last,
+alone, after a change to its RTL had stopped its previous run.
 
 | Unit | Threads | Reference (after clock tree synthesis) | `make -C syn/pnr latency` | `make pnr` | Detailed routing violations by pass |
 | --- | --- | --- | --- | --- | --- |
@@ -487,7 +503,7 @@ full-size synthesis.
 | `syw_slot` | 3 | `class_d2_reg[37]`, 289.4 ps | 7 min 29 s, 0.8 GB | 30 min 15 s, 7.9 GB | 5,061, 676, 447, 23, 0 |
 | `syw_tun_tx` (`N_LINKS` = 4) | 2 | `u_pack.desc_data[17]`, 342.3 ps | 8 min 16 s, 0.7 GB | 56 min 12 s, 9.1 GB | 5,864, 669, 338, 16, 1, 1, 0 |
 | `syw_tun_rx_parse` | 3 | `route_reg[0][24]`, 181.4 ps | 2 min 27 s, 0.6 GB | 12 min 27 s, 2.9 GB | 1,143, 89, 49, 4, 0 |
-STATE_ROW
+| `syw_tun_rx_state` | 4 | `q_count_w_reg[0][134]`, 215.4 ps | 3 min 28 s, 0.7 GB | 17 min 36 s, 6.5 GB | 4,669, 625, 406, 27, 0 |
 
 The earlier whole-unit layout of `syw_tun_rx` at `N_LINKS` = 4 placed and
 routed globally with no overflow, and its first detailed routing pass ended
