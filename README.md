@@ -109,10 +109,10 @@ mutants has passed. Each target given alone runs as the table says.
 
 Python packages are listed in `requirements.txt`. `.ci/run` installs them in
 a virtual environment under `build/` and runs the test command. On a clean
-clone with an empty HOME and nothing else running on the eight cores, two
-runs after the layouts had ended took 28 min 3 s and 23 min 56 s, measured
-with `/usr/bin/time` (304 test entries, 47 mutants killed and 7 proved, 287
-and 17 coverage entries).
+clone with an empty HOME and nothing else running on the eight cores, the
+run after the layouts of the current RTL took 24 min 21 s, measured with
+`/usr/bin/time` (341 test entries, 47 mutants killed and 7 proved, 324 and
+17 coverage entries).
 
 ## Measured results
 
