@@ -147,9 +147,9 @@ limits (see `syn/README.md`).
 | sync frame unit, `TIME_W` = 8 | proved | unbounded k-induction proof passes: one waiting mark, a mark only in backbone mode and in its due cycle, none after a reset before a frame has ended | `make formal` | `formal/tun_sync` |
 | SECDED encoder and decoder, data widths 3, 5, 9, 25 and 29 | one flipped bit corrected, two flagged uncorrectable, code of the specification | complete proof (no state, BMC depth 1) passes for every data word and flip | `make formal` | `formal/ecc` |
 | crossbar progress, four ports | granted within a stated bound | unbounded k-induction proofs pass: unicast, group-adaptive and direct-lane requests granted within 22 cycles without distribution traffic and 77 with it, distribution requests within 35 | `make formal` | `formal/progress` |
-| line coverage per unit | at least 90% | lowest 98.7% (schedule engine and tunnel receiver), 99.4% over all units, 100% for `syw_tun_sync` | `make coverage` | verification plan, Coverage |
-| branch coverage per unit | at least 90% | lowest 97.9% (schedule engine and tunnel receiver), 98.9% over all units, 100% for `syw_tun_sync` | `make coverage` | verification plan, Coverage |
-| cover points of the test plan | every one hit | 128 of 128 hit | `make coverage` | verification plan, Cover points |
+| line coverage per unit | at least 90% | lowest 98.9% (tunnel receiver), 99.5% over all units, 100% for `syw_tun_sync` | `make coverage` | verification plan, Coverage |
+| branch coverage per unit | at least 90% | lowest 98.0% (tunnel receiver), 99.0% over all units, 100% for `syw_tun_sync` | `make coverage` | verification plan, Coverage |
+| cover points of the test plan | every one hit | 144 of 144 hit | `make coverage` | verification plan, Cover points |
 | mutants | every one killed or proved equivalent, at most two waived | of 54, 47 killed, 6 proved equivalent (M009, M010, M017, M029 and M052 at `N_LINKS` = 24, M030 at 4), 1 waived (M016, its writer half proved at 4 and its reader half not proved; known issues) | `make mutants` | `dv/mutants/mutants.tsv` |
 | full-size random test, every feature on | every seed passes | 32 of 32 seeds pass (1, 2 and 101 to 130) before the table protection; seeds 1 and 2 pass with it | `make test` (seeds 1 and 2), `make random-soak` | `dv/top/test_full.py` |
 | table protection, single and double errors planted through ECC_INJECT in every routing copy, both schedule banks and both fields of a row | single errors corrected, double errors spilled as table errors or closing the slot, each counted, logged and raising its interrupt as the model predicts | 15 cases pass (the routing copies also at 24 links), including the review cases E1 to E5 | `make test` | `dv/top/top_ecc.py` |
