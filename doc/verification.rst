@@ -724,7 +724,7 @@ elaboration, is excluded like the RAM wrappers' tiling functions.
      - 82 of 82 (100.0%)
    * - port_in
      - 192 of 192 (100.0%)
-     - 75 of 75 (100.0%)
+     - 73 of 73 (100.0%)
    * - ram
      - 17 of 17 (100.0%)
      - 12 of 12 (100.0%)
@@ -735,26 +735,26 @@ elaboration, is excluded like the RAM wrappers' tiling functions.
      - 12 of 12 (100.0%)
      - 6 of 6 (100.0%)
    * - slot
-     - 390 of 395 (98.7%)
-     - 191 of 195 (97.9%)
+     - 390 of 393 (99.2%)
+     - 192 of 195 (98.5%)
    * - tcode
      - 86 of 86 (100.0%)
      - 24 of 24 (100.0%)
    * - tun_rx
-     - 1,007 of 1,020 (98.7%)
-     - 428 of 437 (97.9%)
+     - 1,023 of 1,034 (98.9%)
+     - 433 of 442 (98.0%)
    * - tun_sync
      - 132 of 132 (100.0%)
      - 73 of 73 (100.0%)
    * - tun_tx
-     - 683 of 687 (99.4%)
-     - 194 of 196 (99.0%)
+     - 700 of 704 (99.4%)
+     - 202 of 204 (99.0%)
    * - xbar
      - 137 of 137 (100.0%)
      - 34 of 34 (100.0%)
    * - all units
-     - 3,781 of 3,804 (99.4%)
-     - 1,531 of 1,548 (98.9%)
+     - 3,814 of 3,833 (99.5%)
+     - 1,543 of 1,559 (99.0%)
 
 Cover points
 ------------
